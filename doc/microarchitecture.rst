@@ -1,0 +1,276 @@
+Braemar-ACQ microarchitecture
+=============================
+
+The engine is one synchronous block. Capture fills the snapshot ring at the
+front-end rate, and all searching runs afterwards from the ring through a chain that
+takes one 2,048-sample block per slot of 512 cycles::
+
+    s_axis --> snap --> fold --+--> fft: fwd, x conj(C), normalize, inv --> ncacc --> det --> sched --> m_axi
+                               |        ^ spectrum cache
+               code (NCO) -----+--------+
+    s_axil <-> regs             sched grants and launches one slot at a time
+    m_axi  <-> axim             descriptors, codes, results, records
+
+``rtl/brq_defs.vh`` holds every shared width, field and code. This note gives the
+unit interfaces, the slot and tag protocol, and the rules that hold between units.
+The arithmetic at every unit boundary is the one of the interface specification.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - ``brq_regs``
+     - AXI4-Lite registers, configuration checks, interrupt
+   * - ``brq_snap``
+     - capture, stamps, pins, span checks, ring reads with prefetch
+   * - ``brq_code``
+     - code and sign memory, code loads, sign lookups, spectrum cache with
+       reservation, code NCO for fill slots
+   * - ``brq_fold``
+     - carrier wipe-off on 16 lanes, sign wipe-off, coherent fold into two buffers,
+       block normalization, chain source
+   * - ``brq_fft``
+     - forward transform, spectrum multiply or spectrum write, normalization buffer,
+       inverse transform, tag pipeline
+   * - ``brq_ncacc``
+     - power, exponent alignment, slide, saturating accumulation in four banks,
+       final pass to detection, detection reads
+   * - ``brq_det``
+     - mean, code peaks, Doppler neighbours, merge, interpolation, threshold,
+       result hand-off
+   * - ``brq_sched``
+     - descriptor fetch and validation, spectrum reservation, arbitration, grants,
+       slot launch, abort and drain, result and record writes
+   * - ``brq_axim``
+     - AXI4 master shared by three read clients and one write client
+
+Slots and tags
+--------------
+
+Sched launches exactly one slot every 512 cycles from a free-running slot counter,
+starting 512 cycles after reset. A launch is a one-cycle pulse ``launch_valid`` with
+``launch_tag`` and, for fill slots, ``launch_code`` and ``launch_rate``. When no slot
+is ready the launch carries an idle tag. The chain is therefore a continuous stream
+of 512-cycle slots, and every unit downstream sees ``first`` exactly every 512
+cycles once the first slot has arrived.
+
+Fold and code start their output exactly ``BRQ_SRC_LAT`` (4) cycles after the
+launch pulse and hold ``valid`` for 512 cycles. Fold drives the chain stream for
+every slot: block data for a block slot and zero data for any other kind, always
+with the launched tag, in which fold fills the exponent field of block slots. Code
+drives the chip lanes for fill slots and zeros otherwise.
+
+The tag (``BRQ_TAG_*``) travels with the block through fft, ncacc and det:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``KIND``
+     - idle, block, fill or scan
+   * - ``CTX``, ``JOB``
+     - context and the job's parity bit; a context has at most two jobs in the
+       chain, the running one and the next
+   * - ``CELL``
+     - accumulator cell
+   * - ``ORD``
+     - position of the cell in the job's cell list
+   * - ``SAT``
+     - satellite index in the job
+   * - ``CFIRST``, ``CLAST``
+     - first and last block of the cell
+   * - ``JFIRST``, ``JLAST``
+     - first and last block of the job
+   * - ``DLO``, ``DHI``
+     - the cell is the first or last cell of its satellite
+   * - ``SATLAST``
+     - the cell belongs to the job's last satellite
+   * - ``ENTRY``
+     - spectrum cache entry read by the multiply, or written by a fill
+   * - ``SLIDE``
+     - phase slide of this block, ``s_b`` of the specification
+   * - ``EXP``
+     - block exponent, signed: fold writes ``sf``, fft replaces it with
+       ``sf + sn + 22``
+   * - ``NCLOG``
+     - ``h = bitlen(N - 1)``
+   * - ``THR``
+     - detection threshold of the job
+
+Lane order. Fold output, code chips and the forward input carry, at cycle ``t`` (0
+to 511) of a slot, samples ``512 l + t`` in lane ``l``. The forward output and the
+spectrum cache use the same lane order, which brq_fft defines. The inverse output
+carries code phase ``512 l + t`` in lane ``l`` at cycle ``t``. Complex lane words are
+``{Q, I}`` with I in the low half; lane ``l`` is bits ``[32 l +: 32]``.
+
+Interfaces
+----------
+
+All valid/ready pairs follow AXI-Stream rules: a transfer happens in a cycle with
+both high, and valid with its payload holds until then. Pulses last one cycle.
+
+regs to the rest
+~~~~~~~~~~~~~~~~
+
+Per-context buses are flat, context ``c`` in bits ``[c W +: W]``. ``ctx_abort`` is a
+one-cycle pulse per context. ``ctx_enable``, ``ctx_drain`` and the configuration
+buses are register outputs. Capture and code commands are one-cycle pulses with
+their operands held in registers. Event inputs (``ev_*``) are one-cycle pulses that
+set ``IRQ_STATUS`` bits. ``stamp_rd_idx`` selects a stamp and ``stamp_rd_data`` returns
+it in the next cycle.
+
+snap
+~~~~
+
+* Span check: ``chk_req`` (valid/ready) with context, first epoch and length in
+  milliseconds. Exactly one ``chk_rsp_valid`` pulse follows for each request with
+  ``window_ok`` and ``capture_ok``. It may take up to ``len + 8`` cycles, one
+  millisecond per cycle.
+* Ring read: ``rd_req`` (valid/ready) with context, first epoch and span. Snap
+  returns either ``32 S`` words on ``rd_data`` (valid/ready, ``last`` on the final one)
+  or, when the span is refused, a single beat with ``err`` and ``last`` set. Requests
+  are served in order. ``rd_cancel`` drops every request and every word not yet
+  delivered. Snap checks the span against the window of ``rd_req_ctx`` and the stamps.
+* Capture never stalls the stream: ``s_axis_tready`` is high out of reset.
+
+code
+~~~~
+
+* ``code_loaded``: loaded mask as seen by validation. ``code_in_use`` from sched:
+  codes named by any accepted job. A load request drops the loaded bit, waits two
+  cycles and then checks ``code_in_use``.
+* Sign lookup for fold: ``sign_req_valid`` with code and epoch; ``sign_rsp_valid``
+  and the bit follow exactly two cycles later. One request per cycle.
+* Sign check for validation: ``sgn_chk_valid`` with code, first epoch and length;
+  ``sgn_chk_rsp_valid`` and ``sgn_chk_ok`` follow exactly two cycles later.
+* Reservation: ``res_req`` (valid/ready) with context, job bit, satellite count,
+  codes and rates. One ``res_rsp_valid`` pulse follows with ``ok`` and the entry of
+  each satellite. With ``ok`` low nothing changed in the cache. With ``ok`` high each
+  entry is referenced by the job: an entry already tagged with that code and rate
+  (valid or pending) is shared, and a missing one is taken from the unreferenced
+  entries, least recently released first, tagged and made pending.
+* ``entry_valid`` and ``entry_fillable`` (pending and no fill granted) per entry.
+  ``fill_grant_valid`` with an entry marks the fill granted; it is sent when sched
+  grants the fill slot.
+* Fill: on a launch of kind fill, code streams the chips of ``launch_code`` at
+  ``launch_rate`` on ``m_fill_chips`` (bit 1 is chip value -1), four per cycle in
+  lane order, from ``BRQ_SRC_LAT`` cycles after launch for 512 cycles.
+* Spectrum port: ``spec_en``, ``spec_we``, ``spec_addr`` (entry times 512 plus cycle)
+  and ``spec_wdata``; ``spec_rdata`` is valid ``BRQ_SPEC_RD_LAT`` (2) cycles after a
+  read. Each 64-bit word is four bins of ``{Q[7:0], I[7:0]}``, lane ``l`` in bits
+  ``[16 l +: 16]``.
+* ``fill_done_valid`` (from fft) makes the entry valid. ``rel_mul_valid`` (from fft,
+  when a block with ``JLAST`` has passed the multiply) and ``rel_sched_valid`` (from
+  sched, for jobs that end any other way) release every entry the job references.
+  A release of a job that holds no entry does nothing, so a second release is
+  harmless. Both can arrive in one cycle for different jobs.
+* A code load that goes ahead invalidates every entry of that code that no job
+  references. An entry of the code that a job references cannot exist, because
+  such a load is refused.
+
+fold
+~~~~
+
+* Commands: ``cmd`` (valid/ready) with the block's tag, first epoch, span, carrier
+  word, sign enable and code; fold accepts a command when it has a free buffer
+  or command slot, reads the span from snap and folds it.
+* ``blk_ready`` is high when the oldest command's block is folded and can be
+  launched, ``blk_err`` when snap refused it, and ``blk_tag`` is its tag. Sched
+  launches the head block only with ``blk_ready``; on ``blk_err`` it pulses
+  ``blk_discard``, which drops the head. Blocks are launched in command order.
+* ``kill_valid`` with ``kill_ctx`` drops every command, fold in progress and folded
+  block of that context that has not been launched, and cancels its ring read.
+  Sched drops the same blocks from its own queue in the same cycle.
+
+fft
+~~~
+
+* Input: ``s_first``, ``s_valid``, ``s_tag``, ``s_data`` from fold, and the fill chips
+  from code in the same cycles. For fill slots the forward input is the chips as
+  +-16383; for every other kind it is fold's data.
+* Output: ``m_first``, ``m_valid``, ``m_tag``, ``m_data`` with a fixed latency
+  from input to output, documented in ``brq_fft``. Slots leave in the order they
+  entered, every 512 cycles, with their tags; ``EXP`` holds the block exponent.
+* For a block slot the forward output is multiplied by ``conj(C)`` of entry
+  ``ENTRY``. For a fill slot the forward output is written, quantized, into entry
+  ``ENTRY`` and ``fill_done_valid`` follows the last write; the inverse then sees a
+  zero block. For idle and scan slots the inverse sees zeros.
+* ``rel_mul_valid`` with the context and job bit pulses once when a block slot
+  with ``JLAST`` has had its last spectrum read.
+
+ncacc
+~~~~~
+
+* Input is fft's output stream. For block slots it accumulates the power into
+  cell ``CELL`` under the job's exponent, at index ``(t - SLIDE) mod 2048``.
+* The job exponent is kept per context and job bit, set by the block with ``JFIRST``.
+* ``kill_valid`` with ``kill_ctx`` and ``kill_jobs`` marks those jobs dropped: their
+  blocks still in the chain write nothing and produce no final pass. The mark
+  clears when the next block with ``JFIRST`` of that context and job bit arrives.
+* For a block with ``CLAST`` the final sums stream to det on ``m_*``: 512 cycles, four
+  words per cycle with their grid indices in ``m_phase``, lane ``l`` sequential in
+  the index and the lanes 512 indices apart, with ``m_first`` and ``m_last`` on the
+  first and last cycle, the block's tag, the job's exponent ``m_aexp`` and the job's
+  saturation flag ``m_sat`` so far.
+* ``blk_done_valid`` with the tag pulses once per block slot when its last write is
+  done or it was dropped.
+* Detection reads: ``rd_valid`` with cell and grid index; ``rd_rsp_valid`` and the
+  word follow within ``BRQ_DET_RD_MAX`` cycles, in request order. At most one read
+  per cycle. Reads take priority over stream writes and never break the stream.
+
+det
+~~~
+
+* Input is ncacc's final-pass stream with no backpressure. Det follows the
+  detection rules of the specification, taking the neighbours in Doppler from the
+  stream of the next cell and from reads of the previous cell right after each
+  stream, so it holds no cell once a cell's stream and its reads are done.
+* After the stream of a block with ``JLAST`` det merges, refines and hands the result
+  to sched on ``m_res`` (valid/ready): first a summary word laid out like record
+  word 0 (``NSAT``, saturation flag, ``A``), then ``NSAT`` times four peaks of two words
+  in result-block order, ``last`` on the final word, with context and job bit. The
+  acceptance of the summary word is the job's commit point.
+* ``res_space`` is the number of free job result buffers (0 to 2). Sched does not
+  launch the last block of a job while ``res_space`` is less than or equal to the
+  number of jobs with a launched last block that det has not yet handed off.
+* ``kill`` drops the job's state and any result not yet handed off.
+
+sched
+~~~~~
+
+* Validation uses the span check of snap, the loaded mask and sign check of code,
+  and its own checks of counts, order, region and build.
+* Reservation requests go out in acceptance order and a later job never reserves
+  while an earlier one waits.
+* Arbitration, grants and launch follow the specification. A grant of a block slot
+  sends a fold command; a grant of a fill slot sends ``fill_grant``. Grants wait in a
+  launch queue in grant order; the head is launched at the next slot boundary when
+  it is a fill, or a block with ``blk_ready``; otherwise an idle slot is launched.
+* Kill: an abort pulses ``kill_valid`` with the context and the job bits of its
+  accepted jobs, removes their grants from the launch queue, and waits until
+  ``blk_done`` has been seen for every launched slot of those jobs before it writes
+  the aborted records and releases cells and entries.
+
+axim
+~~~~
+
+Three read clients (0 descriptors, 1 code loads, 2 geometry) and one write client.
+A read request names an address and ``len`` (beats minus one, at most 15) that never
+crosses 4 KB; the data return on the client's ``rd`` stream with ``last`` and an
+``err`` bit per beat. A write request names address and length; the client then
+sends the beats on ``wr_data``, and one ``wr_done_valid`` pulse with ``err`` follows
+the write response. Read requests are served round robin among clients, one burst
+outstanding at a time; writes one burst at a time.
+
+Memories
+--------
+
+Every memory sits behind ``brq_ram_sp`` (single port, one read or one write per
+cycle, read data one cycle after the read, no write mask), which maps arrays over
+4,096 bits to the PDK's fakeram macros and keeps smaller ones in flip-flops.
+Constant tables sit behind ``brq_rom``.

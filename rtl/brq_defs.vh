@@ -1,0 +1,168 @@
+// Shared widths, fields and codes of the acquisition engine
+`ifndef BRQ_DEFS_VH
+`define BRQ_DEFS_VH
+
+// SIZES
+`define BRQ_NCTX          8
+`define BRQ_CTX_W         3
+`define BRQ_NCELL         32
+`define BRQ_CELL_W        5
+`define BRQ_NCODE         32
+`define BRQ_CODE_W        5
+`define BRQ_NSAT          16
+`define BRQ_SAT_W         4
+`define BRQ_NENTRY        32
+`define BRQ_ENTRY_W       5
+`define BRQ_NPHASE        2048
+`define BRQ_PHASE_W       11
+`define BRQ_LANES         4
+`define BRQ_SLOT_CYCLES   512
+`define BRQ_SLOT_W        9
+`define BRQ_CHIPS         1023
+
+// EPOCHS AND SPANS
+`define BRQ_EPOCH_W       16
+`define BRQ_SPAN_W        5
+`define BRQ_SPAN_MAX      20
+`define BRQ_NC_W          8
+`define BRQ_RING_MS       128
+`define BRQ_RING_MS_W     7
+`define BRQ_WIN_LEN_W     8
+
+// SAMPLE RING
+`define BRQ_BEAT_W        16
+`define BRQ_RING_WORD_W   256
+`define BRQ_RING_AW       12
+`define BRQ_WORDS_PER_MS  32
+`define BRQ_BEATS_PER_MS  512
+
+// DATAPATH FORMATS
+`define BRQ_FCW_W         32
+`define BRQ_RATE_W        32
+`define BRQ_DRIFT_W       16
+`define BRQ_DRIFT_FRAC    12
+`define BRQ_FOLD_W        12
+`define BRQ_DATA_W        16
+`define BRQ_SPEC_W        8
+`define BRQ_ACC_W         24
+`define BRQ_EXP_W         7
+`define BRQ_AEXP_W        8
+`define BRQ_THR_W         8
+`define BRQ_FRAC_W        6
+`define BRQ_WEIGHT_W      6
+
+// Lane vectors: lane l occupies bits [l*W +: W], I in the low half of a complex word
+`define BRQ_CPLX_W        (2 * `BRQ_DATA_W)
+`define BRQ_LANE_DATA_W   (`BRQ_LANES * `BRQ_CPLX_W)
+`define BRQ_LANE_ACC_W    (`BRQ_LANES * `BRQ_ACC_W)
+`define BRQ_LANE_PHASE_W  (`BRQ_LANES * `BRQ_PHASE_W)
+`define BRQ_SPEC_WORD_W   (`BRQ_LANES * 2 * `BRQ_SPEC_W)
+`define BRQ_SPEC_AW       14
+
+// Source latency: a launched slot's first sample leaves fold and code this many cycles after launch
+`define BRQ_SRC_LAT       4
+// Spectrum cache read latency in cycles
+`define BRQ_SPEC_RD_LAT   2
+// Longest wait of a detection read on the accumulator banks
+`define BRQ_DET_RD_MAX    8
+
+// SLOT KINDS
+`define BRQ_KIND_IDLE     2'd0
+`define BRQ_KIND_BLOCK    2'd1
+`define BRQ_KIND_FILL     2'd2
+`define BRQ_KIND_SCAN     2'd3
+
+// SLOT TAG FIELDS
+`define BRQ_TAG_W         64
+`define BRQ_TAG_KIND      1:0
+`define BRQ_TAG_CTX       4:2
+`define BRQ_TAG_JOB       5
+`define BRQ_TAG_CELL      10:6
+`define BRQ_TAG_ORD       15:11
+`define BRQ_TAG_SAT       19:16
+`define BRQ_TAG_CFIRST    20
+`define BRQ_TAG_CLAST     21
+`define BRQ_TAG_JFIRST    22
+`define BRQ_TAG_JLAST     23
+`define BRQ_TAG_DLO       24
+`define BRQ_TAG_DHI       25
+`define BRQ_TAG_ENTRY     30:26
+`define BRQ_TAG_SLIDE     41:31
+`define BRQ_TAG_EXP       48:42
+`define BRQ_TAG_NCLOG     52:49
+`define BRQ_TAG_THR       60:53
+`define BRQ_TAG_SATLAST   61
+
+// AXI
+`define BRQ_AXI_AW        32
+`define BRQ_AXI_DW        64
+`define BRQ_AXI_LENW      8
+`define BRQ_AXIL_AW       12
+`define BRQ_AXIL_DW       32
+`define BRQ_AXI_RESP_OKAY   2'b00
+`define BRQ_AXI_RESP_SLVERR 2'b10
+`define BRQ_AXI_BURST_INCR  2'b01
+
+// DESCRIPTOR (64-bit words); word 0 fields
+`define BRQ_DESC_WORDS    64
+`define BRQ_D0_EPOCH      15:0
+`define BRQ_D0_SPAN       20:16
+`define BRQ_D0_NC         31:24
+`define BRQ_D0_NCELL      37:32
+`define BRQ_D0_NSAT       44:40
+`define BRQ_D0_SIGN       48
+`define BRQ_D0_CD         49
+`define BRQ_D0_THR        63:56
+// word 1
+`define BRQ_D1_JOBID      31:0
+`define BRQ_D1_RESADDR    63:32
+// satellite word
+`define BRQ_DS_CODE       4:0
+`define BRQ_DS_RATE       63:32
+// cell word
+`define BRQ_DC_SAT        3:0
+`define BRQ_DC_CELL       12:8
+`define BRQ_DC_DRIFT      31:16
+`define BRQ_DC_FCW        63:32
+
+// RECORD (two 64-bit words); word 0 fields
+`define BRQ_RECORD_BYTES  16
+`define BRQ_R0_JOBID      31:0
+`define BRQ_R0_STATUS     33:32
+`define BRQ_R0_CAUSE      39:36
+`define BRQ_R0_SAT        40
+`define BRQ_R0_NSAT       52:48
+`define BRQ_R0_AEXP       63:56
+// word 1
+`define BRQ_R1_INDEX      15:0
+
+`define BRQ_STATUS_DONE     2'd0
+`define BRQ_STATUS_REJECTED 2'd1
+`define BRQ_STATUS_ABORTED  2'd2
+`define BRQ_STATUS_FAILED   2'd3
+
+// REJECT AND FAIL CAUSES
+`define BRQ_CAUSE_NONE      4'd0
+`define BRQ_CAUSE_COUNT     4'd1
+`define BRQ_CAUSE_REGION    4'd2
+`define BRQ_CAUSE_WINDOW    4'd3
+`define BRQ_CAUSE_CAPTURE   4'd4
+`define BRQ_CAUSE_CODE      4'd5
+`define BRQ_CAUSE_SIGN      4'd6
+`define BRQ_CAUSE_ORDER     4'd7
+`define BRQ_CAUSE_CD        4'd8
+`define BRQ_CAUSE_SPAN      4'd9
+`define BRQ_CAUSE_RESULT    4'd10
+
+// RESULT PEAK WORDS (two 64-bit words per peak)
+`define BRQ_P0_VALUE      23:0
+`define BRQ_P0_PHASE      40:24
+`define BRQ_P0_ORD        45:41
+`define BRQ_P0_DFRAC      52:46
+`define BRQ_P0_DET        53
+`define BRQ_P0_EDGE       54
+`define BRQ_P0_VALID      55
+`define BRQ_P1_MEAN       23:0
+`define BRQ_PEAKS         4
+
+`endif
