@@ -438,7 +438,8 @@ result.
    * - COUNT
      - 1
      - ``S`` in 1 to 20, ``N`` at least 1, ``NCELL`` in 1 to 32, ``NSAT`` in 1 to 16,
-       ``N S`` at most 128
+       ``N S`` at most 128, every ``RATE`` in 0x75555556 to 0x8AAAAAAA (nominal
+       rate within 8 %)
    * - CD
      - 8
      - ``CD`` set in the base build
@@ -664,9 +665,13 @@ Noncoherent accumulation
 
 For each correlation output ``r[t]`` the power is ``p = rI`` :sup:`2` ``+ rQ``
 :sup:`2`. The job's accumulator exponent is ``A = 2 E0 + 6 + h``, where ``E0`` is the
-exponent of the job's first block and ``h = bitlen(N - 1)``. A block of exponent ``E``
-contributes ``c = p >> (A - 2E)`` when ``A - 2E >= 0``, and ``min(p << (2E - A),
-2``\ :sup:`24`\ ``- 1)`` otherwise.
+exponent of the job's first block and ``h = bitlen(N - 1)``. With ``k = A - 2E`` for a
+block of exponent ``E``, the block contributes ``c = p`` for ``k = 0``,
+``c = (p + 2``\ :sup:`k-1`\ ``) >> k`` for ``k > 0`` (0 when ``k`` exceeds 31), and
+``c = min(p << (-k), 2``\ :sup:`24`\ ``- 1)`` for ``k < 0``. The shift rounds to
+nearest, because truncation would lower the noise mean by about half a unit per
+block and cost up to 0.8 dB of peak-to-noise ratio where a strong satellite sets
+the scale.
 
 Block ``b`` of a cell with drift ``D`` has slide ``s_b = ((b S D + 2048) >> 12) mod
 2048``. Its output at code phase ``t`` goes to grid index ``g = (t - s_b) mod 2048``.

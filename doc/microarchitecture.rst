@@ -142,7 +142,7 @@ code
 ~~~~
 
 * ``code_loaded``: loaded mask as seen by validation. ``code_in_use`` from sched:
-  codes named by any accepted job. A load request drops the loaded bit, waits two
+  codes named by any accepted job, held until the job's entries have been released. A load request drops the loaded bit, waits two
   cycles and then checks ``code_in_use``.
 * Sign lookup for fold: ``sign_req_valid`` with code and epoch; ``sign_rsp_valid``
   and the bit follow exactly two cycles later. One request per cycle.
