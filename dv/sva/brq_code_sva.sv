@@ -1,0 +1,371 @@
+// Protocol and invariant checks on the code unit
+module brq_code_sva (
+    input logic          clk,
+    input logic          rst_n,
+
+    // LOAD
+    input logic          code_load_go,
+    input logic          code_busy,
+    input logic [  31:0] code_loaded,
+    input logic [  31:0] code_in_use,
+    input logic          ev_code_done,
+    input logic          ev_code_refused,
+    input logic          ev_code_error,
+    input logic [   4:0] load_code,
+    input logic          rd_req_valid,
+    input logic          rd_req_ready,
+    input logic [  31:0] rd_req_addr,
+    input logic [   3:0] rd_req_len,
+    input logic          rd_valid,
+    input logic          rd_ready,
+    input logic          rd_last,
+    input logic          inval_valid,
+    input logic [   4:0] inval_code,
+    input logic          chip_wr_valid,
+    input logic          chip_wr_ready,
+    input logic [   3:0] chip_wr_word,
+    input logic [  63:0] chip_wr_data,
+
+    // SIGNS
+    input logic          sign_req_valid,
+    input logic          sign_rsp_valid,
+    input logic          sgn_chk_valid,
+    input logic          sgn_chk_rsp_valid,
+
+    // RESERVATION
+    input logic          res_req_valid,
+    input logic          res_req_ready,
+    input logic [   2:0] res_req_ctx,
+    input logic          res_req_job,
+    input logic [   4:0] res_req_nsat,
+    input logic [  79:0] res_req_codes,
+    input logic [ 511:0] res_req_rates,
+    input logic          res_rsp_valid,
+    input logic          res_rsp_ok,
+    input logic [  79:0] res_rsp_entries,
+
+    // CACHE STATE
+    input logic [  95:0] entry_state,
+    input logic [ 159:0] tag_code,
+    input logic [1023:0] tag_rate,
+    input logic [ 511:0] holder_mask,
+    input logic [  31:0] stale,
+    input logic [  31:0] entry_valid,
+    input logic [  31:0] entry_fillable,
+    input logic          fill_grant_valid,
+    input logic [   4:0] fill_grant_entry,
+    input logic          fill_done_valid,
+    input logic [   4:0] fill_done_entry,
+    input logic          commit,
+
+    // SPECTRUM PORT
+    input logic          spec_en,
+    input logic          spec_we,
+    input logic [  13:0] spec_addr,
+
+    // FILL STREAM
+    input logic          launch_valid,
+    input logic [   1:0] launch_kind,
+    input logic [  31:0] launch_rate,
+    input logic          m_fill_first,
+    input logic          m_fill_valid,
+    input logic [   3:0] m_fill_chips,
+    input logic          select_active,
+    input logic [  39:0] lane_chip_index,
+    input logic [  15:0] lane_word,
+    input logic [   3:0] lane_request,
+    input logic [   3:0] lane_wait
+);
+
+    localparam int NENTRY = 32;
+    localparam int NHOLDER = 16;
+    localparam logic [2:0] FREE = 3'd0;
+    localparam logic [2:0] PEND = 3'd1;
+    localparam logic [2:0] GRANT = 3'd2;
+    localparam logic [2:0] VALID = 3'd3;
+    localparam logic [2:0] DEAD = 3'd4;
+    localparam logic [1:0] KIND_FILL = 2'd2;
+    localparam logic [31:0] RATE_MIN = 32'h7555_5556;
+    localparam logic [31:0] RATE_MAX = 32'h8AAA_AAAA;
+
+    default clocking cb @(posedge clk);
+    endclocking
+    default disable iff (!rst_n);
+
+    // HELPERS
+    // Every function takes the state it reads as an argument, so that assertions see
+    // sampled values.
+    function automatic logic [2:0] state_of(input logic [95:0] states, input logic [4:0] entry);
+        return states[3*entry+:3];
+    endfunction
+
+    function automatic logic live(input logic [2:0] state);
+        return state == PEND || state == GRANT || state == VALID;
+    endfunction
+
+    function automatic logic [95:0] spread(input logic [31:0] flags);
+        logic [95:0] wide;
+        for (int e = 0; e < NENTRY; e++) begin
+            wide[3*e+:3] = {3{flags[e]}};
+        end
+        return wide;
+    endfunction
+
+    function automatic logic states_legal(input logic [95:0] states);
+        for (int e = 0; e < NENTRY; e++) begin
+            if (states[3*e+:3] > DEAD) begin
+                return 1'b0;
+            end
+        end
+        return 1'b1;
+    endfunction
+
+    function automatic logic live_tags_unique(input logic [95:0] states,
+                                              input logic [159:0] codes,
+                                              input logic [1023:0] rates);
+        for (int e = 0; e < NENTRY; e++) begin
+            for (int f = e + 1; f < NENTRY; f++) begin
+                if (live(states[3*e+:3]) && live(states[3*f+:3])
+                    && codes[5*e+:5] == codes[5*f+:5] && rates[32*e+:32] == rates[32*f+:32]) begin
+                    return 1'b0;
+                end
+            end
+        end
+        return 1'b1;
+    endfunction
+
+    function automatic logic referenced_live(input logic [95:0] states, input logic [31:0] refs);
+        for (int e = 0; e < NENTRY; e++) begin
+            if (refs[e] && !live(states[3*e+:3])) begin
+                return 1'b0;
+            end
+        end
+        return 1'b1;
+    endfunction
+
+    function automatic logic codes_distinct(input logic [79:0] codes, input logic [4:0] nsat);
+        for (int s = 0; s < 16; s++) begin
+            for (int t = s + 1; t < 16; t++) begin
+                if (t < nsat && codes[5*s+:5] == codes[5*t+:5]) begin
+                    return 1'b0;
+                end
+            end
+        end
+        return 1'b1;
+    endfunction
+
+    function automatic logic entries_held(input logic [79:0] entries, input logic [4:0] nsat,
+                                          input logic [31:0] mask);
+        logic [31:0] seen;
+        seen = '0;
+        for (int s = 0; s < 16; s++) begin
+            if (s < nsat) begin
+                if (seen[entries[5*s+:5]] || !mask[entries[5*s+:5]]) begin
+                    return 1'b0;
+                end
+                seen[entries[5*s+:5]] = 1'b1;
+            end
+        end
+        return seen == mask;
+    endfunction
+
+    // HISTORY
+    int          settle;
+    int          fill_left;
+    int          beats;
+    logic [ 3:0] burst_len;
+    logic        fill_launch;
+    logic [31:0] referenced;
+    logic [ 4:0] rsp_nsat;
+    logic [ 3:0] rsp_holder;
+
+    assign fill_launch = launch_valid && launch_kind == KIND_FILL;
+
+    always_comb begin
+        referenced = '0;
+        for (int h = 0; h < NHOLDER; h++) begin
+            referenced |= holder_mask[h*NENTRY+:NENTRY];
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            settle    <= 0;
+            fill_left <= 0;
+            beats     <= 0;
+        end else begin
+            if (settle < 8) begin
+                settle <= settle + 1;
+            end
+            if (fill_left > 0) begin
+                fill_left <= fill_left - 1;
+            end
+            if ($past(fill_launch, 3)) begin
+                fill_left <= 512;
+            end
+            if (rd_req_valid && rd_req_ready) begin
+                burst_len <= rd_req_len;
+                beats     <= 0;
+            end else if (rd_valid && rd_ready) begin
+                beats <= beats + 1;
+            end
+            if (res_req_valid && res_req_ready) begin
+                rsp_nsat   <= res_req_nsat;
+                rsp_holder <= {res_req_ctx, res_req_job};
+            end
+        end
+    end
+
+    // LOAD CLIENT
+    a_load_go_idle: assert property (code_load_go |-> !code_busy);
+    a_load_req_hold: assert property (rd_req_valid && !rd_req_ready |=>
+        rd_req_valid && $stable(rd_req_addr) && $stable(rd_req_len));
+    a_load_req_page: assert property (rd_req_valid |->
+        rd_req_addr[2:0] == 3'd0 && {1'b0, rd_req_addr[11:3]} + 10'(rd_req_len) < 10'd512);
+    a_load_beat_count: assert property (rd_valid && rd_ready |->
+        rd_last == (beats == int'(burst_len)));
+    a_load_beats_expected: assert property (rd_valid |-> code_busy);
+    a_load_chip_hold: assert property (chip_wr_valid && !chip_wr_ready |=>
+        chip_wr_valid && $stable(chip_wr_word) && $stable(chip_wr_data));
+
+    // LOAD OUTCOME
+    // The in-use check samples code_in_use three cycles after go, two after the drop.
+    a_load_bit_low: assert property (code_busy |-> !code_loaded[load_code]);
+    a_load_refused: assert property (code_load_go ##3 code_in_use[load_code] |=> ev_code_refused);
+    a_load_goes_ahead: assert property (code_load_go ##3 !code_in_use[load_code] |=>
+        inval_valid && inval_code == load_code && !ev_code_refused);
+    a_load_events_single: assert property (
+        $onehot0({ev_code_done, ev_code_refused, ev_code_error}));
+    a_load_events_end: assert property (ev_code_done || ev_code_refused || ev_code_error |->
+        !code_busy && $past(code_busy));
+    a_load_bit_rise: assert property (settle > 1 && (code_loaded & ~$past(code_loaded)) != 32'd0
+        |-> ev_code_done || ev_code_refused);
+
+    // SIGNS
+    a_sign_latency: assert property (settle > 2 |-> sign_rsp_valid == $past(sign_req_valid, 2));
+    a_check_latency: assert property (settle > 2 |->
+        sgn_chk_rsp_valid == $past(sgn_chk_valid, 2));
+
+    // RESERVATION HANDSHAKE
+    a_res_hold: assert property (res_req_valid && !res_req_ready |=>
+        res_req_valid && $stable(res_req_ctx) && $stable(res_req_job) && $stable(res_req_nsat)
+        && $stable(res_req_codes) && $stable(res_req_rates));
+    a_res_nsat: assert property (res_req_valid |-> res_req_nsat >= 5'd1 && res_req_nsat <= 5'd16);
+    a_res_codes_distinct: assert property (res_req_valid |->
+        codes_distinct(res_req_codes, res_req_nsat));
+    a_res_rsp: assert property (settle > 1 |->
+        res_rsp_valid == $past(res_req_valid && res_req_ready));
+    a_res_holder_empty: assert property (commit |->
+        holder_mask[NENTRY*{res_req_ctx, res_req_job}+:NENTRY] == 32'd0);
+    a_res_rsp_held: assert property (res_rsp_valid && res_rsp_ok |->
+        entries_held(res_rsp_entries, rsp_nsat, holder_mask[NENTRY*rsp_holder+:NENTRY]));
+
+    // CACHE INVARIANTS
+    // A stale entry counts as free in the tag check, because it is never shared again.
+    a_cache_states: assert property (states_legal(entry_state));
+    a_cache_tags_unique: assert property (
+        live_tags_unique(entry_state & ~spread(stale), tag_code, tag_rate));
+    a_cache_referenced_live: assert property (referenced_live(entry_state, referenced));
+    a_cache_stale_held: assert property ((stale & ~referenced) == 32'd0);
+    a_cache_flags: assert property ((entry_valid & entry_fillable) == 32'd0);
+    a_fill_grant_pending: assert property (fill_grant_valid |->
+        state_of(entry_state, fill_grant_entry) == PEND && referenced[fill_grant_entry]);
+    a_fill_done_granted: assert property (fill_done_valid |->
+        state_of(entry_state, fill_done_entry) inside {GRANT, DEAD});
+
+    // SPECTRUM PORT
+    // A slot either fills or multiplies, so reads and writes never mix within one entry pass.
+    a_spec_write_granted: assert property (spec_en && spec_we |->
+        state_of(entry_state, spec_addr[13:9]) inside {GRANT, DEAD});
+    a_spec_read_valid: assert property (spec_en && !spec_we |->
+        state_of(entry_state, spec_addr[13:9]) == VALID && referenced[spec_addr[13:9]]
+        && !stale[spec_addr[13:9]]);
+    a_spec_no_mix: assert property (spec_en && $past(spec_en) && spec_addr[8:0] != 9'd0 |->
+        spec_we == $past(spec_we) && spec_addr[13:9] == $past(spec_addr[13:9]));
+
+    // FILL STREAM
+    a_fill_spacing: assert property (fill_launch |=> !fill_launch [* 511]);
+    a_fill_rate: assert property (fill_launch |->
+        launch_rate >= RATE_MIN && launch_rate <= RATE_MAX);
+    a_fill_first: assert property (settle > 4 |-> m_fill_first == $past(fill_launch, 4));
+    a_fill_valid: assert property (settle > 4 |-> m_fill_valid == (fill_left > 0));
+    a_fill_zero: assert property (!m_fill_valid |-> m_fill_chips == 4'd0);
+
+    // Each lane reads its chip from the current word or from a next word already fetched
+    for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+        wire [3:0] chip_word = lane_chip_index[10*lane+6+:4];
+        wire [3:0] word = lane_word[4*lane+:4];
+        a_window: assert property (select_active |-> chip_word == word
+            || (chip_word == word + 4'd1 && !lane_request[lane] && !lane_wait[lane]));
+        a_chip_range: assert property (lane_chip_index[10*lane+:10] < 10'd1023);
+    end
+
+endmodule
+
+bind brq_code brq_code_sva u_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .code_load_go     (code_load_go),
+    .code_busy        (code_busy),
+    .code_loaded      (code_loaded),
+    .code_in_use      (code_in_use),
+    .ev_code_done     (ev_code_done),
+    .ev_code_refused  (ev_code_refused),
+    .ev_code_error    (ev_code_error),
+    .load_code        (u_load.code_reg),
+    .rd_req_valid     (rd_req_valid),
+    .rd_req_ready     (rd_req_ready),
+    .rd_req_addr      (rd_req_addr),
+    .rd_req_len       (rd_req_len),
+    .rd_valid         (rd_valid),
+    .rd_ready         (rd_ready),
+    .rd_last          (rd_last),
+    .inval_valid      (inval_valid),
+    .inval_code       (inval_code),
+    .chip_wr_valid    (chip_wr_valid),
+    .chip_wr_ready    (chip_wr_ready),
+    .chip_wr_word     (chip_wr_word),
+    .chip_wr_data     (chip_wr_data),
+    .sign_req_valid   (sign_req_valid),
+    .sign_rsp_valid   (sign_rsp_valid),
+    .sgn_chk_valid    (sgn_chk_valid),
+    .sgn_chk_rsp_valid(sgn_chk_rsp_valid),
+    .res_req_valid    (res_req_valid),
+    .res_req_ready    (res_req_ready),
+    .res_req_ctx      (res_req_ctx),
+    .res_req_job      (res_req_job),
+    .res_req_nsat     (res_req_nsat),
+    .res_req_codes    (res_req_codes),
+    .res_req_rates    (res_req_rates),
+    .res_rsp_valid    (res_rsp_valid),
+    .res_rsp_ok       (res_rsp_ok),
+    .res_rsp_entries  (res_rsp_entries),
+    .entry_state      (u_cache.state_reg),
+    .tag_code         (u_cache.tag_code_reg),
+    .tag_rate         (u_cache.tag_rate_reg),
+    .holder_mask      (u_cache.mask_reg),
+    .stale            (u_cache.stale_reg),
+    .entry_valid      (entry_valid),
+    .entry_fillable   (entry_fillable),
+    .fill_grant_valid (fill_grant_valid),
+    .fill_grant_entry (fill_grant_entry),
+    .fill_done_valid  (fill_done_valid),
+    .fill_done_entry  (fill_done_entry),
+    .commit           (u_cache.commit),
+    .spec_en          (spec_en),
+    .spec_we          (spec_we),
+    .spec_addr        (spec_addr),
+    .launch_valid     (launch_valid),
+    .launch_kind      (launch_tag[1:0]),
+    .launch_rate      (launch_rate),
+    .m_fill_first     (m_fill_first),
+    .m_fill_valid     (m_fill_valid),
+    .m_fill_chips     (m_fill_chips),
+    .select_active    (u_nco.active_reg),
+    .lane_chip_index  ({u_nco.g_lane[3].u_lane.chip_reg, u_nco.g_lane[2].u_lane.chip_reg,
+                        u_nco.g_lane[1].u_lane.chip_reg, u_nco.g_lane[0].u_lane.chip_reg}),
+    .lane_word        ({u_nco.g_lane[3].u_lane.word_reg, u_nco.g_lane[2].u_lane.word_reg,
+                        u_nco.g_lane[1].u_lane.word_reg, u_nco.g_lane[0].u_lane.word_reg}),
+    .lane_request     (u_nco.lane_request),
+    .lane_wait        (u_nco.lane_wait_reg)
+);

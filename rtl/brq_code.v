@@ -1,0 +1,228 @@
+// Code memory, code loads, sign lookups, spectrum cache and code NCO
+`include "brq_defs.vh"
+
+module brq_code (
+    input wire clk,
+    input wire rst_n,
+
+    // LOAD COMMAND AND STATUS
+    input  wire                   code_load_go,
+    input  wire [`BRQ_CODE_W-1:0] code_load_idx,
+    input  wire [`BRQ_AXI_AW-1:0] code_load_addr,
+    output wire                   code_busy,
+    output wire [            2:0] code_status,
+    output wire [ `BRQ_NCODE-1:0] code_loaded,
+    output wire                   ev_code_done,
+    output wire                   ev_code_refused,
+    output wire                   ev_code_error,
+    input  wire [ `BRQ_NCODE-1:0] code_in_use,
+
+    // MEMORY READ CLIENT
+    output wire                   rd_req_valid,
+    input  wire                   rd_req_ready,
+    output wire [`BRQ_AXI_AW-1:0] rd_req_addr,
+    output wire [            3:0] rd_req_len,
+    input  wire                   rd_valid,
+    output wire                   rd_ready,
+    input  wire [`BRQ_AXI_DW-1:0] rd_data,
+    input  wire                   rd_last,
+    input  wire                   rd_err,
+
+    // SIGN LOOKUP AND CHECK
+    input  wire                      sign_req_valid,
+    input  wire [   `BRQ_CODE_W-1:0] sign_req_code,
+    input  wire [  `BRQ_EPOCH_W-1:0] sign_req_epoch,
+    output wire                      sign_rsp_valid,
+    output wire                      sign_rsp_bit,
+    input  wire                      sgn_chk_valid,
+    input  wire [   `BRQ_CODE_W-1:0] sgn_chk_code,
+    input  wire [  `BRQ_EPOCH_W-1:0] sgn_chk_epoch,
+    input  wire [`BRQ_WIN_LEN_W-1:0] sgn_chk_len,
+    output wire                      sgn_chk_rsp_valid,
+    output wire                      sgn_chk_ok,
+
+    // SPECTRUM RESERVATION AND STATE
+    input  wire                              res_req_valid,
+    output wire                              res_req_ready,
+    input  wire [            `BRQ_CTX_W-1:0] res_req_ctx,
+    input  wire                              res_req_job,
+    input  wire [              `BRQ_SAT_W:0] res_req_nsat,
+    input  wire [ `BRQ_NSAT*`BRQ_CODE_W-1:0] res_req_codes,
+    input  wire [ `BRQ_NSAT*`BRQ_RATE_W-1:0] res_req_rates,
+    output wire                              res_rsp_valid,
+    output wire                              res_rsp_ok,
+    output wire [`BRQ_NSAT*`BRQ_ENTRY_W-1:0] res_rsp_entries,
+    output wire [           `BRQ_NENTRY-1:0] entry_valid,
+    output wire [           `BRQ_NENTRY-1:0] entry_fillable,
+    input  wire                              fill_grant_valid,
+    input  wire [          `BRQ_ENTRY_W-1:0] fill_grant_entry,
+    input  wire                              rel_sched_valid,
+    input  wire [            `BRQ_CTX_W-1:0] rel_sched_ctx,
+    input  wire                              rel_sched_job,
+    input  wire                              rel_mul_valid,
+    input  wire [            `BRQ_CTX_W-1:0] rel_mul_ctx,
+    input  wire                              rel_mul_job,
+
+    // SLOT LAUNCH
+    input wire                   launch_valid,
+    input wire [ `BRQ_TAG_W-1:0] launch_tag,
+    input wire [`BRQ_CODE_W-1:0] launch_code,
+    input wire [`BRQ_RATE_W-1:0] launch_rate,
+
+    // FILL CHIPS
+    output wire                  m_fill_first,
+    output wire                  m_fill_valid,
+    output wire [`BRQ_LANES-1:0] m_fill_chips,
+
+    // SPECTRUM PORT
+    input  wire                        spec_en,
+    input  wire                        spec_we,
+    input  wire [    `BRQ_SPEC_AW-1:0] spec_addr,
+    input  wire [`BRQ_SPEC_WORD_W-1:0] spec_wdata,
+    output wire [`BRQ_SPEC_WORD_W-1:0] spec_rdata,
+    input  wire                        fill_done_valid,
+    input  wire [    `BRQ_ENTRY_W-1:0] fill_done_entry
+);
+
+    localparam SPEC_DEPTH = `BRQ_NENTRY * `BRQ_NPHASE / `BRQ_LANES;
+
+    wire                   inval_valid;
+    wire [`BRQ_CODE_W-1:0] inval_code;
+    wire                   table_base_we;
+    wire                   table_sign_lo_we;
+    wire                   table_sign_hi_we;
+    wire [`BRQ_CODE_W-1:0] table_code;
+    wire [`BRQ_AXI_DW-1:0] table_data;
+    wire                   chip_wr_valid;
+    wire                   chip_wr_ready;
+    wire [`BRQ_CODE_W-1:0] chip_wr_code;
+    wire [            3:0] chip_wr_word;
+    wire [`BRQ_AXI_DW-1:0] chip_wr_data;
+
+    brq_code_load u_load (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .code_load_go    (code_load_go),
+        .code_load_idx   (code_load_idx),
+        .code_load_addr  (code_load_addr),
+        .code_busy       (code_busy),
+        .code_status     (code_status),
+        .code_loaded     (code_loaded),
+        .ev_code_done    (ev_code_done),
+        .ev_code_refused (ev_code_refused),
+        .ev_code_error   (ev_code_error),
+        .code_in_use     (code_in_use),
+        .rd_req_valid    (rd_req_valid),
+        .rd_req_ready    (rd_req_ready),
+        .rd_req_addr     (rd_req_addr),
+        .rd_req_len      (rd_req_len),
+        .rd_valid        (rd_valid),
+        .rd_ready        (rd_ready),
+        .rd_data         (rd_data),
+        .rd_last         (rd_last),
+        .rd_err          (rd_err),
+        .inval_valid     (inval_valid),
+        .inval_code      (inval_code),
+        .table_base_we   (table_base_we),
+        .table_sign_lo_we(table_sign_lo_we),
+        .table_sign_hi_we(table_sign_hi_we),
+        .table_code      (table_code),
+        .table_data      (table_data),
+        .chip_wr_valid   (chip_wr_valid),
+        .chip_wr_ready   (chip_wr_ready),
+        .chip_wr_code    (chip_wr_code),
+        .chip_wr_word    (chip_wr_word),
+        .chip_wr_data    (chip_wr_data)
+    );
+
+    brq_code_sign u_sign (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .table_base_we    (table_base_we),
+        .table_sign_lo_we (table_sign_lo_we),
+        .table_sign_hi_we (table_sign_hi_we),
+        .table_code       (table_code),
+        .table_data       (table_data),
+        .sign_req_valid   (sign_req_valid),
+        .sign_req_code    (sign_req_code),
+        .sign_req_epoch   (sign_req_epoch),
+        .sign_rsp_valid   (sign_rsp_valid),
+        .sign_rsp_bit     (sign_rsp_bit),
+        .sgn_chk_valid    (sgn_chk_valid),
+        .sgn_chk_code     (sgn_chk_code),
+        .sgn_chk_epoch    (sgn_chk_epoch),
+        .sgn_chk_len      (sgn_chk_len),
+        .sgn_chk_rsp_valid(sgn_chk_rsp_valid),
+        .sgn_chk_ok       (sgn_chk_ok)
+    );
+
+    brq_code_cache u_cache (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .res_req_valid   (res_req_valid),
+        .res_req_ready   (res_req_ready),
+        .res_req_ctx     (res_req_ctx),
+        .res_req_job     (res_req_job),
+        .res_req_nsat    (res_req_nsat),
+        .res_req_codes   (res_req_codes),
+        .res_req_rates   (res_req_rates),
+        .res_rsp_valid   (res_rsp_valid),
+        .res_rsp_ok      (res_rsp_ok),
+        .res_rsp_entries (res_rsp_entries),
+        .entry_valid     (entry_valid),
+        .entry_fillable  (entry_fillable),
+        .fill_grant_valid(fill_grant_valid),
+        .fill_grant_entry(fill_grant_entry),
+        .fill_done_valid (fill_done_valid),
+        .fill_done_entry (fill_done_entry),
+        .rel_sched_valid (rel_sched_valid),
+        .rel_sched_ctx   (rel_sched_ctx),
+        .rel_sched_job   (rel_sched_job),
+        .rel_mul_valid   (rel_mul_valid),
+        .rel_mul_ctx     (rel_mul_ctx),
+        .rel_mul_job     (rel_mul_job),
+        .inval_valid     (inval_valid),
+        .inval_code      (inval_code)
+    );
+
+    brq_code_nco u_nco (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .launch_valid (launch_valid),
+        .launch_tag   (launch_tag),
+        .launch_code  (launch_code),
+        .launch_rate  (launch_rate),
+        .m_fill_first (m_fill_first),
+        .m_fill_valid (m_fill_valid),
+        .m_fill_chips (m_fill_chips),
+        .chip_wr_valid(chip_wr_valid),
+        .chip_wr_ready(chip_wr_ready),
+        .chip_wr_code (chip_wr_code),
+        .chip_wr_word (chip_wr_word),
+        .chip_wr_data (chip_wr_data)
+    );
+
+    // SPECTRUM CACHE
+    // The macro output is registered once more to give the two-cycle read latency.
+    wire [`BRQ_SPEC_WORD_W-1:0] spec_ram_rdata;
+    reg  [`BRQ_SPEC_WORD_W-1:0] spec_rdata_reg;
+
+    brq_ram_sp #(
+        .DEPTH(SPEC_DEPTH),
+        .WIDTH(`BRQ_SPEC_WORD_W)
+    ) u_spec_ram (
+        .clk  (clk),
+        .en   (spec_en),
+        .we   (spec_we),
+        .addr (spec_addr),
+        .wdata(spec_wdata),
+        .rdata(spec_ram_rdata)
+    );
+
+    always @(posedge clk) begin
+        spec_rdata_reg <= spec_ram_rdata;
+    end
+
+    assign spec_rdata = spec_rdata_reg;
+
+endmodule

@@ -1,0 +1,136 @@
+// One lane of the code NCO with its two-word chip window
+`include "brq_defs.vh"
+
+module brq_code_lane #(
+    parameter LANE = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // SLOT START
+    input wire        init_low_valid,
+    input wire [15:0] init_low,
+    input wire        init_high_valid,
+    input wire [15:0] init_high,
+    input wire        init_chip_valid,
+    input wire [ 9:0] init_chip,
+    input wire        start_valid,
+    input wire [15:0] rate_low,
+    input wire [15:0] rate_high,
+    input wire        select_active,
+
+    // CHIP WORD FETCH
+    output wire                   fetch_request,
+    output wire [            3:0] fetch_word,
+    input  wire                   fetch_grant,
+    input  wire                   fetch_data_valid,
+    input  wire [`BRQ_AXI_DW-1:0] fetch_data,
+
+    output wire chip
+);
+
+    localparam integer START_INDEX = (4 * LANE + 15) % 16;
+    localparam [3:0] START_WORD = START_INDEX[3:0];
+    localparam [9:0] LAST_CHIP = `BRQ_CHIPS - 1;
+
+    reg  [           15:0] low_reg;
+    reg                    low_carry_reg;
+    reg  [           15:0] high_reg;
+    reg                    high_carry_reg;
+    reg  [            9:0] chip_reg;
+    reg  [`BRQ_AXI_DW-1:0] stage_reg;
+    reg  [`BRQ_AXI_DW-1:0] current_reg;
+    reg  [`BRQ_AXI_DW-1:0] next_reg;
+    reg  [            3:0] word_reg;
+    reg                    request_reg;
+
+    // PHASE ACCUMULATOR
+    // The fraction is added in two halves with a registered carry, so the
+    // high half trails the low half by one cycle and the chip index by two.
+    wire [           16:0] low_sum = {1'b0, low_reg} + {1'b0, rate_low};
+    wire [           16:0] high_sum = {1'b0, high_reg} + {1'b0, rate_high} + {16'd0, low_carry_reg};
+    wire [            9:0] chip_step = (chip_reg == LAST_CHIP) ? 10'd0 : chip_reg + 10'd1;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            low_reg        <= 16'd0;
+            low_carry_reg  <= 1'b0;
+            high_reg       <= 16'd0;
+            high_carry_reg <= 1'b0;
+            chip_reg       <= 10'd0;
+        end else begin
+            if (init_low_valid) begin
+                low_reg       <= init_low;
+                low_carry_reg <= 1'b0;
+            end else begin
+                low_reg       <= low_sum[15:0];
+                low_carry_reg <= low_sum[16];
+            end
+
+            if (init_high_valid) begin
+                high_reg       <= init_high;
+                high_carry_reg <= 1'b0;
+            end else begin
+                high_reg       <= high_sum[15:0];
+                high_carry_reg <= high_sum[16];
+            end
+
+            if (init_chip_valid) begin
+                chip_reg <= init_chip;
+            end else if (high_carry_reg) begin
+                chip_reg <= chip_step;
+            end
+        end
+    end
+
+    // CHIP SELECT
+    wire in_current = (chip_reg[9:6] == word_reg);
+    wire advance = select_active & ~in_current;
+
+    assign chip = in_current ? current_reg[chip_reg[5:0]] : next_reg[chip_reg[5:0]];
+
+    // WINDOW
+    // The lane holds the word of its current chip and the word after it. When the
+    // chip index enters the next word, that word becomes current and the one after
+    // it is fetched. At a start the own bank delivers words 4l-1, 4l and 4l+1 in the
+    // three cycles after launch. The first two form the window, and the third is
+    // taken as the next word when the first chip already lies in word 4l.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            word_reg    <= 4'd0;
+            request_reg <= 1'b0;
+        end else begin
+            if (init_chip_valid) begin
+                word_reg    <= START_WORD;
+                request_reg <= 1'b0;
+            end else if (advance) begin
+                word_reg    <= word_reg + 4'd1;
+                request_reg <= ~start_valid;
+            end else if (fetch_grant || !select_active) begin
+                request_reg <= 1'b0;
+            end
+        end
+    end
+
+    // Window words are data and are not reset
+    always @(posedge clk) begin
+        if (init_high_valid) begin
+            stage_reg <= fetch_data;
+        end
+        if (init_chip_valid) begin
+            current_reg <= stage_reg;
+            next_reg    <= fetch_data;
+        end else if (advance) begin
+            current_reg <= next_reg;
+            if (start_valid) begin
+                next_reg <= fetch_data;
+            end
+        end else if (fetch_data_valid) begin
+            next_reg <= fetch_data;
+        end
+    end
+
+    assign fetch_request = request_reg;
+    assign fetch_word    = word_reg + 4'd1;
+
+endmodule

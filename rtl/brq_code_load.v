@@ -1,0 +1,319 @@
+// Code image load from host memory with the in-use check
+`include "brq_defs.vh"
+
+module brq_code_load (
+    input wire clk,
+    input wire rst_n,
+
+    // LOAD COMMAND AND STATUS
+    input  wire                   code_load_go,
+    input  wire [`BRQ_CODE_W-1:0] code_load_idx,
+    input  wire [`BRQ_AXI_AW-1:0] code_load_addr,
+    output wire                   code_busy,
+    output wire [            2:0] code_status,
+    output wire [ `BRQ_NCODE-1:0] code_loaded,
+    output wire                   ev_code_done,
+    output wire                   ev_code_refused,
+    output wire                   ev_code_error,
+    input  wire [ `BRQ_NCODE-1:0] code_in_use,
+
+    // MEMORY READ CLIENT
+    output wire                   rd_req_valid,
+    input  wire                   rd_req_ready,
+    output wire [`BRQ_AXI_AW-1:0] rd_req_addr,
+    output wire [            3:0] rd_req_len,
+    input  wire                   rd_valid,
+    output wire                   rd_ready,
+    input  wire [`BRQ_AXI_DW-1:0] rd_data,
+    input  wire                   rd_last,
+    input  wire                   rd_err,
+
+    // SPECTRUM INVALIDATION
+    output wire                   inval_valid,
+    output wire [`BRQ_CODE_W-1:0] inval_code,
+
+    // BASE EPOCH AND SIGN WRITES
+    output wire                   table_base_we,
+    output wire                   table_sign_lo_we,
+    output wire                   table_sign_hi_we,
+    output wire [`BRQ_CODE_W-1:0] table_code,
+    output wire [`BRQ_AXI_DW-1:0] table_data,
+
+    // CHIP WORD WRITES
+    output wire                   chip_wr_valid,
+    input  wire                   chip_wr_ready,
+    output wire [`BRQ_CODE_W-1:0] chip_wr_code,
+    output wire [            3:0] chip_wr_word,
+    output wire [`BRQ_AXI_DW-1:0] chip_wr_data
+);
+
+    localparam IMAGE_WORDS = 19;
+    localparam FIRST_CHIP_WORD = 3;
+    localparam BURST_MAX = 16;
+
+    localparam [2:0] LOAD_IDLE = 3'd0;
+    localparam [2:0] LOAD_WAIT = 3'd1;
+    localparam [2:0] LOAD_CHECK = 3'd2;
+    localparam [2:0] LOAD_PLAN = 3'd3;
+    localparam [2:0] LOAD_REQ = 3'd4;
+    localparam [2:0] LOAD_DATA = 3'd5;
+    localparam [2:0] LOAD_END = 3'd6;
+
+    // STATUS BITS
+    localparam STATUS_DONE = 0;
+    localparam STATUS_REFUSED = 1;
+    localparam STATUS_ERROR = 2;
+
+    reg [2:0] state_reg;
+    reg [2:0] state_next;
+    reg wait_reg;
+    reg wait_next;
+    reg [`BRQ_CODE_W-1:0] code_reg;
+    reg [`BRQ_CODE_W-1:0] code_next;
+    reg [19:0] addr_page_reg;  // address bits 31:12
+    reg [19:0] addr_page_next;
+    reg [8:0] addr_beat_reg;  // address bits 11:3
+    reg [8:0] addr_beat_next;
+    reg page_carry_reg;
+    reg page_carry_next;
+    reg [3:0] len_reg;
+    reg [3:0] len_next;
+    reg [4:0] issued_reg;
+    reg [4:0] issued_next;
+    reg [4:0] word_reg;
+    reg [4:0] word_next;
+    reg error_reg;
+    reg error_next;
+    reg was_loaded_reg;
+    reg was_loaded_next;
+    reg [`BRQ_NCODE-1:0] loaded_reg;
+    reg [`BRQ_NCODE-1:0] loaded_next;
+    reg [2:0] status_reg;
+    reg [2:0] status_next;
+    reg ev_done_reg;
+    reg ev_done_next;
+    reg ev_refused_reg;
+    reg ev_refused_next;
+    reg ev_error_reg;
+    reg ev_error_next;
+    reg inval_reg;
+    reg inval_next;
+    reg chip_valid_reg;
+    reg chip_valid_next;
+    reg [3:0] chip_word_reg;
+    reg [3:0] chip_word_next;
+    reg [`BRQ_AXI_DW-1:0] chip_data_reg;
+    reg [`BRQ_AXI_DW-1:0] chip_data_next;
+
+    // BURST SIZE
+    wire [4:0] words_left = IMAGE_WORDS[4:0] - issued_reg;
+    wire [9:0] beats_to_page = 10'd512 - {1'b0, addr_beat_reg};
+    wire [4:0] burst_by_count = (words_left < BURST_MAX[4:0]) ? words_left : BURST_MAX[4:0];
+    wire page_short = beats_to_page < {5'd0, burst_by_count};
+    wire [4:0] burst_beats = page_short ? beats_to_page[4:0] : burst_by_count;
+    wire [9:0] beat_sum = {1'b0, addr_beat_reg} + {5'd0, len_reg} + 10'd1;
+
+    wire unused_bits = ^{code_load_addr[2:0], burst_beats[4]};
+    wire req_fire = rd_req_valid & rd_req_ready;
+    wire beat_fire = rd_valid & rd_ready;
+    wire beat_good = beat_fire & ~rd_err & ~error_reg & (word_reg < IMAGE_WORDS[4:0]);
+    wire chip_fire = chip_wr_valid & chip_wr_ready;
+
+    always @(*) begin
+        state_next      = state_reg;
+        wait_next       = wait_reg;
+        code_next       = code_reg;
+        addr_page_next  = addr_page_reg;
+        addr_beat_next  = addr_beat_reg;
+        page_carry_next = page_carry_reg;
+        len_next        = len_reg;
+        issued_next     = issued_reg;
+        word_next       = word_reg;
+        error_next      = error_reg;
+        was_loaded_next = was_loaded_reg;
+        loaded_next     = loaded_reg;
+        status_next     = status_reg;
+        ev_done_next    = 1'b0;
+        ev_refused_next = 1'b0;
+        ev_error_next   = 1'b0;
+        inval_next      = 1'b0;
+        chip_valid_next = chip_valid_reg;
+        chip_word_next  = chip_word_reg;
+        chip_data_next  = chip_data_reg;
+
+        if (chip_fire) begin
+            chip_valid_next = 1'b0;
+        end
+
+        case (state_reg)
+            LOAD_IDLE: begin
+                if (code_load_go) begin
+                    code_next                  = code_load_idx;
+                    addr_page_next             = code_load_addr[31:12];
+                    addr_beat_next             = code_load_addr[11:3];
+                    page_carry_next            = 1'b0;
+                    issued_next                = 5'd0;
+                    word_next                  = 5'd0;
+                    error_next                 = 1'b0;
+                    was_loaded_next            = loaded_reg[code_load_idx];
+                    loaded_next[code_load_idx] = 1'b0;
+                    status_next                = 3'b000;
+                    wait_next                  = 1'b0;
+                    state_next                 = LOAD_WAIT;
+                end
+            end
+
+            // Two cycles with the loaded bit low before the in-use check
+            LOAD_WAIT: begin
+                wait_next = 1'b1;
+                if (wait_reg) begin
+                    state_next = LOAD_CHECK;
+                end
+            end
+
+            LOAD_CHECK: begin
+                if (code_in_use[code_reg]) begin
+                    loaded_next[code_reg]       = was_loaded_reg;
+                    status_next[STATUS_REFUSED] = 1'b1;
+                    ev_refused_next             = 1'b1;
+                    state_next                  = LOAD_IDLE;
+                end else begin
+                    inval_next = 1'b1;
+                    state_next = LOAD_PLAN;
+                end
+            end
+
+            LOAD_PLAN: begin
+                addr_page_next  = addr_page_reg + {19'd0, page_carry_reg};
+                page_carry_next = 1'b0;
+                len_next        = burst_beats[3:0] - 4'd1;
+                state_next      = LOAD_REQ;
+            end
+
+            LOAD_REQ: begin
+                if (req_fire) begin
+                    issued_next     = issued_reg + {1'b0, len_reg} + 5'd1;
+                    addr_beat_next  = beat_sum[8:0];
+                    page_carry_next = beat_sum[9];
+                    state_next      = LOAD_DATA;
+                end
+            end
+
+            LOAD_DATA: begin
+                if (beat_fire) begin
+                    word_next = word_reg + 5'd1;
+                    if (rd_err) begin
+                        error_next = 1'b1;
+                    end
+                    if (beat_good && word_reg >= FIRST_CHIP_WORD[4:0]) begin
+                        chip_valid_next = 1'b1;
+                        chip_word_next  = word_reg[3:0] - FIRST_CHIP_WORD[3:0];
+                        chip_data_next  = rd_data;
+                    end
+                    if (rd_last) begin
+                        if (error_reg || rd_err || issued_reg == IMAGE_WORDS[4:0]) begin
+                            state_next = LOAD_END;
+                        end else begin
+                            state_next = LOAD_PLAN;
+                        end
+                    end
+                end
+            end
+
+            LOAD_END: begin
+                if (!chip_valid_reg) begin
+                    if (error_reg) begin
+                        status_next[STATUS_ERROR] = 1'b1;
+                        ev_error_next             = 1'b1;
+                    end else begin
+                        loaded_next[code_reg]    = 1'b1;
+                        status_next[STATUS_DONE] = 1'b1;
+                        ev_done_next             = 1'b1;
+                    end
+                    state_next = LOAD_IDLE;
+                end
+            end
+
+            default: begin
+                state_next = LOAD_IDLE;
+            end
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg      <= LOAD_IDLE;
+            wait_reg       <= 1'b0;
+            code_reg       <= {`BRQ_CODE_W{1'b0}};
+            addr_page_reg  <= 20'd0;
+            addr_beat_reg  <= 9'd0;
+            page_carry_reg <= 1'b0;
+            len_reg        <= 4'd0;
+            issued_reg     <= 5'd0;
+            word_reg       <= 5'd0;
+            error_reg      <= 1'b0;
+            was_loaded_reg <= 1'b0;
+            loaded_reg     <= {`BRQ_NCODE{1'b0}};
+            status_reg     <= 3'b000;
+            ev_done_reg    <= 1'b0;
+            ev_refused_reg <= 1'b0;
+            ev_error_reg   <= 1'b0;
+            inval_reg      <= 1'b0;
+            chip_valid_reg <= 1'b0;
+            chip_word_reg  <= 4'd0;
+        end else begin
+            state_reg      <= state_next;
+            wait_reg       <= wait_next;
+            code_reg       <= code_next;
+            addr_page_reg  <= addr_page_next;
+            addr_beat_reg  <= addr_beat_next;
+            page_carry_reg <= page_carry_next;
+            len_reg        <= len_next;
+            issued_reg     <= issued_next;
+            word_reg       <= word_next;
+            error_reg      <= error_next;
+            was_loaded_reg <= was_loaded_next;
+            loaded_reg     <= loaded_next;
+            status_reg     <= status_next;
+            ev_done_reg    <= ev_done_next;
+            ev_refused_reg <= ev_refused_next;
+            ev_error_reg   <= ev_error_next;
+            inval_reg      <= inval_next;
+            chip_valid_reg <= chip_valid_next;
+            chip_word_reg  <= chip_word_next;
+        end
+    end
+
+    // Chip data is not reset
+    always @(posedge clk) begin
+        chip_data_reg <= chip_data_next;
+    end
+
+    // OUTPUTS
+    assign code_busy        = (state_reg != LOAD_IDLE);
+    assign code_status      = status_reg;
+    assign code_loaded      = loaded_reg;
+    assign ev_code_done     = ev_done_reg;
+    assign ev_code_refused  = ev_refused_reg;
+    assign ev_code_error    = ev_error_reg;
+
+    assign rd_req_valid     = (state_reg == LOAD_REQ);
+    assign rd_req_addr      = {addr_page_reg, addr_beat_reg, 3'b000};
+    assign rd_req_len       = len_reg;
+    assign rd_ready         = (state_reg == LOAD_DATA) & ~chip_valid_reg;
+
+    assign inval_valid      = inval_reg;
+    assign inval_code       = code_reg;
+
+    assign table_base_we    = beat_good & (word_reg == 5'd0);
+    assign table_sign_lo_we = beat_good & (word_reg == 5'd1);
+    assign table_sign_hi_we = beat_good & (word_reg == 5'd2);
+    assign table_code       = code_reg;
+    assign table_data       = rd_data;
+
+    assign chip_wr_valid    = chip_valid_reg;
+    assign chip_wr_code     = code_reg;
+    assign chip_wr_word     = chip_word_reg;
+    assign chip_wr_data     = chip_data_reg;
+
+endmodule

@@ -1,0 +1,293 @@
+// Code NCO for fill slots with the banked chip memory
+`include "brq_defs.vh"
+
+module brq_code_nco (
+    input wire clk,
+    input wire rst_n,
+
+    // SLOT LAUNCH
+    input wire                   launch_valid,
+    input wire [ `BRQ_TAG_W-1:0] launch_tag,
+    input wire [`BRQ_CODE_W-1:0] launch_code,
+    input wire [`BRQ_RATE_W-1:0] launch_rate,
+
+    // CHIP STREAM
+    output wire                  m_fill_first,
+    output wire                  m_fill_valid,
+    output wire [`BRQ_LANES-1:0] m_fill_chips,
+
+    // CHIP WORD WRITES
+    input  wire                   chip_wr_valid,
+    output wire                   chip_wr_ready,
+    input  wire [`BRQ_CODE_W-1:0] chip_wr_code,
+    input  wire [            3:0] chip_wr_word,
+    input  wire [`BRQ_AXI_DW-1:0] chip_wr_data
+);
+
+    localparam LANES = `BRQ_LANES;
+    localparam CW = `BRQ_CODE_W;
+    localparam DW = `BRQ_AXI_DW;
+    localparam BANK_WORDS = 4;  // chip words of one code in one bank
+    localparam BANK_DEPTH = `BRQ_NCODE * BANK_WORDS;
+    localparam BANK_AW = CW + 2;
+    localparam [`BRQ_SLOT_W-1:0] LAST_CYCLE = {`BRQ_SLOT_W{1'b1}};
+
+    wire fill_launch = launch_valid & (launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
+    wire unused_tag = ^launch_tag[`BRQ_TAG_W-1:2];
+
+    reg start1_reg;
+    reg start2_reg;
+    reg start3_reg;
+    reg [CW-1:0] code_reg;
+    reg [`BRQ_RATE_W-1:0] rate_reg;
+    reg [15:7] triple_low_reg;
+    reg triple_low_carry_reg;
+    reg [15:7] triple_mid_reg;
+    reg triple_mid_carry_reg;
+    reg active_reg;
+    reg [`BRQ_SLOT_W-1:0] cycle_reg;
+    reg out_valid_reg;
+    reg out_first_reg;
+    reg [LANES-1:0] out_chips_reg;
+
+    // LANE START VALUES
+    // Lane l starts at sample 512 l, whose phase is 512 l R. Only lane 3 needs
+    // an add (3 R), which is split over the three start cycles. In the rate range
+    // that the bank map serves, every start chip is below 1,023 and needs no wrap.
+    wire [16:0] triple_low = {1'b0, launch_rate[15:0]} + {1'b0, launch_rate[14:0], 1'b0};
+    wire [           16:0] triple_mid = {1'b0, rate_reg[31:16]} + {1'b0, rate_reg[30:15]}
+        + {16'd0, triple_low_carry_reg};
+
+    wire [16*LANES-1:0] init_low;
+    wire [16*LANES-1:0] init_high;
+    wire [10*LANES-1:0] init_chip;
+
+    assign init_low[0+:16]   = 16'd0;
+    assign init_low[16+:16]  = {launch_rate[6:0], 9'd0};
+    assign init_low[32+:16]  = {launch_rate[5:0], 10'd0};
+    assign init_low[48+:16]  = {triple_low[6:0], 9'd0};
+
+    assign init_high[0+:16]  = 16'd0;
+    assign init_high[16+:16] = rate_reg[22:7];
+    assign init_high[32+:16] = rate_reg[21:6];
+    assign init_high[48+:16] = {triple_mid[6:0], triple_low_reg[15:7]};
+
+    assign init_chip[0+:10]  = 10'd0;
+    assign init_chip[10+:10] = {1'b0, rate_reg[31:23]};
+    assign init_chip[20+:10] = rate_reg[31:22];
+    assign init_chip[30+:10] = {rate_reg[31] ^ triple_mid_carry_reg, triple_mid_reg[15:7]};
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            start1_reg           <= 1'b0;
+            start2_reg           <= 1'b0;
+            start3_reg           <= 1'b0;
+            code_reg             <= {CW{1'b0}};
+            rate_reg             <= {`BRQ_RATE_W{1'b0}};
+            triple_low_reg       <= 9'd0;
+            triple_low_carry_reg <= 1'b0;
+            triple_mid_reg       <= 9'd0;
+            triple_mid_carry_reg <= 1'b0;
+        end else begin
+            start1_reg <= fill_launch;
+            start2_reg <= start1_reg;
+            start3_reg <= start2_reg;
+            if (fill_launch) begin
+                code_reg             <= launch_code;
+                rate_reg             <= launch_rate;
+                triple_low_reg       <= triple_low[15:7];
+                triple_low_carry_reg <= triple_low[16];
+            end
+            if (start1_reg) begin
+                triple_mid_reg       <= triple_mid[15:7];
+                triple_mid_carry_reg <= triple_mid[16];
+            end
+        end
+    end
+
+    // SLOT TIMING
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            active_reg <= 1'b0;
+            cycle_reg  <= {`BRQ_SLOT_W{1'b0}};
+        end else begin
+            if (start2_reg) begin
+                active_reg <= 1'b1;
+                cycle_reg  <= {`BRQ_SLOT_W{1'b0}};
+            end else if (active_reg) begin
+                cycle_reg <= cycle_reg + {{(`BRQ_SLOT_W - 1) {1'b0}}, 1'b1};
+                if (cycle_reg == LAST_CYCLE) begin
+                    active_reg <= 1'b0;
+                end
+            end
+        end
+    end
+
+    // LANES
+    wire [   LANES-1:0] lane_request;
+    wire [ 4*LANES-1:0] lane_word;
+    wire [   LANES-1:0] lane_grant;
+    wire [   LANES-1:0] lane_data_valid;
+    wire [DW*LANES-1:0] lane_data;
+    wire [   LANES-1:0] lane_chip;
+    wire [DW*LANES-1:0] bank_rdata;
+    reg  [   LANES-1:0] lane_wait_reg;
+    reg  [ 2*LANES-1:0] lane_bank_reg;
+    wire                start_read = start1_reg | start2_reg | start3_reg;
+
+    genvar lane;
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+            localparam [1:0] OWN_BANK = lane;
+            wire [1:0] data_bank = start_read ? OWN_BANK : lane_bank_reg[2*lane+:2];
+
+            assign lane_data_valid[lane]  = lane_wait_reg[lane];
+            assign lane_data[DW*lane+:DW] = bank_rdata[DW*data_bank+:DW];
+
+            brq_code_lane #(
+                .LANE(lane)
+            ) u_lane (
+                .clk             (clk),
+                .rst_n           (rst_n),
+                .init_low_valid  (fill_launch),
+                .init_low        (init_low[16*lane+:16]),
+                .init_high_valid (start1_reg),
+                .init_high       (init_high[16*lane+:16]),
+                .init_chip_valid (start2_reg),
+                .init_chip       (init_chip[10*lane+:10]),
+                .start_valid     (start3_reg),
+                .rate_low        (rate_reg[15:0]),
+                .rate_high       (rate_reg[31:16]),
+                .select_active   (active_reg),
+                .fetch_request   (lane_request[lane]),
+                .fetch_word      (lane_word[4*lane+:4]),
+                .fetch_grant     (lane_grant[lane]),
+                .fetch_data_valid(lane_data_valid[lane]),
+                .fetch_data      (lane_data[DW*lane+:DW]),
+                .chip            (lane_chip[lane])
+            );
+        end
+    endgenerate
+
+    // BANK MAP
+    // Bank b holds chip words 4b-1 to 4b+2 of every code, so each lane reads
+    // its first three words from its own bank in the three cycles after launch.
+    // This needs the first chip of lane l in word 4l-1 or 4l, which holds for
+    // rate words from 0x75555556 to 0x8AAAAAAA (nominal 0x7FE00000 plus or minus 8 %).
+    wire [4*LANES-1:0] lane_slot;
+    wire [        3:0] load_slot = chip_wr_word + 4'd1;
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_slot
+            assign lane_slot[4*lane+:4] = lane_word[4*lane+:4] + 4'd1;
+        end
+    endgenerate
+
+    // BANK ARBITRATION
+    // Start reads come first, then lane prefetches by lane order, then load writes.
+    // A prefetch is needed at the earliest about 100 cycles after it is asked.
+    reg     [        LANES-1:0] bank_en;
+    reg     [        LANES-1:0] bank_we;
+    reg     [BANK_AW*LANES-1:0] bank_addr;
+    reg     [  LANES*LANES-1:0] grant_matrix;
+    reg     [        LANES-1:0] load_grant;
+    reg                         bank_taken;
+    reg     [              1:0] start_row;
+    reg     [           CW-1:0] start_code;
+    integer                     b;
+    integer                     l;
+    always @(*) begin
+        start_row = start2_reg ? 2'd2 : (start1_reg ? 2'd1 : 2'd0);
+        start_code = fill_launch ? launch_code : code_reg;
+        grant_matrix = {LANES * LANES{1'b0}};
+        load_grant = {LANES{1'b0}};
+        bank_en = {LANES{1'b0}};
+        bank_we = {LANES{1'b0}};
+        bank_addr = {BANK_AW * LANES{1'b0}};
+        for (b = 0; b < LANES; b = b + 1) begin
+            bank_taken = 1'b0;
+            if (fill_launch || start1_reg || start2_reg) begin
+                bank_taken = 1'b1;
+                bank_addr[BANK_AW*b+:BANK_AW] = {start_code, start_row};
+            end
+            for (l = 0; l < LANES; l = l + 1) begin
+                if (!bank_taken && lane_request[l] && lane_slot[4*l+2+:2] == b[1:0]) begin
+                    bank_taken = 1'b1;
+                    grant_matrix[LANES*b+l] = 1'b1;
+                    bank_addr[BANK_AW*b+:BANK_AW] = {code_reg, lane_slot[4*l+:2]};
+                end
+            end
+            if (!bank_taken && chip_wr_valid && load_slot[3:2] == b[1:0]) begin
+                bank_taken = 1'b1;
+                load_grant[b] = 1'b1;
+                bank_we[b] = 1'b1;
+                bank_addr[BANK_AW*b+:BANK_AW] = {chip_wr_code, load_slot[1:0]};
+            end
+            bank_en[b] = bank_taken;
+        end
+    end
+
+    reg [  LANES-1:0] lane_grant_any;
+    reg [2*LANES-1:0] lane_grant_bank;
+    always @(*) begin
+        lane_grant_any  = {LANES{1'b0}};
+        lane_grant_bank = {2 * LANES{1'b0}};
+        for (l = 0; l < LANES; l = l + 1) begin
+            for (b = 0; b < LANES; b = b + 1) begin
+                if (grant_matrix[LANES*b+l]) begin
+                    lane_grant_any[l]       = 1'b1;
+                    lane_grant_bank[2*l+:2] = b[1:0];
+                end
+            end
+        end
+    end
+
+    assign lane_grant    = lane_grant_any;
+    assign chip_wr_ready = |load_grant;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lane_wait_reg <= {LANES{1'b0}};
+            lane_bank_reg <= {2 * LANES{1'b0}};
+        end else begin
+            lane_wait_reg <= lane_grant_any;
+            lane_bank_reg <= lane_grant_bank;
+        end
+    end
+
+    // CHIP MEMORY
+    genvar bank;
+    generate
+        for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
+            brq_ram_sp #(
+                .DEPTH(BANK_DEPTH),
+                .WIDTH(DW)
+            ) u_chip_ram (
+                .clk  (clk),
+                .en   (bank_en[bank]),
+                .we   (bank_we[bank]),
+                .addr (bank_addr[BANK_AW*bank+:BANK_AW]),
+                .wdata(chip_wr_data),
+                .rdata(bank_rdata[DW*bank+:DW])
+            );
+        end
+    endgenerate
+
+    // OUTPUT
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            out_valid_reg <= 1'b0;
+            out_first_reg <= 1'b0;
+            out_chips_reg <= {LANES{1'b0}};
+        end else begin
+            out_valid_reg <= active_reg;
+            out_first_reg <= start3_reg;
+            out_chips_reg <= active_reg ? lane_chip : {LANES{1'b0}};
+        end
+    end
+
+    assign m_fill_first = out_first_reg;
+    assign m_fill_valid = out_valid_reg;
+    assign m_fill_chips = out_chips_reg;
+
+endmodule
