@@ -1,0 +1,164 @@
+// Stream, read and result checks on the detection unit
+module brq_det_sva (
+    input logic clk,
+    input logic rst_n,
+
+    // FINAL PASS
+    input logic s_valid,
+    input logic s_first,
+    input logic s_last,
+
+    // READS
+    input logic rd_valid,
+    input logic rd_rsp_valid,
+
+    // JOB KILL
+    input logic       kill_valid,
+    input logic [2:0] kill_ctx,
+    input logic [1:0] kill_jobs,
+
+    // RESULTS
+    input logic        m_res_valid,
+    input logic        m_res_ready,
+    input logic [63:0] m_res_data,
+    input logic        m_res_last,
+    input logic [ 2:0] m_res_ctx,
+    input logic        m_res_job,
+    input logic [ 1:0] res_space,
+
+    // INTERNALS
+    input logic       event_valid,
+    input logic       back_idle,
+    input logic       event_start,
+    input logic       new_job,
+    input logic       area_free,
+    input logic       job_valid,
+    input logic [1:0] queue_valid
+);
+
+    localparam int SLOT = 512;
+    // Reads must reach the banks before the next slot can write the cell back, which the
+    // accumulator allows until 27 cycles after the last word of the pass.
+    localparam int READ_WINDOW = 27;
+    localparam int READS = 4;
+
+    default clocking cb @(posedge clk);
+    endclocking
+    default disable iff (!rst_n);
+
+    function automatic logic hits(input logic [2:0] ctx, input logic job);
+        return kill_valid && kill_ctx == ctx && kill_jobs[job];
+    endfunction
+
+    // STREAM
+    int words;
+    int since_last;
+    int reads;
+    int outstanding;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            words       <= 0;
+            since_last  <= 1 << 20;
+            reads       <= 0;
+            outstanding <= 0;
+        end else begin
+            if (s_valid) begin
+                words <= s_first ? 1 : words + 1;
+            end
+            if (s_valid && s_last) begin
+                since_last <= 0;
+                reads      <= 0;
+            end else begin
+                if (since_last < (1 << 20)) begin
+                    since_last <= since_last + 1;
+                end
+                if (rd_valid) begin
+                    reads <= reads + 1;
+                end
+            end
+            outstanding <= outstanding + int'(rd_valid) - int'(rd_rsp_valid);
+        end
+    end
+
+    a_pass_last :
+    assert property (s_valid && s_last |-> words == SLOT - 1 && !s_first)
+    else $error("final pass ended after %0d words", words + 1);
+
+    // READS
+    a_read_window :
+    assert property (rd_valid |-> since_last < READ_WINDOW)
+    else $error("read of the previous cell %0d cycles after the pass, too late", since_last);
+
+    a_read_count :
+    assert property (rd_valid |-> reads < READS)
+    else $error("more than four reads after one pass");
+
+    a_read_answered :
+    assert property (rd_rsp_valid |-> outstanding > 0)
+    else $error("read answer without a read");
+
+    // RESULTS
+    a_res_hold :
+    assert property (m_res_valid && !m_res_ready && !hits(
+        m_res_ctx, m_res_job
+    ) |=> m_res_valid && $stable(
+        {m_res_data, m_res_last, m_res_ctx, m_res_job}
+    ))
+    else $error("result word changed or withdrawn before it was taken");
+
+    a_res_space :
+    assert property (res_space <= 2'd2);
+
+    a_res_known :
+    assert property (m_res_valid |-> !$isunknown({m_res_data, m_res_last}));
+
+    // INTERNALS
+    a_event_idle :
+    assert property (event_valid |-> back_idle)
+    else $error("a cell event arrived while the previous one was still being decided");
+
+    a_area_free :
+    assert property (event_start && new_job |-> area_free)
+    else $error("no free result area for a new job");
+
+    a_queue_room :
+    assert property (job_valid |-> !(&queue_valid))
+    else $error("a finished job found both result buffers taken");
+
+    // COVERAGE
+    c_backpressure :
+    cover property (m_res_valid && !m_res_ready);
+    c_two_queued :
+    cover property (&queue_valid);
+    c_kill_in_pass :
+    cover property (s_valid && kill_valid);
+
+endmodule
+
+bind brq_det brq_det_sva u_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_valid     (s_valid),
+    .s_first     (s_first),
+    .s_last      (s_last),
+    .rd_valid    (rd_valid),
+    .rd_rsp_valid(rd_rsp_valid),
+    .kill_valid  (kill_valid),
+    .kill_ctx    (kill_ctx),
+    .kill_jobs   (kill_jobs),
+    .m_res_valid (m_res_valid),
+    .m_res_ready (m_res_ready),
+    .m_res_data  (m_res_data),
+    .m_res_last  (m_res_last),
+    .m_res_ctx   (m_res_ctx),
+    .m_res_job   (m_res_job),
+    .res_space   (res_space),
+    .event_valid (u_back.ev_valid),
+    .back_idle   (u_back.idle),
+    .event_start (u_back.start),
+    .new_job     (u_back.new_job),
+    .area_free   (u_back.alloc_ok),
+    .job_valid   (u_out.job_valid),
+    .queue_valid (u_out.queue_valid_reg)
+);

@@ -1,0 +1,212 @@
+// Stream, read and bank checks on the accumulator unit
+module brq_ncacc_sva (
+    input logic clk,
+    input logic rst_n,
+
+    // CORRELATION STREAM
+    input logic        s_first,
+    input logic        s_valid,
+    input logic [63:0] s_tag,
+
+    // JOB KILL
+    input logic       kill_valid,
+    input logic [2:0] kill_ctx,
+    input logic [1:0] kill_jobs,
+
+    // FINAL PASS
+    input logic        m_valid,
+    input logic        m_first,
+    input logic        m_last,
+    input logic [63:0] m_tag,
+
+    // DETECTION READS
+    input logic rd_valid,
+    input logic rd_rsp_valid,
+
+    // BLOCK DONE
+    input logic        blk_done_valid,
+    input logic [63:0] blk_done_tag,
+
+    // BANK ARBITRATION
+    input logic [1:0] access_valid,
+    input logic [3:0] access_bank,
+    input logic       det_valid,
+    input logic [1:0] det_bank,
+    input logic       det_parity,
+
+    // ROW CACHES, ONE PER ROW PARITY
+    input logic [ 5:0] pend,
+    input logic [23:0] age,
+    input logic [ 1:0] miss,
+    input logic [ 3:0] victim,
+    input logic [11:0] uses
+);
+
+    localparam int SLOT = 512;
+    localparam int LATENCY = 16;
+    localparam int READ_LATENCY = 3;
+    localparam int READ_MAX = 8;
+    localparam logic [1:0] KIND_BLOCK = 2'd1;
+    // A row load issued later than this many cycles after its allocation is too late for the
+    // first sample of the row.
+    localparam int LOAD_AGE_MAX = 8;
+
+    default clocking cb @(posedge clk);
+    endclocking
+    default disable iff (!rst_n);
+
+    function automatic logic hits(input logic [63:0] tag);
+        return kill_valid && kill_ctx == tag[4:2] && kill_jobs[tag[5]];
+    endfunction
+
+    // STREAM TIMING
+    // A slot lasts 512 cycles with valid high and no second first inside it.
+    int in_count;
+    int out_count;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            in_count  <= SLOT;
+            out_count <= SLOT;
+        end else begin
+            if (s_valid && s_first) begin
+                in_count <= 1;
+            end else if (in_count < SLOT) begin
+                in_count <= in_count + 1;
+            end
+            if (m_valid && m_first) begin
+                out_count <= 1;
+            end else if (out_count < SLOT) begin
+                out_count <= out_count + 1;
+            end
+        end
+    end
+
+    a_slot_valid :
+    assert property (in_count < SLOT |-> s_valid)
+    else $error("stream valid dropped inside a slot");
+
+    a_slot_first :
+    assert property (in_count < SLOT |-> !s_first)
+    else $error("slot started inside a slot");
+
+    // FINAL PASS
+    a_pass_first :
+    assert property (m_first |-> m_valid);
+
+    a_pass_last :
+    assert property (m_last |-> m_valid && out_count == SLOT - 1)
+    else $error("final pass ended after %0d words", out_count + 1);
+
+    a_pass_length :
+    assert property (m_valid && !m_first |-> out_count < SLOT)
+    else $error("final pass word outside a pass");
+
+    // A pass runs without a gap unless a kill of its job ends it.
+    a_pass_gap :
+    assert property (m_valid && !m_last |=> m_valid || $past(hits(m_tag)))
+    else $error("final pass broken without a kill");
+
+    a_pass_tag :
+    assert property (m_valid && !m_first |-> $stable(m_tag));
+
+    a_pass_after_kill :
+    assert property (m_valid && hits(m_tag) |=> !m_valid || m_first)
+    else $error("final pass continued after its job was killed");
+
+    // DETECTION READS
+    a_read_latency :
+    assert property (rd_valid |-> ##READ_LATENCY rd_rsp_valid)
+    else $error("detection read not answered in %0d cycles", READ_LATENCY);
+
+    a_read_response :
+    assert property (rd_rsp_valid |-> $past(rd_valid, READ_LATENCY))
+    else $error("detection response without a read");
+
+    initial assert (READ_LATENCY <= READ_MAX);
+
+    // BANKS
+    // A macro serves one access a cycle, so a detection read and a stream access never meet.
+    a_bank_single :
+    assert property (
+        !(det_valid && access_valid[det_parity] && access_bank[det_parity*2+:2] == det_bank))
+    else $error("a bank macro was asked for a detection read and a stream access at once");
+
+    a_bank_known :
+    assert property (!$isunknown({access_valid, det_valid}));
+
+    // ROW CACHES
+    function automatic logic late(input int parity);
+        logic result = 1'b0;
+        for (int way = 0; way < 3; way++) begin
+            result |= pend[parity*3+way] && age[(parity*3+way)*4+:4] > LOAD_AGE_MAX;
+        end
+        return result;
+    endfunction
+
+    function automatic logic busy(input int parity);
+        int way = victim[parity*2+:2];
+        return miss[parity] && uses[(parity*3+way)*2+:2] != 2'd0;
+    endfunction
+
+    a_load_deadline :
+    assert property (!late(0) && !late(1))
+    else $error("a row load missed its deadline, so the stream broke");
+
+    a_victim_idle :
+    assert property (!busy(0) && !busy(1))
+    else $error("a row was replaced while samples for it were in flight");
+
+    // BLOCK DONE
+    a_done_once :
+    assert property (
+        s_valid && s_first && s_tag[1:0] == KIND_BLOCK |->
+            ##(SLOT + LATENCY - 1) blk_done_valid && blk_done_tag == $past(
+        s_tag, SLOT + LATENCY - 1
+    ))
+    else $error("block slot without its block-done pulse");
+
+    a_done_block :
+    assert property (blk_done_valid |-> $past(
+        s_valid && s_first && s_tag[1:0] == KIND_BLOCK, SLOT + LATENCY - 1
+    ))
+    else $error("block-done pulse without a block slot");
+
+    // COVERAGE
+    c_read_in_pass :
+    cover property (rd_valid && m_valid);
+    c_kill_in_pass :
+    cover property (m_valid && hits(m_tag));
+    c_wrap :
+    cover property (s_valid && s_first && s_tag[41:31] == 11'd2047);
+
+endmodule
+
+bind brq_ncacc brq_ncacc_sva u_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_first       (s_first),
+    .s_valid       (s_valid),
+    .s_tag         (s_tag),
+    .kill_valid    (kill_valid),
+    .kill_ctx      (kill_ctx),
+    .kill_jobs     (kill_jobs),
+    .m_valid       (m_valid),
+    .m_first       (m_first),
+    .m_last        (m_last),
+    .m_tag         (m_tag),
+    .rd_valid      (rd_valid),
+    .rd_rsp_valid  (rd_rsp_valid),
+    .blk_done_valid(blk_done_valid),
+    .blk_done_tag  (blk_done_tag),
+    .access_valid  (u_banks.access_valid_reg),
+    .access_bank   (u_banks.access_bank_reg),
+    .det_valid     (u_banks.det_valid_reg),
+    .det_bank      (u_banks.det_bank_reg),
+    .det_parity    (u_banks.det_parity_reg),
+    .pend          ({g_rows[1].u_rows.pend, g_rows[0].u_rows.pend}),
+    .age           ({g_rows[1].u_rows.age, g_rows[0].u_rows.age}),
+    .miss          ({g_rows[1].u_rows.miss, g_rows[0].u_rows.miss}),
+    .victim        ({g_rows[1].u_rows.victim, g_rows[0].u_rows.victim}),
+    .uses          ({g_rows[1].u_rows.uses, g_rows[0].u_rows.uses})
+);

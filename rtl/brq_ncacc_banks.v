@@ -1,0 +1,158 @@
+// Accumulator banks with their port arbitration and the detection read path.
+`include "brq_defs.vh"
+
+module brq_ncacc_banks (
+    input wire clk,
+    input wire rst_n,
+
+    // ROW CACHE PORTS, ONE PER ROW PARITY
+    input  wire [                   1:0] op_valid,
+    input  wire [                   1:0] op_we,
+    input  wire [                   3:0] op_bank,
+    input  wire [                  15:0] op_addr,
+    output wire [                   1:0] op_grant,
+    input  wire [16*`BRQ_LANE_ACC_W-1:0] wb_data,
+    output wire [16*`BRQ_LANE_ACC_W-1:0] ld_data,
+
+    // DETECTION READS
+    input  wire                    rd_valid,
+    input  wire [ `BRQ_CELL_W-1:0] rd_cell,
+    input  wire [`BRQ_PHASE_W-1:0] rd_phase,
+    output wire                    rd_rsp_valid,
+    output wire [  `BRQ_ACC_W-1:0] rd_rsp_data
+);
+
+    localparam ACC_W = `BRQ_ACC_W;
+    localparam LANES = `BRQ_LANES;
+    localparam BANKS = 4;
+    localparam ROW_W = 8 * ACC_W;
+    localparam LINE_W = LANES * ROW_W;
+    localparam DEPTH = 256;
+
+    genvar bank;
+    genvar parity;
+    genvar quarter;
+
+    // ARBITRATION
+    // A detection read takes its macro, and the stream operation that wanted the same bank and
+    // parity waits a cycle.
+    wire [1:0] rd_bank = rd_cell[1:0];
+    wire       rd_parity = rd_phase[3];
+
+    assign op_grant[0] = op_valid[0] && !(rd_valid && !rd_parity && rd_bank == op_bank[1:0]);
+    assign op_grant[1] = op_valid[1] && !(rd_valid && rd_parity && rd_bank == op_bank[3:2]);
+
+    // REGISTERED ACCESSES
+    reg [ 1:0] access_valid_reg;
+    reg [ 1:0] access_we_reg;
+    reg [ 3:0] access_bank_reg;
+    reg [15:0] access_addr_reg;
+    reg [ 3:0] data_bank_reg;
+
+    reg        det_valid_reg;
+    reg [ 1:0] det_bank_reg;
+    reg        det_parity_reg;
+    reg [ 1:0] det_quarter_reg;
+    reg [ 7:0] det_addr_reg;
+    reg [ 2:0] det_entry_reg;
+
+    reg        det_data_valid_reg;
+    reg [ 4:0] det_data_macro_reg;
+    reg [ 2:0] det_data_entry_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            access_valid_reg   <= 2'b00;
+            det_valid_reg      <= 1'b0;
+            det_data_valid_reg <= 1'b0;
+        end else begin
+            access_valid_reg   <= op_grant;
+            det_valid_reg      <= rd_valid;
+            det_data_valid_reg <= det_valid_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        access_we_reg      <= op_we;
+        access_bank_reg    <= op_bank;
+        access_addr_reg    <= op_addr;
+        data_bank_reg      <= access_bank_reg;
+        det_bank_reg       <= rd_bank;
+        det_parity_reg     <= rd_parity;
+        det_quarter_reg    <= rd_phase[10:9];
+        det_addr_reg       <= {rd_cell[4:2], rd_phase[8:4]};
+        det_entry_reg      <= rd_phase[2:0];
+        det_data_macro_reg <= {det_bank_reg, det_parity_reg, det_quarter_reg};
+        det_data_entry_reg <= det_entry_reg;
+    end
+
+    // MACROS
+    // Macro index is {bank, parity, quarter}.
+    wire [32*ROW_W-1:0] macro_rdata;
+
+    generate
+        for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+            for (parity = 0; parity < 2; parity = parity + 1) begin : g_parity
+                for (quarter = 0; quarter < LANES; quarter = quarter + 1) begin : g_quarter
+                    localparam MACRO = bank * 8 + parity * 4 + quarter;
+                    localparam [1:0] BANK_ID = bank;
+                    localparam [0:0] PARITY_ID = parity;
+                    localparam [1:0] QUARTER_ID = quarter;
+
+                    wire det_hit = det_valid_reg && det_bank_reg == BANK_ID &&
+                        det_parity_reg == PARITY_ID && det_quarter_reg == QUARTER_ID;
+                    wire stream_hit = access_valid_reg[parity] &&
+                        access_bank_reg[parity*2+:2] == BANK_ID;
+                    wire en = det_hit || stream_hit;
+                    wire we = stream_hit && access_we_reg[parity];
+                    wire [7:0] addr = det_hit ? det_addr_reg : access_addr_reg[parity*8+:8];
+
+                    brq_ram_sp #(
+                        .DEPTH(DEPTH),
+                        .WIDTH(ROW_W)
+                    ) u_ram (
+                        .clk  (clk),
+                        .en   (en),
+                        .we   (we),
+                        .addr (addr),
+                        .wdata(wb_data[parity*LINE_W+quarter*ROW_W+:ROW_W]),
+                        .rdata(macro_rdata[MACRO*ROW_W+:ROW_W])
+                    );
+
+                end
+            end
+        end
+    endgenerate
+
+    // LOAD DATA
+    generate
+        for (parity = 0; parity < 2; parity = parity + 1) begin : g_load
+            localparam [0:0] PARITY_ID = parity;
+            wire [2:0] group = {data_bank_reg[parity*2+:2], PARITY_ID};
+
+            assign ld_data[parity*LINE_W+:LINE_W] = macro_rdata[group*LINE_W+:LINE_W];
+        end
+    endgenerate
+
+    // DETECTION RESPONSE
+    reg               rsp_valid_reg;
+    reg  [ ACC_W-1:0] rsp_data_reg;
+    wire [LINE_W-1:0] det_line = macro_rdata[det_data_macro_reg[4:2]*LINE_W+:LINE_W];
+    wire [ ROW_W-1:0] det_row = det_line[det_data_macro_reg[1:0]*ROW_W+:ROW_W];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rsp_valid_reg <= 1'b0;
+        end else begin
+            rsp_valid_reg <= det_data_valid_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        rsp_data_reg <= det_row[det_data_entry_reg*ACC_W+:ACC_W];
+    end
+
+    assign rd_rsp_valid = rsp_valid_reg;
+    assign rd_rsp_data  = rsp_data_reg;
+
+endmodule
