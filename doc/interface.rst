@@ -724,10 +724,11 @@ The chain takes one block per slot of 512 cycles. Each slot is granted to one
 context, as a block slot (one block of one cell) or a fill slot (one new spectrum).
 A slot in which no context is backlogged is idle.
 
-Quotas. Over the enabled contexts with weights ``w``, ``W = sum w`` and the quota of
-each is ``floor(256 w / W)`` plus one for the contexts with the largest remainders
+Quotas. Over the contexts that are enabled or still have an accepted job, with
+weights ``w``, ``W = sum w`` and the quota of each is ``floor(256 w / W)`` plus one for the contexts with the largest remainders
 ``(256 w) mod W``, ties to the lower context index, so that the quotas sum to 256.
-Quotas are recomputed when a context is enabled or disabled.
+Quotas are recomputed when that set changes. A context disabled while its job runs
+keeps its quota until its last accepted job ends, so that job always completes.
 
 Weighted deficit round robin. A context is backlogged while it has a slot that can be
 granted. A job that waits for spectrum cache entries is not backlogged. Each slot,

@@ -1,0 +1,203 @@
+// Protocol and invariant checks on the scheduler
+module brq_sched_sva #(
+    parameter SLOT_CYCLES = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // SLOT LAUNCH
+    input logic        launch_valid,
+    input logic [63:0] launch_tag,
+    input logic        kill_valid,
+    input logic [ 2:0] kill_ctx,
+    input logic        fold_blk_discard,
+
+    // HANDSHAKES
+    input logic        chk_req_valid,
+    input logic        chk_req_ready,
+    input logic [ 2:0] chk_req_ctx,
+    input logic [15:0] chk_req_epoch,
+    input logic [ 7:0] chk_req_len,
+    input logic        res_req_valid,
+    input logic        res_req_ready,
+    input logic [ 3:0] res_req_jid,
+    input logic        fold_cmd_valid,
+    input logic        fold_cmd_ready,
+    input logic [63:0] fold_cmd_tag,
+    input logic        desc_rd_req_valid,
+    input logic        desc_rd_req_ready,
+    input logic [31:0] desc_rd_req_addr,
+    input logic [ 3:0] desc_rd_req_len,
+    input logic        wr_req_valid,
+    input logic        wr_req_ready,
+    input logic [31:0] wr_req_addr,
+    input logic [ 3:0] wr_req_len,
+    input logic        wr_data_valid,
+    input logic        wr_data_ready,
+    input logic [63:0] wr_data,
+    input logic        wr_data_last,
+
+    // QUOTAS
+    input logic [71:0] quota,
+    input logic [ 7:0] quota_members
+);
+
+    // SLOT CLOCK
+    int unsigned since_reset;
+    int unsigned since_launch;
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset  <= 0;
+            since_launch <= 0;
+        end else begin
+            if (since_reset < SLOT_CYCLES + 1) since_reset <= since_reset + 1;
+            since_launch <= launch_valid ? 1 : since_launch + 1;
+        end
+    end
+
+    a_first_launch :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        (since_reset == SLOT_CYCLES) |-> launch_valid);
+    a_launch_period :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        launch_valid |-> (since_reset == SLOT_CYCLES) || (since_launch == SLOT_CYCLES));
+    a_no_early_launch :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        (since_reset < SLOT_CYCLES) |-> !launch_valid);
+
+    // KILLS STAY CLEAR OF LAUNCHES AND DISCARDS
+    a_kill_not_launch :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) kill_valid |-> !launch_valid);
+    a_kill_not_discard :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) kill_valid |-> !fold_blk_discard);
+
+    // HANDSHAKE STABILITY
+    a_chk_stable :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        chk_req_valid && !chk_req_ready |=> chk_req_valid && $stable({chk_req_ctx, chk_req_epoch, chk_req_len}));
+    a_res_stable :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        res_req_valid && !res_req_ready |=> res_req_valid && $stable(res_req_jid));
+    a_desc_stable :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        desc_rd_req_valid && !desc_rd_req_ready
+        |=> desc_rd_req_valid && $stable({desc_rd_req_addr, desc_rd_req_len}));
+    a_wr_req_stable :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable({wr_req_addr, wr_req_len}));
+    a_wr_data_stable :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable({wr_data, wr_data_last}));
+
+    // A fold command may only be withdrawn by the kill of its own context
+    a_fold_cmd_stable :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        fold_cmd_valid && !fold_cmd_ready
+        |=> (fold_cmd_valid && $stable(fold_cmd_tag))
+            || (kill_valid && kill_ctx == $past(fold_cmd_tag[4:2])));
+
+    // BURSTS
+    a_wr_page :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        wr_req_valid |-> ({1'b0, wr_req_addr[11:3]} + {6'd0, wr_req_len}) < 10'd512);
+    a_desc_page :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        desc_rd_req_valid |-> ({1'b0, desc_rd_req_addr[11:3]} + {6'd0, desc_rd_req_len}) < 10'd512);
+
+    // QUOTAS SUM TO THE FRAME
+    logic [11:0] quota_sum;
+    always_comb begin
+        quota_sum = 0;
+        for (int c = 0; c < 8; c++) quota_sum += quota_members[c] ? quota[9*c+:9] : 12'd0;
+    end
+    a_quota_sum :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        (quota_members != 8'd0) |-> (quota_sum == 12'd256));
+    for (genvar c = 0; c < 8; c++) begin : g_quota
+        a_quota_positive :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+            quota_members[c] |-> (quota[9*c+:9] != 9'd0));
+    end
+
+endmodule
+
+// Record accounting of one context
+module brq_sched_ctx_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] occ,
+    input logic [1:0] fin,
+    input logic [1:0] norec,
+    input logic       rec_ptr,
+    input logic       rec_done,
+    input logic       fetch_err,
+    input logic       fetch_job
+);
+
+    // A record is written only for the oldest job, once its fields are final
+    a_record_ready :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        rec_done |-> occ[rec_ptr] && fin[rec_ptr] && !norec[rec_ptr]);
+
+    // Every job slot is freed by its one record, a silent end after a context error, or a fetch error
+    for (genvar j = 0; j < 2; j++) begin : g_job
+        a_freed_once :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+            occ[j] && !$past(occ[j]) |-> !fin[j] && !norec[j]);
+        a_freed_by_record :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+            $past(occ[j]) && !occ[j]
+            |-> $past(rec_done && rec_ptr == j) || $past(norec[j] && rec_ptr == j)
+                || $past(fetch_err && fetch_job == j));
+    end
+
+endmodule
+
+bind brq_sched brq_sched_sva #(
+    .SLOT_CYCLES(SLOT_CYCLES)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .launch_valid(launch_valid),
+    .launch_tag(launch_tag),
+    .kill_valid(kill_valid),
+    .kill_ctx(kill_ctx),
+    .fold_blk_discard(fold_blk_discard),
+    .chk_req_valid(chk_req_valid),
+    .chk_req_ready(chk_req_ready),
+    .chk_req_ctx(chk_req_ctx),
+    .chk_req_epoch(chk_req_epoch),
+    .chk_req_len(chk_req_len),
+    .res_req_valid(res_req_valid),
+    .res_req_ready(res_req_ready),
+    .res_req_jid({res_req_ctx, res_req_job}),
+    .fold_cmd_valid(fold_cmd_valid),
+    .fold_cmd_ready(fold_cmd_ready),
+    .fold_cmd_tag(fold_cmd_tag),
+    .desc_rd_req_valid(desc_rd_req_valid),
+    .desc_rd_req_ready(desc_rd_req_ready),
+    .desc_rd_req_addr(desc_rd_req_addr),
+    .desc_rd_req_len(desc_rd_req_len),
+    .wr_req_valid(wr_req_valid),
+    .wr_req_ready(wr_req_ready),
+    .wr_req_addr(wr_req_addr),
+    .wr_req_len(wr_req_len),
+    .wr_data_valid(wr_data_valid),
+    .wr_data_ready(wr_data_ready),
+    .wr_data(wr_data),
+    .wr_data_last(wr_data_last),
+    .quota(quota),
+    .quota_members(quota_members)
+);
+
+bind brq_sched_ctx brq_sched_ctx_sva u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .occ(occ_reg),
+    .fin(fin_reg),
+    .norec(norec_reg),
+    .rec_ptr(rec_ptr_reg),
+    .rec_done(here_rec),
+    .fetch_err(here_ferr),
+    .fetch_job(fetch_job_reg)
+);

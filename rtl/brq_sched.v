@@ -1,0 +1,651 @@
+// Job scheduler: descriptors, validation, reservation, arbitration, launch, abort and records
+`include "brq_defs.vh"
+
+module brq_sched #(
+    parameter CD_BUILD = 0,
+    parameter SLOT_CYCLES = `BRQ_SLOT_CYCLES
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CONTEXT CONFIGURATION
+    input wire [                `BRQ_NCTX-1:0] ctx_enable,
+    input wire [                `BRQ_NCTX-1:0] ctx_drain,
+    input wire [                `BRQ_NCTX-1:0] ctx_abort,
+    input wire [  `BRQ_NCTX*`BRQ_WEIGHT_W-1:0] ctx_weight,
+    input wire [    `BRQ_NCTX*`BRQ_CELL_W-1:0] ctx_region_first,
+    input wire [`BRQ_NCTX*(`BRQ_CELL_W+1)-1:0] ctx_region_count,
+    input wire [    `BRQ_NCTX*`BRQ_AXI_AW-1:0] dring_base,
+    input wire [              `BRQ_NCTX*4-1:0] dring_log2,
+    input wire [             `BRQ_NCTX*16-1:0] dring_head,
+    input wire [    `BRQ_NCTX*`BRQ_AXI_AW-1:0] rring_base,
+    input wire [              `BRQ_NCTX*4-1:0] rring_log2,
+    input wire [             `BRQ_NCTX*16-1:0] rring_tail,
+
+    // CONTEXT STATUS
+    output wire [   `BRQ_NCTX-1:0] ctx_busy,
+    output wire [   `BRQ_NCTX-1:0] ctx_error,
+    output wire [   `BRQ_NCTX-1:0] ctx_aborting,
+    output wire [ `BRQ_NCTX*4-1:0] ctx_jobs,
+    output wire [`BRQ_NCTX*16-1:0] dring_tail,
+    output wire [`BRQ_NCTX*16-1:0] rring_head,
+    output wire [`BRQ_NCTX*17-1:0] err_info,
+    output wire [   `BRQ_NCTX-1:0] ev_record,
+    output wire [   `BRQ_NCTX-1:0] ev_ctx_error,
+
+    // SPAN CHECK
+    output wire                      chk_req_valid,
+    input  wire                      chk_req_ready,
+    output wire [    `BRQ_CTX_W-1:0] chk_req_ctx,
+    output wire [  `BRQ_EPOCH_W-1:0] chk_req_epoch,
+    output wire [`BRQ_WIN_LEN_W-1:0] chk_req_len,
+    input  wire                      chk_rsp_valid,
+    input  wire                      chk_rsp_window_ok,
+    input  wire                      chk_rsp_capture_ok,
+
+    // CODE STATE
+    input  wire [    `BRQ_NCODE-1:0] code_loaded,
+    output wire [    `BRQ_NCODE-1:0] code_in_use,
+    output wire                      sgn_chk_valid,
+    output wire [   `BRQ_CODE_W-1:0] sgn_chk_code,
+    output wire [  `BRQ_EPOCH_W-1:0] sgn_chk_epoch,
+    output wire [`BRQ_WIN_LEN_W-1:0] sgn_chk_len,
+    input  wire                      sgn_chk_rsp_valid,
+    input  wire                      sgn_chk_ok,
+
+    // SPECTRUM RESERVATION
+    output wire                              res_req_valid,
+    input  wire                              res_req_ready,
+    output wire [            `BRQ_CTX_W-1:0] res_req_ctx,
+    output wire                              res_req_job,
+    output wire [              `BRQ_SAT_W:0] res_req_nsat,
+    output wire [ `BRQ_NSAT*`BRQ_CODE_W-1:0] res_req_codes,
+    output wire [ `BRQ_NSAT*`BRQ_RATE_W-1:0] res_req_rates,
+    input  wire                              res_rsp_valid,
+    input  wire                              res_rsp_ok,
+    input  wire [`BRQ_NSAT*`BRQ_ENTRY_W-1:0] res_rsp_entries,
+    input  wire [           `BRQ_NENTRY-1:0] entry_valid,
+    input  wire [           `BRQ_NENTRY-1:0] entry_fillable,
+    output wire                              fill_grant_valid,
+    output wire [          `BRQ_ENTRY_W-1:0] fill_grant_entry,
+    output reg                               rel_sched_valid,
+    output reg  [            `BRQ_CTX_W-1:0] rel_sched_ctx,
+    output reg                               rel_sched_job,
+
+    // FOLD
+    output wire                    fold_cmd_valid,
+    input  wire                    fold_cmd_ready,
+    output wire [  `BRQ_TAG_W-1:0] fold_cmd_tag,
+    output wire [`BRQ_EPOCH_W-1:0] fold_cmd_epoch,
+    output wire [ `BRQ_SPAN_W-1:0] fold_cmd_span,
+    output wire [  `BRQ_FCW_W-1:0] fold_cmd_fcw,
+    output wire                    fold_cmd_sign_en,
+    output wire [ `BRQ_CODE_W-1:0] fold_cmd_code,
+    input  wire                    fold_blk_ready,
+    input  wire                    fold_blk_err,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the bound checker compares fold's head tag with the launch queue
+    input  wire [  `BRQ_TAG_W-1:0] fold_blk_tag,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire                    fold_blk_discard,
+
+    // SLOT LAUNCH
+    output wire                   launch_valid,
+    output wire [ `BRQ_TAG_W-1:0] launch_tag,
+    output wire [`BRQ_CODE_W-1:0] launch_code,
+    output wire [`BRQ_RATE_W-1:0] launch_rate,
+
+    // JOB KILL AND BLOCK COMPLETION
+    output wire                  kill_valid,
+    output wire [`BRQ_CTX_W-1:0] kill_ctx,
+    output wire [           1:0] kill_jobs,
+    input  wire                  blk_done_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Completion needs only the kind, context, job and last-block fields
+    input  wire [`BRQ_TAG_W-1:0] blk_done_tag,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // RESULTS
+    input  wire                   res_valid,
+    output wire                   res_ready,
+    input  wire [`BRQ_AXI_DW-1:0] res_data,
+    input  wire                   res_last,
+    input  wire [ `BRQ_CTX_W-1:0] res_ctx,
+    input  wire                   res_job,
+    input  wire [            1:0] res_space,
+
+    // DESCRIPTOR READS
+    output wire                   desc_rd_req_valid,
+    input  wire                   desc_rd_req_ready,
+    output wire [`BRQ_AXI_AW-1:0] desc_rd_req_addr,
+    output wire [            3:0] desc_rd_req_len,
+    input  wire                   desc_rd_valid,
+    output wire                   desc_rd_ready,
+    input  wire [`BRQ_AXI_DW-1:0] desc_rd_data,
+    input  wire                   desc_rd_last,
+    input  wire                   desc_rd_err,
+
+    // RESULT AND RECORD WRITES
+    output wire                   wr_req_valid,
+    input  wire                   wr_req_ready,
+    output wire [`BRQ_AXI_AW-1:0] wr_req_addr,
+    output wire [            3:0] wr_req_len,
+    output wire                   wr_data_valid,
+    input  wire                   wr_data_ready,
+    output wire [`BRQ_AXI_DW-1:0] wr_data,
+    output wire                   wr_data_last,
+    input  wire                   wr_done_valid,
+    input  wire                   wr_done_err
+);
+
+    localparam NCTX = `BRQ_NCTX;
+    localparam CW = `BRQ_CTX_W;
+    localparam JW = CW + 1;
+    localparam NJOB = 2 * NCTX;
+
+    // FETCH EVENTS
+    wire [NCTX-1:0] fetch_want;
+    wire [NCTX-1:0] alloc_job;
+    wire alloc_valid;
+    wire [CW-1:0] fetch_ctx;
+    wire fetch_job;
+    wire head_valid;
+    wire head_index;
+    wire word_valid;
+    wire [5:0] word_index;
+    wire [`BRQ_AXI_DW-1:0] word_data;
+    wire fetch_done_valid;
+    wire fetch_err_valid;
+    wire check_busy;
+
+    // VALIDATION EVENTS
+    wire val_valid;
+    wire [CW-1:0] val_ctx;
+    wire val_job;
+    wire val_ok;
+    wire [3:0] val_cause;
+    wire [`BRQ_NCODE-1:0] val_codes;
+    wire [3:0] val_nclog;
+
+    // RESERVATION EVENTS
+    wire rsv_ok_valid;
+    wire [JW-1:0] rsv_ok_jid;
+    wire rsv_busy_valid;
+    wire [JW-1:0] rsv_busy_jid;
+    wire [NJOB*`BRQ_NSAT*`BRQ_ENTRY_W-1:0] job_entries;
+    wire [NJOB*`BRQ_NENTRY-1:0] job_entry_mask;
+
+    // GRANT AND LAUNCH EVENTS
+    wire gnt_last_valid;
+    wire [JW-1:0] gnt_last_jid;
+    wire kill_next;
+    wire [CW-1:0] kill_next_ctx;
+    wire push_valid;
+    wire [`BRQ_TAG_W-1:0] push_tag;
+    wire [`BRQ_CODE_W-1:0] push_code;
+    wire [`BRQ_RATE_W-1:0] push_rate;
+    wire queue_space;
+    wire kill_block;
+    wire launch_blk_valid;
+    wire [JW-1:0] launch_blk_jid;
+    wire launch_blk_last;
+    wire fail_valid;
+    wire [JW-1:0] fail_jid;
+    wire [NJOB-1:0] job_queued;
+    wire [NCTX-1:0] ctx_queued;
+    wire [NCTX*9-1:0] quota;
+    wire [NCTX-1:0] quota_members;
+
+    // WRITER EVENTS
+    wire commit_valid;
+    wire [JW-1:0] commit_jid;
+    wire handoff_valid;
+    wire [JW-1:0] handoff_jid;
+    wire result_valid;
+    wire [JW-1:0] result_jid;
+    wire result_err;
+    wire record_valid;
+    wire [CW-1:0] record_ctx;
+    wire record_err;
+
+    // CONTEXT OUTPUTS
+    wire [NJOB*`BRQ_EPOCH_W-1:0] job_epoch;
+    wire [NJOB*`BRQ_SPAN_W-1:0] job_span;
+    wire [NJOB*`BRQ_NC_W-1:0] job_nc;
+    wire [NJOB*6-1:0] job_ncell;
+    wire [NJOB*5-1:0] job_nsat;
+    wire [NJOB-1:0] job_sign;
+    wire [NJOB*`BRQ_THR_W-1:0] job_thr;
+    wire [NJOB*4-1:0] job_nclog;
+    wire [NJOB*32-1:0] job_resaddr;
+    wire [NJOB-1:0] job_dead;
+    wire [NJOB-1:0] job_last;
+    wire [NCTX-1:0] gnt_job;
+    wire [NCTX-1:0] gnt_active;
+    wire [NCTX-1:0] kill_req;
+    wire [2*NCTX-1:0] kill_mask;
+    wire [NCTX-1:0] rel_req;
+    wire [NCTX-1:0] rel_job;
+    wire [NCTX-1:0] rec_req;
+    wire [NCTX*`BRQ_AXI_DW-1:0] rec_word0;
+    wire [NCTX*16-1:0] rec_index;
+    wire [NCTX*`BRQ_NCODE-1:0] codes_used;
+    reg [NCTX-1:0] rel_ack;
+
+    // STORE PORTS
+    wire st_a_valid;
+    wire [9:0] st_a_addr;
+    wire st_b_valid;
+    wire [9:0] st_b_addr;
+    wire st_b_ready;
+    wire st_w_valid;
+    wire [9:0] st_w_addr;
+    wire [`BRQ_AXI_DW-1:0] st_w_data;
+    wire st_w_ready;
+    wire [`BRQ_AXI_DW-1:0] st_rdata;
+
+    wire blk_done_block = blk_done_valid & (blk_done_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
+    wire [JW-1:0] blk_done_jid = {blk_done_tag[`BRQ_TAG_CTX], blk_done_tag[`BRQ_TAG_JOB]};
+
+    // CONTEXT TRACKERS
+    genvar c;
+    generate
+        for (c = 0; c < NCTX; c = c + 1) begin : g_ctx
+            brq_sched_ctx #(
+                .CTX(c)
+            ) u_ctx (
+                .clk(clk),
+                .rst_n(rst_n),
+                .enable(ctx_enable[c]),
+                .drain(ctx_drain[c]),
+                .abort(ctx_abort[c]),
+                .dring_head(dring_head[c*16+:16]),
+                .rring_log2(rring_log2[c*4+:4]),
+                .rring_tail(rring_tail[c*16+:16]),
+                .fetch_want(fetch_want[c]),
+                .alloc_job(alloc_job[c]),
+                .alloc_valid(alloc_valid),
+                .alloc_ctx(fetch_ctx),
+                .word_valid(head_valid),
+                .word_index(head_index),
+                .word_data(word_data),
+                .fetch_done_valid(fetch_done_valid),
+                .fetch_err_valid(fetch_err_valid),
+                .fetch_ctx(fetch_ctx),
+                .val_valid(val_valid),
+                .val_ctx(val_ctx),
+                .val_job(val_job),
+                .val_ok(val_ok),
+                .val_cause(val_cause),
+                .val_codes(val_codes),
+                .val_nclog(val_nclog),
+                .rsv_ok_valid(rsv_ok_valid),
+                .rsv_ok_jid(rsv_ok_jid),
+                .rsv_busy_valid(rsv_busy_valid),
+                .rsv_busy_jid(rsv_busy_jid),
+                .gnt_last_valid(gnt_last_valid),
+                .gnt_last_jid(gnt_last_jid),
+                .kill_valid(kill_valid),
+                .kill_ctx(kill_ctx),
+                .kill_jobs(kill_jobs),
+                .launch_blk_valid(launch_blk_valid),
+                .launch_blk_jid(launch_blk_jid),
+                .launch_blk_last(launch_blk_last),
+                .fail_valid(fail_valid),
+                .fail_jid(fail_jid),
+                .job_queued(job_queued[2*c+:2]),
+                .ctx_queued(ctx_queued[c]),
+                .done_valid(blk_done_block),
+                .done_jid(blk_done_jid),
+                .commit_valid(commit_valid),
+                .commit_jid(commit_jid),
+                .commit_fields({
+                    res_data[`BRQ_R0_NSAT], res_data[`BRQ_R0_AEXP], res_data[`BRQ_R0_SAT]
+                }),
+                .handoff_valid(handoff_valid),
+                .handoff_jid(handoff_jid),
+                .result_valid(result_valid),
+                .result_jid(result_jid),
+                .result_err(result_err),
+                .record_valid(record_valid),
+                .record_ctx(record_ctx),
+                .record_err(record_err),
+                .rel_ack(rel_ack[c]),
+                .job_epoch(job_epoch[c*2*`BRQ_EPOCH_W+:2*`BRQ_EPOCH_W]),
+                .job_span(job_span[c*2*`BRQ_SPAN_W+:2*`BRQ_SPAN_W]),
+                .job_nc(job_nc[c*2*`BRQ_NC_W+:2*`BRQ_NC_W]),
+                .job_ncell(job_ncell[c*12+:12]),
+                .job_nsat(job_nsat[c*10+:10]),
+                .job_sign(job_sign[c*2+:2]),
+                .job_thr(job_thr[c*2*`BRQ_THR_W+:2*`BRQ_THR_W]),
+                .job_nclog(job_nclog[c*8+:8]),
+                .job_resaddr(job_resaddr[c*64+:64]),
+                .job_dead(job_dead[c*2+:2]),
+                .job_last_out(job_last[c*2+:2]),
+                .gnt_job(gnt_job[c]),
+                .gnt_active(gnt_active[c]),
+                .kill_req(kill_req[c]),
+                .kill_mask(kill_mask[c*2+:2]),
+                .rel_req(rel_req[c]),
+                .rel_job(rel_job[c]),
+                .rec_req(rec_req[c]),
+                .rec_word0(rec_word0[c*`BRQ_AXI_DW+:`BRQ_AXI_DW]),
+                .rec_index(rec_index[c*16+:16]),
+                .codes_used(codes_used[c*`BRQ_NCODE+:`BRQ_NCODE]),
+                .busy(ctx_busy[c]),
+                .error(ctx_error[c]),
+                .aborting(ctx_aborting[c]),
+                .jobs(ctx_jobs[c*4+:4]),
+                .dring_tail(dring_tail[c*16+:16]),
+                .rring_head(rring_head[c*16+:16]),
+                .err_info(err_info[c*17+:17]),
+                .ev_record(ev_record[c]),
+                .ev_error(ev_ctx_error[c])
+            );
+        end
+    endgenerate
+
+    // CODES IN USE
+    reg [`BRQ_NCODE-1:0] in_use;
+    integer i;
+    always @(*) begin
+        in_use = {`BRQ_NCODE{1'b0}};
+        for (i = 0; i < NCTX; i = i + 1) begin
+            in_use = in_use | codes_used[i*`BRQ_NCODE+:`BRQ_NCODE];
+        end
+    end
+    assign code_in_use = in_use;
+
+    // RELEASES, ONE PER CYCLE
+    reg [CW-1:0] rel_pick;
+    always @(*) begin
+        rel_pick = {CW{1'b0}};
+        rel_ack  = {NCTX{1'b0}};
+        for (i = NCTX - 1; i >= 0; i = i - 1) begin
+            if (rel_req[i]) begin
+                rel_pick = i[CW-1:0];
+            end
+        end
+        rel_ack[rel_pick] = |rel_req;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rel_sched_valid <= 1'b0;
+            rel_sched_ctx   <= {CW{1'b0}};
+            rel_sched_job   <= 1'b0;
+        end else begin
+            rel_sched_valid <= |rel_req;
+            rel_sched_ctx   <= rel_pick;
+            rel_sched_job   <= rel_job[rel_pick];
+        end
+    end
+
+    // FETCH
+    brq_sched_fetch u_fetch (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .fetch_want       (fetch_want),
+        .alloc_job        (alloc_job),
+        .dring_base       (dring_base),
+        .dring_log2       (dring_log2),
+        .dring_tail       (dring_tail),
+        .check_busy       (check_busy),
+        .alloc_valid      (alloc_valid),
+        .fetch_ctx        (fetch_ctx),
+        .fetch_job        (fetch_job),
+        .head_valid       (head_valid),
+        .head_index       (head_index),
+        .word_valid       (word_valid),
+        .word_index       (word_index),
+        .word_data        (word_data),
+        .fetch_done_valid (fetch_done_valid),
+        .fetch_err_valid  (fetch_err_valid),
+        .st_valid         (st_w_valid),
+        .st_addr          (st_w_addr),
+        .st_data          (st_w_data),
+        .st_ready         (st_w_ready),
+        .desc_rd_req_valid(desc_rd_req_valid),
+        .desc_rd_req_ready(desc_rd_req_ready),
+        .desc_rd_req_addr (desc_rd_req_addr),
+        .desc_rd_req_len  (desc_rd_req_len),
+        .desc_rd_valid    (desc_rd_valid),
+        .desc_rd_ready    (desc_rd_ready),
+        .desc_rd_data     (desc_rd_data),
+        .desc_rd_last     (desc_rd_last),
+        .desc_rd_err      (desc_rd_err)
+    );
+
+    // VALIDATION
+    brq_sched_check #(
+        .CD_BUILD(CD_BUILD)
+    ) u_check (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .region_first      (ctx_region_first),
+        .region_count      (ctx_region_count),
+        .alloc_valid       (alloc_valid),
+        .fetch_ctx         (fetch_ctx),
+        .fetch_job         (fetch_job),
+        .word_valid        (word_valid),
+        .word_index        (word_index),
+        .word_data         (word_data),
+        .fetch_done_valid  (fetch_done_valid),
+        .fetch_err_valid   (fetch_err_valid),
+        .chk_req_valid     (chk_req_valid),
+        .chk_req_ready     (chk_req_ready),
+        .chk_req_ctx       (chk_req_ctx),
+        .chk_req_epoch     (chk_req_epoch),
+        .chk_req_len       (chk_req_len),
+        .chk_rsp_valid     (chk_rsp_valid),
+        .chk_rsp_window_ok (chk_rsp_window_ok),
+        .chk_rsp_capture_ok(chk_rsp_capture_ok),
+        .code_loaded       (code_loaded),
+        .sgn_chk_valid     (sgn_chk_valid),
+        .sgn_chk_code      (sgn_chk_code),
+        .sgn_chk_epoch     (sgn_chk_epoch),
+        .sgn_chk_len       (sgn_chk_len),
+        .sgn_chk_rsp_valid (sgn_chk_rsp_valid),
+        .sgn_chk_ok        (sgn_chk_ok),
+        .busy              (check_busy),
+        .val_valid         (val_valid),
+        .val_ctx           (val_ctx),
+        .val_job           (val_job),
+        .val_ok            (val_ok),
+        .val_cause         (val_cause),
+        .val_codes         (val_codes),
+        .val_nclog         (val_nclog)
+    );
+
+    // DESCRIPTOR STORE
+    brq_sched_store u_store (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .a_valid(st_a_valid),
+        .a_addr (st_a_addr),
+        .b_valid(st_b_valid),
+        .b_addr (st_b_addr),
+        .b_ready(st_b_ready),
+        .w_valid(st_w_valid),
+        .w_addr (st_w_addr),
+        .w_data (st_w_data),
+        .w_ready(st_w_ready),
+        .rdata  (st_rdata)
+    );
+
+    // RESERVATION
+    brq_sched_resv u_resv (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .val_valid      (val_valid),
+        .val_ok         (val_ok),
+        .val_ctx        (val_ctx),
+        .val_job        (val_job),
+        .job_nsat       (job_nsat),
+        .kill_valid     (kill_valid),
+        .kill_ctx       (kill_ctx),
+        .kill_jobs      (kill_jobs),
+        .done_last      (blk_done_block & blk_done_tag[`BRQ_TAG_JLAST]),
+        .rel_sched_valid(rel_sched_valid),
+        .st_valid       (st_b_valid),
+        .st_addr        (st_b_addr),
+        .st_ready       (st_b_ready),
+        .st_rdata       (st_rdata),
+        .res_req_valid  (res_req_valid),
+        .res_req_ready  (res_req_ready),
+        .res_req_ctx    (res_req_ctx),
+        .res_req_job    (res_req_job),
+        .res_req_nsat   (res_req_nsat),
+        .res_req_codes  (res_req_codes),
+        .res_req_rates  (res_req_rates),
+        .res_rsp_valid  (res_rsp_valid),
+        .res_rsp_ok     (res_rsp_ok),
+        .res_rsp_entries(res_rsp_entries),
+        .rsv_ok_valid   (rsv_ok_valid),
+        .rsv_ok_jid     (rsv_ok_jid),
+        .busy_valid     (rsv_busy_valid),
+        .busy_jid       (rsv_busy_jid),
+        .job_entries    (job_entries),
+        .job_entry_mask (job_entry_mask)
+    );
+
+    // QUOTAS
+    // Contexts that were disabled with accepted jobs keep a quota until those jobs end.
+    brq_sched_quota u_quota (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .members      (ctx_enable | ctx_busy),
+        .weights      (ctx_weight),
+        .quota        (quota),
+        .quota_members(quota_members)
+    );
+
+    // GRANTS
+    brq_sched_grant u_grant (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .gnt_active      (gnt_active),
+        .gnt_job         (gnt_job),
+        .kill_req        (kill_req),
+        .kill_mask       (kill_mask),
+        .job_epoch       (job_epoch),
+        .job_span        (job_span),
+        .job_nc          (job_nc),
+        .job_ncell       (job_ncell),
+        .job_nsat        (job_nsat),
+        .job_sign        (job_sign),
+        .job_thr         (job_thr),
+        .job_nclog       (job_nclog),
+        .job_entries     (job_entries),
+        .job_entry_mask  (job_entry_mask),
+        .quota           (quota),
+        .quota_members   (quota_members),
+        .entry_valid     (entry_valid),
+        .entry_fillable  (entry_fillable),
+        .queue_space     (queue_space),
+        .kill_block      (kill_block),
+        .st_valid        (st_a_valid),
+        .st_addr         (st_a_addr),
+        .st_rdata        (st_rdata),
+        .push_valid      (push_valid),
+        .push_tag        (push_tag),
+        .push_code       (push_code),
+        .push_rate       (push_rate),
+        .fold_cmd_valid  (fold_cmd_valid),
+        .fold_cmd_ready  (fold_cmd_ready),
+        .fold_cmd_tag    (fold_cmd_tag),
+        .fold_cmd_epoch  (fold_cmd_epoch),
+        .fold_cmd_span   (fold_cmd_span),
+        .fold_cmd_fcw    (fold_cmd_fcw),
+        .fold_cmd_sign_en(fold_cmd_sign_en),
+        .fold_cmd_code   (fold_cmd_code),
+        .fill_grant_valid(fill_grant_valid),
+        .fill_grant_entry(fill_grant_entry),
+        .gnt_last_valid  (gnt_last_valid),
+        .gnt_last_jid    (gnt_last_jid),
+        .kill_next       (kill_next),
+        .kill_next_ctx   (kill_next_ctx),
+        .kill_valid      (kill_valid),
+        .kill_ctx        (kill_ctx),
+        .kill_jobs       (kill_jobs)
+    );
+
+    // LAUNCH
+    brq_sched_launch #(
+        .SLOT_CYCLES(SLOT_CYCLES)
+    ) u_launch (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .push_valid      (push_valid),
+        .push_tag        (push_tag),
+        .push_code       (push_code),
+        .push_rate       (push_rate),
+        .queue_space     (queue_space),
+        .kill_next       (kill_next),
+        .kill_valid      (kill_valid),
+        .kill_ctx        (kill_ctx),
+        .kill_block      (kill_block),
+        .job_dead        (job_dead),
+        .job_last        (job_last),
+        .res_space       (res_space),
+        .fold_blk_ready  (fold_blk_ready),
+        .fold_blk_err    (fold_blk_err),
+        .fold_blk_discard(fold_blk_discard),
+        .launch_valid    (launch_valid),
+        .launch_tag      (launch_tag),
+        .launch_code     (launch_code),
+        .launch_rate     (launch_rate),
+        .launch_blk_valid(launch_blk_valid),
+        .launch_blk_jid  (launch_blk_jid),
+        .launch_blk_last (launch_blk_last),
+        .fail_valid      (fail_valid),
+        .fail_jid        (fail_jid),
+        .job_queued      (job_queued),
+        .ctx_queued      (ctx_queued)
+    );
+
+    // RESULTS AND RECORDS
+    brq_sched_write u_write (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .rec_req      (rec_req),
+        .rec_word0    (rec_word0),
+        .rec_index    (rec_index),
+        .rring_base   (rring_base),
+        .rring_log2   (rring_log2),
+        .rring_head   (rring_head),
+        .res_valid    (res_valid),
+        .res_ready    (res_ready),
+        .res_data     (res_data),
+        .res_last     (res_last),
+        .res_ctx      (res_ctx),
+        .res_job      (res_job),
+        .job_resaddr  (job_resaddr),
+        .job_nsat     (job_nsat),
+        .kill_next    (kill_next),
+        .kill_next_ctx(kill_next_ctx),
+        .kill_valid   (kill_valid),
+        .kill_ctx     (kill_ctx),
+        .wr_req_valid (wr_req_valid),
+        .wr_req_ready (wr_req_ready),
+        .wr_req_addr  (wr_req_addr),
+        .wr_req_len   (wr_req_len),
+        .wr_data_valid(wr_data_valid),
+        .wr_data_ready(wr_data_ready),
+        .wr_data      (wr_data),
+        .wr_data_last (wr_data_last),
+        .wr_done_valid(wr_done_valid),
+        .wr_done_err  (wr_done_err),
+        .commit_valid (commit_valid),
+        .commit_jid   (commit_jid),
+        .handoff_valid(handoff_valid),
+        .handoff_jid  (handoff_jid),
+        .result_valid (result_valid),
+        .result_jid   (result_jid),
+        .result_err   (result_err),
+        .record_valid (record_valid),
+        .record_ctx   (record_ctx),
+        .record_err   (record_err)
+    );
+
+endmodule

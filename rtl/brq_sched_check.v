@@ -1,0 +1,388 @@
+// Descriptor validation on the fetched word stream
+`include "brq_defs.vh"
+
+module brq_sched_check #(
+    parameter CD_BUILD = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CONTEXT REGIONS
+    input  wire [   `BRQ_NCTX*`BRQ_CELL_W-1:0]  region_first,
+    input  wire [`BRQ_NCTX*(`BRQ_CELL_W+1)-1:0] region_count,
+
+    // FETCHED WORDS
+    input wire                   alloc_valid,
+    input wire [ `BRQ_CTX_W-1:0] fetch_ctx,
+    input wire                   fetch_job,
+    input wire                   word_valid,
+    input wire [            5:0] word_index,
+    // verilator lint_off UNUSEDSIGNAL
+    // Descriptor words have bits that no field uses
+    input wire [`BRQ_AXI_DW-1:0] word_data,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire                   fetch_done_valid,
+    input wire                   fetch_err_valid,
+
+    // SPAN CHECK
+    output wire                      chk_req_valid,
+    input  wire                      chk_req_ready,
+    output wire [    `BRQ_CTX_W-1:0] chk_req_ctx,
+    output wire [  `BRQ_EPOCH_W-1:0] chk_req_epoch,
+    output wire [`BRQ_WIN_LEN_W-1:0] chk_req_len,
+    input  wire                      chk_rsp_valid,
+    input  wire                      chk_rsp_window_ok,
+    input  wire                      chk_rsp_capture_ok,
+
+    // CODE STATE
+    input  wire [    `BRQ_NCODE-1:0] code_loaded,
+    output wire                      sgn_chk_valid,
+    output wire [   `BRQ_CODE_W-1:0] sgn_chk_code,
+    output wire [  `BRQ_EPOCH_W-1:0] sgn_chk_epoch,
+    output wire [`BRQ_WIN_LEN_W-1:0] sgn_chk_len,
+    input  wire                      sgn_chk_rsp_valid,
+    input  wire                      sgn_chk_ok,
+
+    // RESULT
+    output wire                  busy,
+    output wire                  val_valid,
+    output wire [`BRQ_CTX_W-1:0] val_ctx,
+    output wire                  val_job,
+    output wire                  val_ok,
+    output wire [           3:0] val_cause,
+    output wire [`BRQ_NCODE-1:0] val_codes,
+    output wire [           3:0] val_nclog
+);
+
+    localparam CW = `BRQ_CTX_W;
+
+    localparam [1:0] CHK_IDLE = 2'd0;
+    localparam [1:0] CHK_REQ = 2'd1;
+    localparam [1:0] CHK_WAIT = 2'd2;
+
+    // DESCRIPTOR UNDER CHECK
+    reg active_reg;
+    reg ended_reg;  // every word fetched
+    reg decided_reg;
+    reg [CW-1:0] ctx_reg;
+    reg job_reg;
+    reg [`BRQ_EPOCH_W-1:0] epoch_reg;
+    reg [`BRQ_SPAN_W-1:0] span_reg;
+    reg [`BRQ_NC_W-1:0] nc_reg;
+    reg [5:0] ncell_reg;
+    reg [5:0] nsat_reg;
+    reg sign_reg;
+    reg cd_reg;
+    reg head_reg;  // word 0 arrived
+    reg [12:0] ns_reg;
+    reg ns_valid_reg;
+    reg count_ok_reg;
+    reg [3:0] nclog_reg;
+
+    // RUNNING CHECKS
+    reg [`BRQ_NCODE-1:0] codes_reg;
+    reg [`BRQ_NCODE-1:0] dropped_reg;
+    reg [`BRQ_NCELL-1:0] cells_reg;
+    reg order_bad_reg;
+    reg region_bad_reg;
+    reg [`BRQ_SAT_W:0] last_sat_reg;
+    reg any_cell_reg;
+    reg sign_ok_reg;
+    reg [1:0] sign_pend_reg;
+    reg [1:0] chk_state_reg;
+    reg chk_stale_reg;
+    reg chk_need_reg;
+    reg chk_done_reg;
+    reg window_ok_reg;
+    reg capture_ok_reg;
+    reg counted_reg;
+    reg [CW-1:0] chk_ctx_reg;
+    reg [`BRQ_EPOCH_W-1:0] chk_epoch_reg;
+    reg [`BRQ_WIN_LEN_W-1:0] chk_len_reg;
+
+    // WORD CLASSES
+    wire [5:0] sat_end = 6'd2 + nsat_reg;
+    wire here = active_reg & word_valid;
+    wire is_head0 = here & (word_index == 6'd0);
+    wire is_sat = here & (word_index >= 6'd2) & (word_index < sat_end);
+    wire is_cell = here & (word_index >= sat_end);
+
+    // WORD 0 FIELDS
+    wire [`BRQ_SPAN_W-1:0] w_span = word_data[`BRQ_D0_SPAN];
+    wire [`BRQ_NC_W-1:0] w_nc = word_data[`BRQ_D0_NC];
+    wire [5:0] w_ncell = word_data[`BRQ_D0_NCELL];
+    wire [5:0] w_nsat = {1'b0, word_data[`BRQ_D0_NSAT]};
+
+    // SATELLITE WORD
+    wire [`BRQ_CODE_W-1:0] s_code = word_data[`BRQ_DS_CODE];
+    wire s_dup = codes_reg[s_code];
+
+    // CELL WORD
+    wire [`BRQ_SAT_W-1:0] c_sat = word_data[`BRQ_DC_SAT];
+    wire [`BRQ_CELL_W-1:0] c_cell = word_data[`BRQ_DC_CELL];
+    wire [`BRQ_SAT_W:0] c_sat_ext = {1'b0, c_sat};
+    wire [`BRQ_SAT_W:0] prev_next = last_sat_reg + 5'd1;
+    wire c_order_bad = (c_sat_ext >= nsat_reg[`BRQ_SAT_W:0]) | cells_reg[c_cell]
+        | (any_cell_reg ? ((c_sat_ext != last_sat_reg) & (c_sat_ext != prev_next)) : (c_sat != 4'd0));
+    wire [`BRQ_CELL_W-1:0] r_first = region_first[ctx_reg*`BRQ_CELL_W+:`BRQ_CELL_W];
+    wire [`BRQ_CELL_W:0] r_count = region_count[ctx_reg*(`BRQ_CELL_W+1)+:(`BRQ_CELL_W+1)];
+    wire [`BRQ_CELL_W+1:0] r_end = {2'b00, r_first} + {1'b0, r_count};
+    wire c_region_bad = (c_cell < r_first) | ({2'b00, c_cell} >= r_end);
+
+    // N TIMES S AND BITLEN(N - 1)
+    wire [`BRQ_NC_W-1:0] nc_less = nc_reg - 8'd1;
+    reg [3:0] bitlen;
+    integer b;
+    always @(*) begin
+        bitlen = 4'd0;
+        for (b = 0; b < `BRQ_NC_W; b = b + 1) begin
+            if (nc_less[b]) begin
+                bitlen = b[3:0] + 4'd1;
+            end
+        end
+    end
+
+    // SIGN CHECK ISSUE
+    // Requests leave from registers, one cycle after their satellite word.
+    wire sign_issue = is_sat & sign_reg & count_ok_reg;
+    reg sgn_valid_reg;
+    reg [`BRQ_CODE_W-1:0] sgn_code_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sgn_valid_reg <= 1'b0;
+            sgn_code_reg  <= {`BRQ_CODE_W{1'b0}};
+        end else begin
+            sgn_valid_reg <= sign_issue;
+            sgn_code_reg  <= s_code;
+        end
+    end
+
+    // DECISION
+    wire sign_idle = (sign_pend_reg == 2'd0) & ~sgn_chk_rsp_valid & ~sgn_valid_reg;
+    wire chk_idle = ~chk_need_reg | chk_done_reg;
+    wire decide = active_reg & ended_reg & counted_reg & ~decided_reg & chk_idle & sign_idle;
+    wire cd_bad = cd_reg & (CD_BUILD == 0);
+    wire order_bad = order_bad_reg | ~any_cell_reg
+        | (last_sat_reg != (nsat_reg[`BRQ_SAT_W:0] - 5'd1));
+    wire code_bad = |(codes_reg & (~code_loaded | dropped_reg));
+
+    reg [3:0] cause;
+    always @(*) begin
+        if (!count_ok_reg) begin
+            cause = `BRQ_CAUSE_COUNT;
+        end else if (cd_bad) begin
+            cause = `BRQ_CAUSE_CD;
+        end else if (order_bad) begin
+            cause = `BRQ_CAUSE_ORDER;
+        end else if (region_bad_reg) begin
+            cause = `BRQ_CAUSE_REGION;
+        end else if (!window_ok_reg) begin
+            cause = `BRQ_CAUSE_WINDOW;
+        end else if (!capture_ok_reg) begin
+            cause = `BRQ_CAUSE_CAPTURE;
+        end else if (code_bad) begin
+            cause = `BRQ_CAUSE_CODE;
+        end else if (!sign_ok_reg) begin
+            cause = `BRQ_CAUSE_SIGN;
+        end else begin
+            cause = `BRQ_CAUSE_NONE;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            active_reg     <= 1'b0;
+            ended_reg      <= 1'b0;
+            decided_reg    <= 1'b0;
+            ctx_reg        <= {CW{1'b0}};
+            job_reg        <= 1'b0;
+            epoch_reg      <= {`BRQ_EPOCH_W{1'b0}};
+            span_reg       <= {`BRQ_SPAN_W{1'b0}};
+            nc_reg         <= {`BRQ_NC_W{1'b0}};
+            ncell_reg      <= 6'd0;
+            nsat_reg       <= 6'd0;
+            sign_reg       <= 1'b0;
+            cd_reg         <= 1'b0;
+            head_reg       <= 1'b0;
+            ns_reg         <= 13'd0;
+            ns_valid_reg   <= 1'b0;
+            count_ok_reg   <= 1'b0;
+            nclog_reg      <= 4'd0;
+            codes_reg      <= {`BRQ_NCODE{1'b0}};
+            dropped_reg    <= {`BRQ_NCODE{1'b0}};
+            cells_reg      <= {`BRQ_NCELL{1'b0}};
+            order_bad_reg  <= 1'b0;
+            region_bad_reg <= 1'b0;
+            last_sat_reg   <= 5'd0;
+            any_cell_reg   <= 1'b0;
+            sign_ok_reg    <= 1'b1;
+            sign_pend_reg  <= 2'd0;
+            chk_need_reg   <= 1'b0;
+            chk_done_reg   <= 1'b0;
+            window_ok_reg  <= 1'b0;
+            capture_ok_reg <= 1'b0;
+            counted_reg    <= 1'b0;
+        end else begin
+            dropped_reg <= dropped_reg | ~code_loaded;
+
+            // START
+            if (alloc_valid) begin
+                active_reg     <= 1'b1;
+                ended_reg      <= 1'b0;
+                decided_reg    <= 1'b0;
+                ctx_reg        <= fetch_ctx;
+                job_reg        <= fetch_job;
+                head_reg       <= 1'b0;
+                ns_valid_reg   <= 1'b0;
+                count_ok_reg   <= 1'b0;
+                codes_reg      <= {`BRQ_NCODE{1'b0}};
+                dropped_reg    <= ~code_loaded;
+                cells_reg      <= {`BRQ_NCELL{1'b0}};
+                order_bad_reg  <= 1'b0;
+                region_bad_reg <= 1'b0;
+                last_sat_reg   <= 5'd0;
+                any_cell_reg   <= 1'b0;
+                sign_ok_reg    <= 1'b1;
+                chk_need_reg   <= 1'b0;
+                chk_done_reg   <= 1'b0;
+                window_ok_reg  <= 1'b0;
+                capture_ok_reg <= 1'b0;
+                counted_reg    <= 1'b0;
+            end
+
+            // WORD 0
+            if (is_head0) begin
+                epoch_reg <= word_data[`BRQ_D0_EPOCH];
+                span_reg  <= w_span;
+                nc_reg    <= w_nc;
+                ncell_reg <= w_ncell;
+                nsat_reg  <= w_nsat;
+                sign_reg  <= word_data[`BRQ_D0_SIGN];
+                cd_reg    <= word_data[`BRQ_D0_CD];
+                head_reg  <= 1'b1;
+            end
+
+            // Product and count check a cycle after word 0
+            if (head_reg && !ns_valid_reg) begin
+                ns_reg       <= nc_reg * span_reg;
+                ns_valid_reg <= 1'b1;
+                nclog_reg    <= bitlen;
+            end
+            if (ns_valid_reg && head_reg) begin
+                head_reg <= 1'b0;
+                counted_reg <= 1'b1;
+                count_ok_reg <= (span_reg != 5'd0) && (span_reg <= `BRQ_SPAN_MAX) && (nc_reg != 8'd0)
+                    && (ncell_reg != 6'd0) && (ncell_reg <= 6'd32) && (nsat_reg != 6'd0)
+                    && (nsat_reg <= 6'd16) && (ns_reg <= 13'd128);
+                chk_need_reg <= (span_reg != 5'd0) && (span_reg <= `BRQ_SPAN_MAX) && (nc_reg != 8'd0)
+                    && (ncell_reg != 6'd0) && (ncell_reg <= 6'd32) && (nsat_reg != 6'd0)
+                    && (nsat_reg <= 6'd16) && (ns_reg <= 13'd128);
+            end
+
+            // SATELLITE WORDS
+            if (is_sat) begin
+                codes_reg     <= codes_reg | ({{(`BRQ_NCODE - 1) {1'b0}}, 1'b1} << s_code);
+                order_bad_reg <= order_bad_reg | s_dup;
+            end
+
+            // CELL WORDS
+            if (is_cell) begin
+                cells_reg      <= cells_reg | ({{(`BRQ_NCELL - 1) {1'b0}}, 1'b1} << c_cell);
+                order_bad_reg  <= order_bad_reg | c_order_bad;
+                region_bad_reg <= region_bad_reg | c_region_bad;
+                last_sat_reg   <= c_sat_ext;
+                any_cell_reg   <= 1'b1;
+            end
+
+            // SIGN RESPONSES
+            case ({
+                sign_issue, sgn_chk_rsp_valid
+            })
+                2'b10:   sign_pend_reg <= sign_pend_reg + 2'd1;
+                2'b01:   sign_pend_reg <= sign_pend_reg - 2'd1;
+                default: sign_pend_reg <= sign_pend_reg;
+            endcase
+            if (sgn_chk_rsp_valid && !sgn_chk_ok) begin
+                sign_ok_reg <= 1'b0;
+            end
+
+            // SPAN CHECK RESPONSE
+            if (chk_rsp_valid && !chk_stale_reg) begin
+                chk_done_reg   <= 1'b1;
+                window_ok_reg  <= chk_rsp_window_ok;
+                capture_ok_reg <= chk_rsp_capture_ok;
+            end
+
+            // END OF FETCH
+            if (active_reg && fetch_done_valid) begin
+                ended_reg <= 1'b1;
+            end
+            if (active_reg && fetch_err_valid) begin
+                active_reg <= 1'b0;
+            end
+            if (decide) begin
+                decided_reg <= 1'b1;
+                active_reg  <= 1'b0;
+            end
+        end
+    end
+
+    // SPAN CHECK REQUEST
+    // A response still owed to an abandoned descriptor is waited for and dropped.
+    wire chk_start = active_reg & chk_need_reg & ~chk_done_reg & (chk_state_reg == CHK_IDLE);
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            chk_state_reg <= CHK_IDLE;
+            chk_stale_reg <= 1'b0;
+            chk_ctx_reg   <= {CW{1'b0}};
+            chk_epoch_reg <= {`BRQ_EPOCH_W{1'b0}};
+            chk_len_reg   <= {`BRQ_WIN_LEN_W{1'b0}};
+        end else begin
+            case (chk_state_reg)
+                CHK_IDLE: begin
+                    if (chk_start) begin
+                        chk_state_reg <= CHK_REQ;
+                        chk_stale_reg <= 1'b0;
+                        chk_ctx_reg   <= ctx_reg;
+                        chk_epoch_reg <= epoch_reg;
+                        chk_len_reg   <= ns_reg[`BRQ_WIN_LEN_W-1:0];
+                    end
+                end
+                CHK_REQ: begin
+                    if (chk_req_ready) begin
+                        chk_state_reg <= CHK_WAIT;
+                    end
+                end
+                default: begin
+                    if (chk_rsp_valid) begin
+                        chk_state_reg <= CHK_IDLE;
+                    end
+                end
+            endcase
+            if (alloc_valid || (active_reg && fetch_err_valid)) begin
+                chk_stale_reg <= (chk_state_reg != CHK_IDLE);
+            end
+        end
+    end
+
+    // OUTPUTS
+    assign chk_req_valid = (chk_state_reg == CHK_REQ);
+    assign chk_req_ctx   = chk_ctx_reg;
+    assign chk_req_epoch = chk_epoch_reg;
+    assign chk_req_len   = chk_len_reg;
+
+    assign sgn_chk_valid = sgn_valid_reg;
+    assign sgn_chk_code  = sgn_code_reg;
+    assign sgn_chk_epoch = epoch_reg;
+    assign sgn_chk_len   = ns_reg[`BRQ_WIN_LEN_W-1:0];
+
+    assign busy          = active_reg;
+    assign val_valid     = decide;
+    assign val_ctx       = ctx_reg;
+    assign val_job       = job_reg;
+    assign val_ok        = (cause == `BRQ_CAUSE_NONE);
+    assign val_cause     = cause;
+    assign val_codes     = codes_reg;
+    assign val_nclog     = nclog_reg;
+
+endmodule

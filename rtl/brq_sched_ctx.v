@@ -1,0 +1,514 @@
+// Job tracker of one context: job slots, ring indices, abort, errors and record order
+`include "brq_defs.vh"
+
+module brq_sched_ctx #(
+    parameter CTX = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CONFIGURATION
+    input wire        enable,
+    input wire        drain,
+    input wire        abort,
+    input wire [15:0] dring_head,
+    input wire [ 3:0] rring_log2,
+    input wire [15:0] rring_tail,
+
+    // FETCH
+    output reg                    fetch_want,
+    output wire                   alloc_job,
+    input  wire                   alloc_valid,
+    input  wire [ `BRQ_CTX_W-1:0] alloc_ctx,
+    input  wire                   word_valid,
+    input  wire                   word_index,
+    // verilator lint_off UNUSEDSIGNAL
+    // Words 0 and 1 have bits that no field uses
+    input  wire [`BRQ_AXI_DW-1:0] word_data,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire                   fetch_done_valid,
+    input  wire                   fetch_err_valid,
+    input  wire [ `BRQ_CTX_W-1:0] fetch_ctx,
+
+    // VALIDATION
+    input wire                  val_valid,
+    input wire [`BRQ_CTX_W-1:0] val_ctx,
+    input wire                  val_job,
+    input wire                  val_ok,
+    input wire [           3:0] val_cause,
+    input wire [`BRQ_NCODE-1:0] val_codes,
+    input wire [           3:0] val_nclog,
+
+    // RESERVATION
+    input wire                rsv_ok_valid,
+    input wire [`BRQ_CTX_W:0] rsv_ok_jid,
+    input wire                rsv_busy_valid,
+    input wire [`BRQ_CTX_W:0] rsv_busy_jid,
+
+    // GRANT, KILL AND LAUNCH
+    input wire                  gnt_last_valid,
+    input wire [  `BRQ_CTX_W:0] gnt_last_jid,
+    input wire                  kill_valid,
+    input wire [`BRQ_CTX_W-1:0] kill_ctx,
+    input wire [           1:0] kill_jobs,
+    input wire                  launch_blk_valid,
+    input wire [  `BRQ_CTX_W:0] launch_blk_jid,
+    input wire                  launch_blk_last,
+    input wire                  fail_valid,
+    input wire [  `BRQ_CTX_W:0] fail_jid,
+    input wire [           1:0] job_queued,
+    input wire                  ctx_queued,
+    input wire                  done_valid,
+    input wire [  `BRQ_CTX_W:0] done_jid,
+
+    // WRITER
+    input wire                  commit_valid,
+    input wire [  `BRQ_CTX_W:0] commit_jid,
+    input wire [          13:0] commit_fields,  // NSAT, A, saturation
+    input wire                  handoff_valid,
+    input wire [  `BRQ_CTX_W:0] handoff_jid,
+    input wire                  result_valid,
+    input wire [  `BRQ_CTX_W:0] result_jid,
+    input wire                  result_err,
+    input wire                  record_valid,
+    input wire [`BRQ_CTX_W-1:0] record_ctx,
+    input wire                  record_err,
+    input wire                  rel_ack,
+
+    // JOB FIELDS
+    output wire [2*`BRQ_EPOCH_W-1:0] job_epoch,
+    output wire [ 2*`BRQ_SPAN_W-1:0] job_span,
+    output wire [   2*`BRQ_NC_W-1:0] job_nc,
+    output wire [              11:0] job_ncell,
+    output wire [               9:0] job_nsat,
+    output wire [               1:0] job_sign,
+    output wire [  2*`BRQ_THR_W-1:0] job_thr,
+    output wire [               7:0] job_nclog,
+    output wire [              63:0] job_resaddr,
+    output wire [               1:0] job_dead,
+    output wire [               1:0] job_last_out,
+
+    // GRANT STATE
+    output reg        gnt_job,
+    output wire       gnt_active,
+    output wire       kill_req,
+    output wire [1:0] kill_mask,
+    output wire       rel_req,
+    output wire       rel_job,
+
+    // RECORD REQUEST
+    output wire                   rec_req,
+    output wire [`BRQ_AXI_DW-1:0] rec_word0,
+    output wire [           15:0] rec_index,
+
+    // STATUS
+    output wire [`BRQ_NCODE-1:0] codes_used,
+    output wire                  busy,
+    output reg                   error,
+    output wire                  aborting,
+    output wire [           3:0] jobs,
+    output reg  [          15:0] dring_tail,
+    output reg  [          15:0] rring_head,
+    output reg  [          16:0] err_info,
+    output reg                   ev_record,
+    output reg                   ev_error
+);
+
+    localparam [`BRQ_CTX_W-1:0] ME = CTX;
+
+    // EVENT DECODE
+    wire here_alloc = alloc_valid & (alloc_ctx == ME);
+    wire here_word = word_valid & (fetch_ctx == ME);
+    wire here_fdone = fetch_done_valid & (fetch_ctx == ME);
+    wire here_ferr = fetch_err_valid & (fetch_ctx == ME);
+    wire here_val = val_valid & (val_ctx == ME);
+    wire here_kill = kill_valid & (kill_ctx == ME);
+    wire here_rec = record_valid & (record_ctx == ME);
+
+    // JOB SLOTS
+    reg [1:0] occ_reg;  // fetched and not yet recorded
+    reg [1:0] acc_reg;  // accepted
+    reg [1:0] rej_reg;
+    reg [1:0] rsv_reg;  // entries reserved
+    reg [1:0] gdone_reg;  // every slot granted
+    reg [1:0] cmt_reg;  // past the commit point
+    reg [1:0] abt_reg;  // abort target
+    reg [1:0] ftg_reg;  // failed by a refused span
+    reg [1:0] etg_reg;  // ends without record
+    reg [1:0] kd_reg;  // kill issued
+    reg [1:0] reld_reg;  // release issued
+    reg [1:0] fin_reg;  // record fields final
+    reg [1:0] norec_reg;
+    reg [1:0] jl_reg;  // last block launched, result not handed off
+    reg [9:0] bout_reg;  // launched blocks not yet done, 5 bits per job
+    reg [3:0] status_reg;
+    reg [7:0] cause_reg;
+    reg [1:0] sat_reg;
+    reg [15:0] aexp_reg;
+    reg [9:0] rnsat_reg;
+
+    reg [2*`BRQ_EPOCH_W-1:0] epoch_reg;
+    reg [2*`BRQ_SPAN_W-1:0] span_reg;
+    reg [2*`BRQ_NC_W-1:0] nc_reg;
+    reg [11:0] ncell_reg;
+    reg [9:0] nsat_reg;
+    reg [1:0] sign_reg;
+    reg [2*`BRQ_THR_W-1:0] thr_reg;
+    reg [7:0] nclog_reg;
+    reg [63:0] jobid_reg;
+    reg [63:0] resaddr_reg;
+    reg [31:0] index_reg;
+    reg [2*`BRQ_NCODE-1:0] codes_reg;
+
+    reg alloc_ptr_reg;
+    reg rec_ptr_reg;
+    reg fetch_job_reg;
+    reg enable_last_reg;
+    reg [16:0] used_reg;
+
+    // PER-JOB CONDITIONS
+    wire [1:0] killed = abt_reg | ftg_reg | etg_reg;
+    wire [1:0] inflight;
+    wire [1:0] ended;
+    wire [1:0] job_bout_zero;
+    wire [1:0] rel_need;
+
+    genvar j;
+    generate
+        for (j = 0; j < 2; j = j + 1) begin : g_job
+            wire [`BRQ_CTX_W:0] jid = {ME, j[0]};
+            assign inflight[j] = rsv_busy_valid & (rsv_busy_jid == jid);
+            assign job_bout_zero[j] = (bout_reg[5*j+:5] == 5'd0);
+
+            // Ready to leave once every unit has let go of the job
+            assign ended[j] = occ_reg[j] & killed[j] & (acc_reg[j] | rej_reg[j])
+                & (kd_reg[j] | ~acc_reg[j] | cmt_reg[j])
+                & job_bout_zero[j] & ~job_queued[j] & ~inflight[j];
+            assign rel_need[j] = ended[j] & rsv_reg[j] & ~reld_reg[j] & ~cmt_reg[j];
+        end
+    endgenerate
+
+    // KILL REQUEST
+    // A refused span kills its job only once the context has nothing left in the launch queue,
+    // because fold drops every unlaunched block of the context.
+    wire [1:0] hard_target = (abt_reg | etg_reg) & acc_reg & ~cmt_reg & ~kd_reg & occ_reg;
+    wire [1:0] fail_target = ftg_reg & ~kd_reg & occ_reg;
+    wire       hard_any = |hard_target;
+    assign kill_mask = hard_target | (fail_target & {2{hard_any | ~ctx_queued}});
+    assign kill_req  = |kill_mask;
+
+    // RELEASE REQUEST
+    assign rel_req   = |rel_need;
+    assign rel_job   = ~rel_need[0];
+
+    // GRANT POINTER
+    wire gp_free_or_done = ~occ_reg[gnt_job] | gdone_reg[gnt_job];
+    wire gp_other_live = occ_reg[~gnt_job] & ~gdone_reg[~gnt_job];
+    assign gnt_active = occ_reg[gnt_job] & acc_reg[gnt_job] & rsv_reg[gnt_job] & ~gdone_reg[gnt_job]
+        & ~killed[gnt_job] & ~(|fail_target);
+
+    // RECORD REQUEST
+    wire rp = rec_ptr_reg;
+    wire rp_norec = occ_reg[rp] & norec_reg[rp];
+    wire rp_abend = ended[rp] & ~etg_reg[rp] & (~rsv_reg[rp] | reld_reg[rp] | cmt_reg[rp]);
+    wire rp_silent = ended[rp] & etg_reg[rp] & (~rsv_reg[rp] | reld_reg[rp] | cmt_reg[rp]);
+    assign rec_req   = occ_reg[rp] & fin_reg[rp] & ~norec_reg[rp];
+    assign rec_index = index_reg[16*rp+:16];
+
+    wire [`BRQ_AXI_DW-1:0] word0_build;
+    assign word0_build[`BRQ_R0_JOBID] = jobid_reg[32*rp+:32];
+    assign word0_build[`BRQ_R0_STATUS] = status_reg[2*rp+:2];
+    assign word0_build[35:34] = 2'd0;
+    assign word0_build[`BRQ_R0_CAUSE] = cause_reg[4*rp+:4];
+    assign word0_build[`BRQ_R0_SAT] = sat_reg[rp];
+    assign word0_build[47:41] = 7'd0;
+    assign word0_build[`BRQ_R0_NSAT] = rnsat_reg[5*rp+:5];
+    assign word0_build[55:53] = 3'd0;
+    assign word0_build[`BRQ_R0_AEXP] = aexp_reg[8*rp+:8];
+    assign rec_word0 = word0_build;
+
+    // WORD DECODE
+    wire [`BRQ_NC_W-1:0] word_nc = word_data[`BRQ_D0_NC];
+
+    // FETCH ELIGIBILITY
+    wire [1:0] occ_count = {1'b0, occ_reg[0]} + {1'b0, occ_reg[1]};
+    wire [8:0] ring_size = 9'd1 << ((rring_log2 > 4'd8) ? 4'd8 : rring_log2);
+    wire record_free = (used_reg[16:9] == 8'd0) & ({used_reg[8:0]} + {7'd0, occ_count} < ring_size);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fetch_want <= 1'b0;
+            used_reg   <= 17'd0;
+        end else begin
+            used_reg <= {1'b0, rring_head - rring_tail};
+            fetch_want <= enable & ~drain & ~error & (dring_head != dring_tail)
+                & ~occ_reg[alloc_ptr_reg] & record_free & ~here_alloc;
+        end
+    end
+
+    assign alloc_job = alloc_ptr_reg;
+
+    // JOB STATE
+    integer k;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            occ_reg         <= 2'b00;
+            acc_reg         <= 2'b00;
+            rej_reg         <= 2'b00;
+            rsv_reg         <= 2'b00;
+            gdone_reg       <= 2'b00;
+            cmt_reg         <= 2'b00;
+            abt_reg         <= 2'b00;
+            ftg_reg         <= 2'b00;
+            etg_reg         <= 2'b00;
+            kd_reg          <= 2'b00;
+            reld_reg        <= 2'b00;
+            fin_reg         <= 2'b00;
+            norec_reg       <= 2'b00;
+            jl_reg          <= 2'b00;
+            bout_reg        <= 10'd0;
+            codes_reg       <= {2 * `BRQ_NCODE{1'b0}};
+            alloc_ptr_reg   <= 1'b0;
+            rec_ptr_reg     <= 1'b0;
+            gnt_job         <= 1'b0;
+            fetch_job_reg   <= 1'b0;
+            enable_last_reg <= 1'b0;
+            epoch_reg       <= {2 * `BRQ_EPOCH_W{1'b0}};
+            span_reg        <= {2 * `BRQ_SPAN_W{1'b0}};
+            nc_reg          <= {2 * `BRQ_NC_W{1'b0}};
+            ncell_reg       <= 12'd0;
+            nsat_reg        <= 10'd0;
+            sign_reg        <= 2'b00;
+            thr_reg         <= {2 * `BRQ_THR_W{1'b0}};
+            nclog_reg       <= 8'd0;
+            jobid_reg       <= 64'd0;
+            resaddr_reg     <= 64'd0;
+            index_reg       <= 32'd0;
+            status_reg      <= 4'd0;
+            cause_reg       <= 8'd0;
+            sat_reg         <= 2'b00;
+            aexp_reg        <= 16'd0;
+            rnsat_reg       <= 10'd0;
+            error           <= 1'b0;
+            err_info        <= 17'd0;
+            dring_tail      <= 16'd0;
+            rring_head      <= 16'd0;
+            ev_record       <= 1'b0;
+            ev_error        <= 1'b0;
+        end else begin
+            ev_record       <= 1'b0;
+            ev_error        <= 1'b0;
+            enable_last_reg <= enable;
+
+            if (enable && !enable_last_reg) begin
+                error <= 1'b0;
+            end
+
+            // Grant pointer follows the oldest job that still has slots to grant
+            if (gp_free_or_done && gp_other_live) begin
+                gnt_job <= ~gnt_job;
+            end
+
+            // ALLOCATION
+            if (here_alloc) begin
+                occ_reg[alloc_ptr_reg]          <= 1'b1;
+                acc_reg[alloc_ptr_reg]          <= 1'b0;
+                rej_reg[alloc_ptr_reg]          <= 1'b0;
+                rsv_reg[alloc_ptr_reg]          <= 1'b0;
+                gdone_reg[alloc_ptr_reg]        <= 1'b0;
+                cmt_reg[alloc_ptr_reg]          <= 1'b0;
+                abt_reg[alloc_ptr_reg]          <= 1'b0;
+                ftg_reg[alloc_ptr_reg]          <= 1'b0;
+                etg_reg[alloc_ptr_reg]          <= 1'b0;
+                kd_reg[alloc_ptr_reg]           <= 1'b0;
+                reld_reg[alloc_ptr_reg]         <= 1'b0;
+                fin_reg[alloc_ptr_reg]          <= 1'b0;
+                norec_reg[alloc_ptr_reg]        <= 1'b0;
+                jl_reg[alloc_ptr_reg]           <= 1'b0;
+                fetch_job_reg                   <= alloc_ptr_reg;
+                alloc_ptr_reg                   <= ~alloc_ptr_reg;
+                index_reg[16*alloc_ptr_reg+:16] <= dring_tail;
+            end
+
+            // DESCRIPTOR WORDS 0 AND 1
+            if (here_word && !word_index) begin
+                epoch_reg[`BRQ_EPOCH_W*fetch_job_reg+:`BRQ_EPOCH_W] <= word_data[`BRQ_D0_EPOCH];
+                span_reg[`BRQ_SPAN_W*fetch_job_reg+:`BRQ_SPAN_W]    <= word_data[`BRQ_D0_SPAN];
+                nc_reg[`BRQ_NC_W*fetch_job_reg+:`BRQ_NC_W]          <= word_nc;
+                ncell_reg[6*fetch_job_reg+:6]                       <= word_data[`BRQ_D0_NCELL];
+                nsat_reg[5*fetch_job_reg+:5]                        <= word_data[`BRQ_D0_NSAT];
+                sign_reg[fetch_job_reg]                             <= word_data[`BRQ_D0_SIGN];
+                thr_reg[`BRQ_THR_W*fetch_job_reg+:`BRQ_THR_W]       <= word_data[`BRQ_D0_THR];
+                rnsat_reg[5*fetch_job_reg+:5]                       <= word_data[`BRQ_D0_NSAT];
+            end
+            if (here_word && word_index) begin
+                jobid_reg[32*fetch_job_reg+:32]   <= word_data[`BRQ_D1_JOBID];
+                resaddr_reg[32*fetch_job_reg+:32] <= word_data[`BRQ_D1_RESADDR];
+            end
+
+            // FETCH END
+            if (here_fdone) begin
+                dring_tail <= dring_tail + 16'd1;
+            end
+            if (here_ferr) begin
+                occ_reg[fetch_job_reg] <= 1'b0;
+                alloc_ptr_reg          <= fetch_job_reg;
+                error                  <= 1'b1;
+                err_info               <= {1'b0, index_reg[16*fetch_job_reg+:16]};
+                ev_error               <= 1'b1;
+            end
+
+            // VALIDATION RESULT
+            if (here_val) begin
+                if (val_ok) begin
+                    acc_reg[val_job]                          <= 1'b1;
+                    codes_reg[`BRQ_NCODE*val_job+:`BRQ_NCODE] <= val_codes;
+                    nclog_reg[4*val_job+:4]                   <= val_nclog;
+                end else begin
+                    rej_reg[val_job]         <= 1'b1;
+                    gdone_reg[val_job]       <= 1'b1;
+                    fin_reg[val_job]         <= ~etg_reg[val_job];
+                    norec_reg[val_job]       <= etg_reg[val_job];
+                    status_reg[2*val_job+:2] <= `BRQ_STATUS_REJECTED;
+                    cause_reg[4*val_job+:4]  <= val_cause;
+                    sat_reg[val_job]         <= 1'b0;
+                    aexp_reg[8*val_job+:8]   <= 8'd0;
+                end
+            end
+
+            for (k = 0; k < 2; k = k + 1) begin
+                // RESERVATION
+                if (rsv_ok_valid && rsv_ok_jid == {ME, k[0]}) begin
+                    rsv_reg[k] <= 1'b1;
+                end
+
+                // LAST GRANT
+                if (gnt_last_valid && gnt_last_jid == {ME, k[0]}) begin
+                    gdone_reg[k] <= 1'b1;
+                end
+
+                // LAUNCHED BLOCKS
+                case ({
+                    launch_blk_valid && launch_blk_jid == {ME, k[0]},
+                    done_valid && done_jid == {ME, k[0]}
+                })
+                    2'b10:   bout_reg[5*k+:5] <= bout_reg[5*k+:5] + 5'd1;
+                    2'b01:   bout_reg[5*k+:5] <= bout_reg[5*k+:5] - 5'd1;
+                    default: bout_reg[5*k+:5] <= bout_reg[5*k+:5];
+                endcase
+                if (launch_blk_valid && launch_blk_jid == {ME, k[0]} && launch_blk_last) begin
+                    jl_reg[k] <= 1'b1;
+                end
+                if (handoff_valid && handoff_jid == {ME, k[0]}) begin
+                    jl_reg[k] <= 1'b0;
+                end
+
+                // REFUSED SPAN
+                if (fail_valid && fail_jid == {ME, k[0]} && !killed[k]) begin
+                    ftg_reg[k]         <= 1'b1;
+                    gdone_reg[k]       <= 1'b1;
+                    status_reg[2*k+:2] <= `BRQ_STATUS_FAILED;
+                    cause_reg[4*k+:4]  <= `BRQ_CAUSE_SPAN;
+                    sat_reg[k]         <= 1'b0;
+                    aexp_reg[8*k+:8]   <= 8'd0;
+                end
+
+                // ABORT
+                if (abort && occ_reg[k] && acc_reg[k] && !cmt_reg[k] && !killed[k]) begin
+                    abt_reg[k]         <= 1'b1;
+                    gdone_reg[k]       <= 1'b1;
+                    status_reg[2*k+:2] <= `BRQ_STATUS_ABORTED;
+                    cause_reg[4*k+:4]  <= `BRQ_CAUSE_NONE;
+                    sat_reg[k]         <= 1'b0;
+                    aexp_reg[8*k+:8]   <= 8'd0;
+                end
+
+                // KILL ISSUED
+                if (here_kill && kill_jobs[k]) begin
+                    kd_reg[k] <= 1'b1;
+                    jl_reg[k] <= 1'b0;
+                end
+
+                // COMMIT
+                if (commit_valid && commit_jid == {ME, k[0]}) begin
+                    cmt_reg[k]        <= 1'b1;
+                    abt_reg[k]        <= 1'b0;
+                    sat_reg[k]        <= commit_fields[0];
+                    aexp_reg[8*k+:8]  <= commit_fields[8:1];
+                    rnsat_reg[5*k+:5] <= commit_fields[13:9];
+                end
+
+                // RESULTS WRITTEN
+                if (result_valid && result_jid == {ME, k[0]}) begin
+                    fin_reg[k]         <= ~etg_reg[k];
+                    norec_reg[k]       <= etg_reg[k];
+                    status_reg[2*k+:2] <= result_err ? `BRQ_STATUS_FAILED : `BRQ_STATUS_DONE;
+                    cause_reg[4*k+:4]  <= result_err ? `BRQ_CAUSE_RESULT : `BRQ_CAUSE_NONE;
+                    if (result_err) begin
+                        aexp_reg[8*k+:8] <= 8'd0;
+                    end
+                end
+
+                // RELEASE ISSUED
+                if (rel_ack && rel_job == k[0]) begin
+                    reld_reg[k] <= 1'b1;
+                end
+            end
+
+            // ABNORMAL END
+            if (rp_abend && !fin_reg[rp]) begin
+                fin_reg[rp] <= 1'b1;
+            end
+            if (rp_silent && !norec_reg[rp]) begin
+                norec_reg[rp] <= 1'b1;
+            end
+
+            // RECORD WRITTEN OR SKIPPED
+            if (here_rec || rp_norec) begin
+                occ_reg[rp] <= 1'b0;
+                acc_reg[rp] <= 1'b0;
+                codes_reg[`BRQ_NCODE*rp+:`BRQ_NCODE] <= {`BRQ_NCODE{1'b0}};
+                rec_ptr_reg <= ~rec_ptr_reg;
+            end
+            if (here_rec && !record_err) begin
+                rring_head <= rring_head + 16'd1;
+                ev_record  <= 1'b1;
+            end
+            if (here_rec && record_err) begin
+                error    <= 1'b1;
+                err_info <= {1'b1, jobid_reg[32*rp+:16]};
+                ev_error <= 1'b1;
+
+                // The other job ends without a record
+                if (occ_reg[~rp]) begin
+                    etg_reg[~rp]   <= 1'b1;
+                    gdone_reg[~rp] <= 1'b1;
+                    if (fin_reg[~rp]) begin
+                        fin_reg[~rp]   <= 1'b0;
+                        norec_reg[~rp] <= 1'b1;
+                    end
+                end
+            end
+        end
+    end
+
+    // OUTPUTS
+    assign job_epoch = epoch_reg;
+    assign job_span = span_reg;
+    assign job_nc = nc_reg;
+    assign job_ncell = ncell_reg;
+    assign job_nsat = nsat_reg;
+    assign job_sign = sign_reg;
+    assign job_thr = thr_reg;
+    assign job_nclog = nclog_reg;
+    assign job_resaddr = resaddr_reg;
+    assign job_dead = killed;
+    assign job_last_out = jl_reg;
+
+    assign codes_used = (codes_reg[0+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[0] & acc_reg[0]}})
+        | (codes_reg[`BRQ_NCODE+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[1] & acc_reg[1]}});
+    assign busy = |occ_reg;
+    assign aborting = |(abt_reg & occ_reg);
+    assign jobs = {3'd0, occ_reg[0] & acc_reg[0]} + {3'd0, occ_reg[1] & acc_reg[1]};
+
+endmodule

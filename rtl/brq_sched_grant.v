@@ -1,0 +1,614 @@
+// Slot grants: cell cursors, arbitration, fold commands, fill grants and kills
+`include "brq_defs.vh"
+
+module brq_sched_grant (
+    input wire clk,
+    input wire rst_n,
+
+    // CONTEXT STATE
+    input wire [                         `BRQ_NCTX-1:0] gnt_active,
+    input wire [                         `BRQ_NCTX-1:0] gnt_job,
+    input wire [                         `BRQ_NCTX-1:0] kill_req,
+    input wire [                       2*`BRQ_NCTX-1:0] kill_mask,
+    input wire [          2*`BRQ_NCTX*`BRQ_EPOCH_W-1:0] job_epoch,
+    input wire [           2*`BRQ_NCTX*`BRQ_SPAN_W-1:0] job_span,
+    input wire [             2*`BRQ_NCTX*`BRQ_NC_W-1:0] job_nc,
+    input wire [                     2*`BRQ_NCTX*6-1:0] job_ncell,
+    input wire [                     2*`BRQ_NCTX*5-1:0] job_nsat,
+    input wire [                       2*`BRQ_NCTX-1:0] job_sign,
+    input wire [            2*`BRQ_NCTX*`BRQ_THR_W-1:0] job_thr,
+    input wire [                     2*`BRQ_NCTX*4-1:0] job_nclog,
+    input wire [2*`BRQ_NCTX*`BRQ_NSAT*`BRQ_ENTRY_W-1:0] job_entries,
+    input wire [           2*`BRQ_NCTX*`BRQ_NENTRY-1:0] job_entry_mask,
+
+    // ARBITRATION INPUTS
+    input wire [`BRQ_NCTX*9-1:0] quota,
+    input wire [  `BRQ_NCTX-1:0] quota_members,
+    input wire [`BRQ_NENTRY-1:0] entry_valid,
+    input wire [`BRQ_NENTRY-1:0] entry_fillable,
+    input wire                   queue_space,
+    input wire                   kill_block,
+
+    // DESCRIPTOR STORE
+    output wire                   st_valid,
+    output wire [            9:0] st_addr,
+    // verilator lint_off UNUSEDSIGNAL
+    // Cell and satellite words have bits that no field uses
+    input  wire [`BRQ_AXI_DW-1:0] st_rdata,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // LAUNCH QUEUE
+    output reg                   push_valid,
+    output reg [ `BRQ_TAG_W-1:0] push_tag,
+    output reg [`BRQ_CODE_W-1:0] push_code,
+    output reg [`BRQ_RATE_W-1:0] push_rate,
+
+    // FOLD COMMAND
+    output wire                    fold_cmd_valid,
+    input  wire                    fold_cmd_ready,
+    output wire [  `BRQ_TAG_W-1:0] fold_cmd_tag,
+    output wire [`BRQ_EPOCH_W-1:0] fold_cmd_epoch,
+    output wire [ `BRQ_SPAN_W-1:0] fold_cmd_span,
+    output wire [  `BRQ_FCW_W-1:0] fold_cmd_fcw,
+    output wire                    fold_cmd_sign_en,
+    output wire [ `BRQ_CODE_W-1:0] fold_cmd_code,
+
+    // EVENTS
+    output reg                     fill_grant_valid,
+    output reg  [`BRQ_ENTRY_W-1:0] fill_grant_entry,
+    output reg                     gnt_last_valid,
+    output reg  [    `BRQ_CTX_W:0] gnt_last_jid,
+    output wire                    kill_next,
+    output wire [  `BRQ_CTX_W-1:0] kill_next_ctx,
+    output wire                    kill_valid,
+    output wire [  `BRQ_CTX_W-1:0] kill_ctx,
+    output wire [             1:0] kill_jobs
+);
+
+    localparam NCTX = `BRQ_NCTX;
+    localparam CW = `BRQ_CTX_W;
+    localparam JW = CW + 1;
+    localparam EW = `BRQ_ENTRY_W;
+    localparam AW = 23;  // slide accumulator, modulo 2^23
+
+    localparam [3:0] G_IDLE = 4'd0;
+    localparam [3:0] G_SNAP = 4'd1;
+    localparam [3:0] G_ARB = 4'd2;
+    localparam [3:0] G_PICK = 4'd3;
+    localparam [3:0] G_FSAT = 4'd4;
+    localparam [3:0] G_FREAD = 4'd5;
+    localparam [3:0] G_FDATA = 4'd6;
+    localparam [3:0] G_UPD_LO = 4'd7;
+    localparam [3:0] G_UPD_HI = 4'd8;
+    localparam [3:0] G_KILL = 4'd9;
+
+    localparam [3:0] L_IDLE = 4'd0;
+    localparam [3:0] L_CELL = 4'd1;
+    localparam [3:0] L_CELL_DATA = 4'd2;
+    localparam [3:0] L_NEXT = 4'd3;
+    localparam [3:0] L_NEXT_DATA = 4'd4;
+    localparam [3:0] L_SAT = 4'd5;
+    localparam [3:0] L_SAT_DATA = 4'd6;
+    localparam [3:0] L_MUL = 4'd7;
+    localparam [3:0] L_DONE = 4'd8;
+
+    // CELL CURSORS
+    reg     [   NCTX-1:0] cur_valid_reg;
+    reg     [   NCTX-1:0] cur_own_reg;  // job bit the cursor belongs to
+    reg     [ NCTX*5-1:0] cur_ord_reg;
+    reg     [ NCTX*8-1:0] cur_blk_reg;
+    reg     [ NCTX*5-1:0] cur_cell_reg;
+    reg     [ NCTX*4-1:0] cur_sat_reg;
+    reg     [ NCTX*5-1:0] cur_code_reg;
+    reg     [NCTX*EW-1:0] cur_entry_reg;
+    reg     [   NCTX-1:0] cur_dlo_reg;
+    reg     [   NCTX-1:0] cur_dhi_reg;
+    reg     [NCTX*32-1:0] cur_fcw_reg;
+    reg     [NCTX*AW-1:0] cur_sd_reg;
+    reg     [NCTX*AW-1:0] cur_acc_reg;
+    reg     [NCTX*16-1:0] cur_epoch_reg;
+
+    // PER-CONTEXT JOB VIEW
+    reg     [   NCTX-1:0] need_load;
+    reg     [   NCTX-1:0] fill_avail;
+    reg     [   NCTX-1:0] blk_avail;
+    reg     [   NCTX-1:0] stale_own;
+    integer               c;
+    always @(*) begin
+        for (c = 0; c < NCTX; c = c + 1) begin
+            stale_own[c] = gnt_active[c] & (cur_own_reg[c] != gnt_job[c]);
+            need_load[c] = gnt_active[c] & ~stale_own[c] & ~cur_valid_reg[c];
+            fill_avail[c] = gnt_active[c] & ~stale_own[c]
+                & |(job_entry_mask[(2*c+gnt_job[c])*`BRQ_NENTRY+:`BRQ_NENTRY] & entry_fillable);
+            blk_avail[c]  = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
+                & entry_valid[cur_entry_reg[c*EW+:EW]];
+        end
+    end
+
+    // GRANT STATE
+    reg  [             3:0] g_state_reg;
+    reg  [        NCTX-1:0] snap_fill_reg;
+    reg  [          CW-1:0] win_reg;
+    reg  [          EW-1:0] fill_entry_reg;
+    reg  [             3:0] fill_sat_reg;
+    reg                     upd_carry_reg;
+    reg  [          CW-1:0] kill_ctx_reg;
+    reg  [             1:0] kill_jobs_reg;
+    reg                     arb_start;
+    wire                    arb_done;
+    wire [          CW-1:0] arb_winner;
+    reg  [        NCTX-1:0] backlog_reg;
+
+    // FOLD COMMAND HOLD
+    reg                     cmd_valid_reg;
+    reg  [  `BRQ_TAG_W-1:0] cmd_tag_reg;
+    reg  [`BRQ_EPOCH_W-1:0] cmd_epoch_reg;
+    reg  [ `BRQ_SPAN_W-1:0] cmd_span_reg;
+    reg  [  `BRQ_FCW_W-1:0] cmd_fcw_reg;
+    reg                     cmd_sign_reg;
+    reg  [ `BRQ_CODE_W-1:0] cmd_code_reg;
+
+    // LOADER STATE
+    reg  [             3:0] l_state_reg;
+    reg  [          CW-1:0] l_ctx_reg;
+    reg  [             2:0] l_step_reg;
+    reg  [             4:0] l_span_reg;
+    reg  [          AW-1:0] l_sd_reg;
+    reg                     l_carry_reg;
+    reg                     l_half_reg;
+    reg  [             3:0] l_sat_reg;
+    reg  [             4:0] l_cell_reg;
+    reg  [            15:0] l_drift_reg;
+    reg  [            31:0] l_fcw_reg;
+    reg                     l_dhi_reg;
+    reg  [             4:0] l_code_reg;
+    reg                     l_mul_done_reg;
+
+    // CANDIDATE PICKS
+    reg  [          CW-1:0] load_pick;
+    reg                     load_any;
+    reg  [          CW-1:0] kill_pick;
+    always @(*) begin
+        load_pick = {CW{1'b0}};
+        load_any  = 1'b0;
+        kill_pick = {CW{1'b0}};
+        for (c = NCTX - 1; c >= 0; c = c - 1) begin
+            if (need_load[c]) begin
+                load_pick = c[CW-1:0];
+                load_any  = 1'b1;
+            end
+            if (kill_req[c]) begin
+                kill_pick = c[CW-1:0];
+            end
+        end
+    end
+
+    // WINNER VIEW
+    wire [JW-1:0] w_jid = {win_reg, gnt_job[win_reg]};
+    wire [4:0] w_ord = cur_ord_reg[win_reg*5+:5];
+    wire [7:0] w_blk = cur_blk_reg[win_reg*8+:8];
+    wire [3:0] w_sat = cur_sat_reg[win_reg*4+:4];
+    wire [`BRQ_NC_W-1:0] w_nc = job_nc[w_jid*`BRQ_NC_W+:`BRQ_NC_W];
+    wire [5:0] w_ncell = job_ncell[w_jid*6+:6];
+    wire [4:0] w_nsat = job_nsat[w_jid*5+:5];
+    wire [`BRQ_SPAN_W-1:0] w_span = job_span[w_jid*`BRQ_SPAN_W+:`BRQ_SPAN_W];
+    wire [AW-1:0] w_acc = cur_acc_reg[win_reg*AW+:AW];
+    wire [AW-1:0] w_sd = cur_sd_reg[win_reg*AW+:AW];
+    wire w_cfirst = (w_blk == 8'd0);
+    wire w_clast = (w_blk == w_nc - 8'd1);
+    wire w_jlast = w_clast & ({1'b0, w_ord} == w_ncell - 6'd1);
+    wire [`BRQ_NSAT*EW-1:0] w_entries = job_entries[w_jid*`BRQ_NSAT*EW+:`BRQ_NSAT*EW];
+    wire [ `BRQ_NENTRY-1:0] w_fillable = job_entry_mask[w_jid*`BRQ_NENTRY+:`BRQ_NENTRY] & entry_fillable;
+
+    reg [EW-1:0] fill_pick;
+    reg [3:0] sat_pick;
+    integer e;
+    always @(*) begin
+        fill_pick = {EW{1'b0}};
+        for (e = `BRQ_NENTRY - 1; e >= 0; e = e - 1) begin
+            if (w_fillable[e]) begin
+                fill_pick = e[EW-1:0];
+            end
+        end
+        sat_pick = 4'd0;
+        for (e = `BRQ_NSAT - 1; e >= 0; e = e - 1) begin
+            if ((e < w_nsat) && (w_entries[e*EW+:EW] == fill_entry_reg)) begin
+                sat_pick = e[3:0];
+            end
+        end
+    end
+
+    // BLOCK TAG
+    reg [`BRQ_TAG_W-1:0] block_tag;
+    always @(*) begin
+        block_tag                   = {`BRQ_TAG_W{1'b0}};
+        block_tag[`BRQ_TAG_KIND]    = `BRQ_KIND_BLOCK;
+        block_tag[`BRQ_TAG_CTX]     = win_reg;
+        block_tag[`BRQ_TAG_JOB]     = gnt_job[win_reg];
+        block_tag[`BRQ_TAG_CELL]    = cur_cell_reg[win_reg*5+:5];
+        block_tag[`BRQ_TAG_ORD]     = w_ord;
+        block_tag[`BRQ_TAG_SAT]     = w_sat;
+        block_tag[`BRQ_TAG_CFIRST]  = w_cfirst;
+        block_tag[`BRQ_TAG_CLAST]   = w_clast;
+        block_tag[`BRQ_TAG_JFIRST]  = w_cfirst & (w_ord == 5'd0);
+        block_tag[`BRQ_TAG_JLAST]   = w_jlast;
+        block_tag[`BRQ_TAG_DLO]     = cur_dlo_reg[win_reg];
+        block_tag[`BRQ_TAG_DHI]     = cur_dhi_reg[win_reg];
+        block_tag[`BRQ_TAG_ENTRY]   = cur_entry_reg[win_reg*EW+:EW];
+        block_tag[`BRQ_TAG_SLIDE]   = w_acc[AW-1:12];
+        block_tag[`BRQ_TAG_NCLOG]   = job_nclog[w_jid*4+:4];
+        block_tag[`BRQ_TAG_THR]     = job_thr[w_jid*`BRQ_THR_W+:`BRQ_THR_W];
+        block_tag[`BRQ_TAG_SATLAST] = ({1'b0, w_sat} == w_nsat - 5'd1);
+    end
+
+    reg [`BRQ_TAG_W-1:0] fill_tag;
+    always @(*) begin
+        fill_tag                 = {`BRQ_TAG_W{1'b0}};
+        fill_tag[`BRQ_TAG_KIND]  = `BRQ_KIND_FILL;
+        fill_tag[`BRQ_TAG_CTX]   = win_reg;
+        fill_tag[`BRQ_TAG_JOB]   = gnt_job[win_reg];
+        fill_tag[`BRQ_TAG_ENTRY] = fill_entry_reg;
+    end
+
+    // GRANT SEQUENCE
+    wire loader_idle = (l_state_reg == L_IDLE) & ~load_any;
+    wire can_decide = queue_space & ~cmd_valid_reg & loader_idle & ~|stale_own;
+    wire kill_go = (g_state_reg == G_IDLE) & (|kill_req) & ~kill_block;
+    wire w_kill_cursor = (g_state_reg == G_KILL);
+
+    // Slide step operands are taken out of the cursor array first to keep the mux off the adder
+    reg [AW-1:0] upd_acc_reg;
+    reg [AW-1:0] upd_sd_reg;
+    wire [11:0] upd_lo = {1'b0, upd_acc_reg[10:0]} + {1'b0, upd_sd_reg[10:0]};
+    wire [11:0] upd_hi = upd_acc_reg[AW-1:11] + upd_sd_reg[AW-1:11] + {11'd0, upd_carry_reg};
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            upd_acc_reg <= {AW{1'b0}};
+            upd_sd_reg  <= {AW{1'b0}};
+        end else if (g_state_reg == G_PICK) begin
+            upd_acc_reg <= w_acc;
+            upd_sd_reg  <= w_sd;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            g_state_reg      <= G_IDLE;
+            snap_fill_reg    <= {NCTX{1'b0}};
+            backlog_reg      <= {NCTX{1'b0}};
+            win_reg          <= {CW{1'b0}};
+            fill_entry_reg   <= {EW{1'b0}};
+            fill_sat_reg     <= 4'd0;
+            upd_carry_reg    <= 1'b0;
+            kill_ctx_reg     <= {CW{1'b0}};
+            kill_jobs_reg    <= 2'b00;
+            arb_start        <= 1'b0;
+            push_valid       <= 1'b0;
+            push_tag         <= {`BRQ_TAG_W{1'b0}};
+            push_code        <= {`BRQ_CODE_W{1'b0}};
+            push_rate        <= {`BRQ_RATE_W{1'b0}};
+            fill_grant_valid <= 1'b0;
+            fill_grant_entry <= {EW{1'b0}};
+            gnt_last_valid   <= 1'b0;
+            gnt_last_jid     <= {JW{1'b0}};
+            cmd_valid_reg    <= 1'b0;
+            cmd_tag_reg      <= {`BRQ_TAG_W{1'b0}};
+            cmd_epoch_reg    <= {`BRQ_EPOCH_W{1'b0}};
+            cmd_span_reg     <= {`BRQ_SPAN_W{1'b0}};
+            cmd_fcw_reg      <= {`BRQ_FCW_W{1'b0}};
+            cmd_sign_reg     <= 1'b0;
+            cmd_code_reg     <= {`BRQ_CODE_W{1'b0}};
+        end else begin
+            arb_start        <= 1'b0;
+            push_valid       <= 1'b0;
+            fill_grant_valid <= 1'b0;
+            gnt_last_valid   <= 1'b0;
+
+            if (fold_cmd_valid && fold_cmd_ready) begin
+                cmd_valid_reg <= 1'b0;
+            end
+            // A command still offered to fold is withdrawn with the kill of its context
+            if (kill_valid && cmd_valid_reg && cmd_tag_reg[`BRQ_TAG_CTX] == kill_ctx) begin
+                cmd_valid_reg <= 1'b0;
+            end
+
+            case (g_state_reg)
+                G_IDLE: begin
+                    if (kill_go) begin
+                        kill_ctx_reg  <= kill_pick;
+                        kill_jobs_reg <= kill_mask[kill_pick*2+:2];
+                        g_state_reg   <= G_KILL;
+                    end else if (can_decide) begin
+                        g_state_reg <= G_SNAP;
+                    end
+                end
+
+                G_SNAP: begin
+                    backlog_reg   <= (fill_avail | blk_avail) & quota_members;
+                    snap_fill_reg <= fill_avail;
+                    if (|((fill_avail | blk_avail) & quota_members)) begin
+                        arb_start   <= 1'b1;
+                        g_state_reg <= G_ARB;
+                    end else begin
+                        g_state_reg <= G_IDLE;
+                    end
+                end
+
+                G_ARB: begin
+                    if (arb_done) begin
+                        win_reg     <= arb_winner;
+                        g_state_reg <= G_PICK;
+                    end
+                end
+
+                G_PICK: begin
+                    if (snap_fill_reg[win_reg]) begin
+                        fill_entry_reg <= fill_pick;
+                        g_state_reg    <= G_FSAT;
+                    end else begin
+                        push_valid    <= 1'b1;
+                        push_tag      <= block_tag;
+                        push_code     <= cur_code_reg[win_reg*5+:5];
+                        push_rate     <= {`BRQ_RATE_W{1'b0}};
+                        cmd_valid_reg <= 1'b1;
+                        cmd_tag_reg   <= block_tag;
+                        cmd_epoch_reg <= cur_epoch_reg[win_reg*16+:16];
+                        cmd_span_reg  <= w_span;
+                        cmd_fcw_reg   <= cur_fcw_reg[win_reg*32+:32];
+                        cmd_sign_reg  <= job_sign[w_jid];
+                        cmd_code_reg  <= cur_code_reg[win_reg*5+:5];
+                        if (w_jlast) begin
+                            gnt_last_valid <= 1'b1;
+                            gnt_last_jid   <= w_jid;
+                        end
+                        // After the last block the pointer needs two cycles to move on
+                        g_state_reg <= (w_clast && !w_jlast) ? G_IDLE : G_UPD_LO;
+                    end
+                end
+
+                G_FSAT: begin
+                    fill_sat_reg <= sat_pick;
+                    g_state_reg  <= G_FREAD;
+                end
+
+                G_FREAD: begin
+                    if (l_state_reg == L_IDLE) begin
+                        g_state_reg <= G_FDATA;
+                    end
+                end
+
+                G_FDATA: begin
+                    push_valid       <= 1'b1;
+                    push_tag         <= fill_tag;
+                    push_code        <= st_rdata[`BRQ_DS_CODE];
+                    push_rate        <= st_rdata[`BRQ_DS_RATE];
+                    fill_grant_valid <= 1'b1;
+                    fill_grant_entry <= fill_entry_reg;
+                    g_state_reg      <= G_IDLE;
+                end
+
+                // Slide accumulator step split at bit 11 with a registered carry
+                G_UPD_LO: begin
+                    upd_carry_reg <= upd_lo[11];
+                    g_state_reg   <= G_UPD_HI;
+                end
+
+                G_UPD_HI: begin
+                    g_state_reg <= G_IDLE;
+                end
+
+                default: begin
+                    g_state_reg <= G_IDLE;
+                end
+            endcase
+        end
+    end
+
+    // CURSOR UPDATE
+    wire [  `BRQ_NSAT*EW-1:0] l_entries = job_entries[{l_ctx_reg, gnt_job[l_ctx_reg]}*`BRQ_NSAT*EW+:`BRQ_NSAT*EW];
+    wire [JW-1:0] l_jid = {l_ctx_reg, gnt_job[l_ctx_reg]};
+    wire [4:0] l_ord = cur_ord_reg[l_ctx_reg*5+:5];
+    wire [5:0] l_ncell = job_ncell[l_jid*6+:6];
+    wire [4:0] l_nsat = job_nsat[l_jid*5+:5];
+    wire [5:0] l_cell_word = {1'b0, l_nsat} + {1'b0, l_ord};
+    wire l_has_next = ({1'b0, l_ord} + 6'd1 < l_ncell);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cur_valid_reg <= {NCTX{1'b0}};
+            cur_own_reg   <= {NCTX{1'b0}};
+            cur_ord_reg   <= {NCTX * 5{1'b0}};
+            cur_blk_reg   <= {NCTX * 8{1'b0}};
+            cur_cell_reg  <= {NCTX * 5{1'b0}};
+            cur_sat_reg   <= {NCTX * 4{1'b0}};
+            cur_code_reg  <= {NCTX * 5{1'b0}};
+            cur_entry_reg <= {NCTX * EW{1'b0}};
+            cur_dlo_reg   <= {NCTX{1'b0}};
+            cur_dhi_reg   <= {NCTX{1'b0}};
+            cur_fcw_reg   <= {NCTX * 32{1'b0}};
+            cur_sd_reg    <= {NCTX * AW{1'b0}};
+            cur_acc_reg   <= {NCTX * AW{1'b0}};
+            cur_epoch_reg <= {NCTX * 16{1'b0}};
+        end else begin
+            // New job at the grant pointer
+            for (c = 0; c < NCTX; c = c + 1) begin
+                if (stale_own[c]) begin
+                    cur_own_reg[c]      <= gnt_job[c];
+                    cur_valid_reg[c]    <= 1'b0;
+                    cur_ord_reg[c*5+:5] <= 5'd0;
+                end
+            end
+
+            // BLOCK GRANT
+            if (g_state_reg == G_PICK && !snap_fill_reg[win_reg]) begin
+                if (w_clast) begin
+                    cur_valid_reg[win_reg]    <= 1'b0;
+                    cur_ord_reg[win_reg*5+:5] <= w_jlast ? 5'd0 : w_ord + 5'd1;
+                end else begin
+                    cur_blk_reg[win_reg*8+:8] <= w_blk + 8'd1;
+                    cur_epoch_reg[win_reg*16+:16] <= cur_epoch_reg[win_reg*16+:16] + {11'd0, w_span};
+                end
+            end
+            if (g_state_reg == G_UPD_LO) begin
+                cur_acc_reg[win_reg*AW+:11] <= upd_lo[10:0];
+            end
+            if (g_state_reg == G_UPD_HI) begin
+                cur_acc_reg[win_reg*AW+11+:12] <= upd_hi;
+            end
+
+            // LOADED CELL
+            if (l_state_reg == L_DONE) begin
+                cur_valid_reg[l_ctx_reg] <= 1'b1;
+                cur_blk_reg[l_ctx_reg*8+:8] <= 8'd0;
+                cur_cell_reg[l_ctx_reg*5+:5] <= l_cell_reg;
+                cur_sat_reg[l_ctx_reg*4+:4] <= l_sat_reg;
+                cur_code_reg[l_ctx_reg*5+:5] <= l_code_reg;
+                cur_entry_reg[l_ctx_reg*EW+:EW] <= l_entries[l_sat_reg*EW+:EW];
+                cur_dlo_reg[l_ctx_reg]            <= (l_ord == 5'd0) | (l_sat_reg != cur_sat_reg[l_ctx_reg*4+:4]);
+                cur_dhi_reg[l_ctx_reg] <= l_dhi_reg;
+                cur_fcw_reg[l_ctx_reg*32+:32] <= l_fcw_reg;
+                cur_sd_reg[l_ctx_reg*AW+:AW] <= l_sd_reg;
+                cur_acc_reg[l_ctx_reg*AW+:AW] <= 23'd2048;
+                cur_epoch_reg[l_ctx_reg*16+:16] <= job_epoch[l_jid*16+:16];
+            end
+
+            // KILLED JOB
+            if (w_kill_cursor && kill_jobs_reg[cur_own_reg[kill_ctx_reg]]) begin
+                cur_valid_reg[kill_ctx_reg]    <= 1'b0;
+                cur_ord_reg[kill_ctx_reg*5+:5] <= 5'd0;
+            end
+        end
+    end
+
+    // CELL LOADER
+    // S D is built by shift and add over the five span bits, each add split at bit 11.
+    wire [AW-1:0] l_addend = {{(AW - 16) {l_drift_reg[15]}}, l_drift_reg} << l_step_reg;
+    wire [  11:0] l_sum_lo = {1'b0, l_sd_reg[10:0]} + {1'b0, l_addend[10:0]};
+    wire [  11:0] l_sum_hi = l_sd_reg[AW-1:11] + l_addend[AW-1:11] + {11'd0, l_carry_reg};
+    wire [   7:0] l_span_bits = {3'd0, l_span_reg};
+    wire          l_abort = w_kill_cursor & (kill_ctx_reg == l_ctx_reg);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            l_state_reg    <= L_IDLE;
+            l_ctx_reg      <= {CW{1'b0}};
+            l_step_reg     <= 3'd0;
+            l_span_reg     <= 5'd0;
+            l_sd_reg       <= {AW{1'b0}};
+            l_carry_reg    <= 1'b0;
+            l_half_reg     <= 1'b0;
+            l_sat_reg      <= 4'd0;
+            l_cell_reg     <= 5'd0;
+            l_drift_reg    <= 16'd0;
+            l_fcw_reg      <= 32'd0;
+            l_dhi_reg      <= 1'b0;
+            l_code_reg     <= 5'd0;
+            l_mul_done_reg <= 1'b0;
+        end else begin
+            case (l_state_reg)
+                L_IDLE: begin
+                    if (load_any && g_state_reg == G_IDLE && !kill_go) begin
+                        l_ctx_reg   <= load_pick;
+                        l_state_reg <= L_CELL;
+                    end
+                end
+                L_CELL:  l_state_reg <= L_CELL_DATA;
+                L_CELL_DATA: begin
+                    l_sat_reg      <= st_rdata[`BRQ_DC_SAT];
+                    l_cell_reg     <= st_rdata[`BRQ_DC_CELL];
+                    l_drift_reg    <= st_rdata[`BRQ_DC_DRIFT];
+                    l_fcw_reg      <= st_rdata[`BRQ_DC_FCW];
+                    l_dhi_reg      <= 1'b1;
+                    l_span_reg     <= job_span[l_jid*`BRQ_SPAN_W+:`BRQ_SPAN_W];
+                    l_sd_reg       <= {AW{1'b0}};
+                    l_step_reg     <= 3'd0;
+                    l_half_reg     <= 1'b0;
+                    l_mul_done_reg <= 1'b0;
+                    l_state_reg    <= l_has_next ? L_NEXT : L_SAT;
+                end
+                L_NEXT:  l_state_reg <= L_NEXT_DATA;
+                L_NEXT_DATA: begin
+                    l_dhi_reg   <= (st_rdata[`BRQ_DC_SAT] != l_sat_reg);
+                    l_state_reg <= L_SAT;
+                end
+                L_SAT:   l_state_reg <= L_SAT_DATA;
+                L_SAT_DATA: begin
+                    l_code_reg  <= st_rdata[`BRQ_DS_CODE];
+                    l_state_reg <= l_mul_done_reg ? L_DONE : L_MUL;
+                end
+                L_MUL: begin
+                    if (l_mul_done_reg) begin
+                        l_state_reg <= L_DONE;
+                    end
+                end
+                default: l_state_reg <= L_IDLE;
+            endcase
+
+            // Multiply runs beside the reads from L_NEXT on
+            if (l_state_reg != L_IDLE && l_state_reg != L_CELL && l_state_reg != L_CELL_DATA
+                && !l_mul_done_reg) begin
+                if (!l_half_reg) begin
+                    if (l_span_bits[l_step_reg]) begin
+                        l_sd_reg[10:0] <= l_sum_lo[10:0];
+                        l_carry_reg    <= l_sum_lo[11];
+                    end else begin
+                        l_carry_reg <= 1'b0;
+                    end
+                    l_half_reg <= 1'b1;
+                end else begin
+                    if (l_span_bits[l_step_reg]) begin
+                        l_sd_reg[AW-1:11] <= l_sum_hi;
+                    end
+                    l_half_reg <= 1'b0;
+                    l_step_reg <= l_step_reg + 3'd1;
+                    if (l_step_reg == 3'd4) begin
+                        l_mul_done_reg <= 1'b1;
+                    end
+                end
+            end
+
+            if (l_abort) begin
+                l_state_reg <= L_IDLE;
+            end
+        end
+    end
+
+    // STORE READS
+    wire l_read_cell = (l_state_reg == L_CELL);
+    wire l_read_next = (l_state_reg == L_NEXT);
+    wire l_read_sat = (l_state_reg == L_SAT);
+    wire g_read_sat = (g_state_reg == G_FREAD) & (l_state_reg == L_IDLE);
+
+    assign st_valid = l_read_cell | l_read_next | l_read_sat | g_read_sat;
+    assign st_addr = g_read_sat ? {w_jid, 2'b00, fill_sat_reg}
+        : l_read_sat ? {l_jid, 2'b00, l_sat_reg}
+        : l_read_next ? {l_jid, l_cell_word + 6'd1} : {l_jid, l_cell_word};
+
+    // ARBITER
+    brq_sched_arb u_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .start  (arb_start),
+        .backlog(backlog_reg),
+        .quota  (quota),
+        .done   (arb_done),
+        .winner (arb_winner)
+    );
+
+    // OUTPUTS
+    assign fold_cmd_valid = cmd_valid_reg & ~(kill_valid & (cmd_tag_reg[`BRQ_TAG_CTX] == kill_ctx));
+    assign fold_cmd_tag = cmd_tag_reg;
+    assign fold_cmd_epoch = cmd_epoch_reg;
+    assign fold_cmd_span = cmd_span_reg;
+    assign fold_cmd_fcw = cmd_fcw_reg;
+    assign fold_cmd_sign_en = cmd_sign_reg;
+    assign fold_cmd_code = cmd_code_reg;
+
+    assign kill_next = kill_go;
+    assign kill_next_ctx = kill_pick;
+    assign kill_valid = (g_state_reg == G_KILL);
+    assign kill_ctx = kill_ctx_reg;
+    assign kill_jobs = kill_jobs_reg;
+
+endmodule

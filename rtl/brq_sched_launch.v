@@ -1,0 +1,179 @@
+// Launch queue and the free-running slot clock
+`include "brq_defs.vh"
+
+module brq_sched_launch #(
+    parameter SLOT_CYCLES = `BRQ_SLOT_CYCLES,
+    parameter DEPTH = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // GRANTS
+    input  wire                   push_valid,
+    input  wire [ `BRQ_TAG_W-1:0] push_tag,
+    input  wire [`BRQ_CODE_W-1:0] push_code,
+    input  wire [`BRQ_RATE_W-1:0] push_rate,
+    output wire                   queue_space,
+
+    // KILL
+    input  wire                  kill_next,
+    input  wire                  kill_valid,
+    input  wire [`BRQ_CTX_W-1:0] kill_ctx,
+    output wire                  kill_block,
+
+    // JOB STATE
+    input wire [2*`BRQ_NCTX-1:0] job_dead,
+    input wire [2*`BRQ_NCTX-1:0] job_last,
+    input wire [            1:0] res_space,
+
+    // FOLD
+    input  wire fold_blk_ready,
+    input  wire fold_blk_err,
+    output reg  fold_blk_discard,
+
+    // LAUNCH
+    output reg                   launch_valid,
+    output reg [ `BRQ_TAG_W-1:0] launch_tag,
+    output reg [`BRQ_CODE_W-1:0] launch_code,
+    output reg [`BRQ_RATE_W-1:0] launch_rate,
+
+    // EVENTS
+    output wire                   launch_blk_valid,
+    output wire [   `BRQ_CTX_W:0] launch_blk_jid,
+    output wire                   launch_blk_last,
+    output wire                   fail_valid,
+    output wire [   `BRQ_CTX_W:0] fail_jid,
+    output reg  [2*`BRQ_NCTX-1:0] job_queued,
+    output reg  [  `BRQ_NCTX-1:0] ctx_queued
+);
+
+    localparam NJOB = 2 * `BRQ_NCTX;
+    localparam JW = `BRQ_CTX_W + 1;
+    localparam TW = `BRQ_TAG_W;
+    localparam EW = `BRQ_TAG_W + `BRQ_CODE_W + `BRQ_RATE_W;
+    localparam SW = $clog2(SLOT_CYCLES);
+    localparam QW = $clog2(DEPTH + 1);
+
+    // SLOT CLOCK
+    reg [SW-1:0] slot_count_reg;
+    localparam integer SLOT_LAST = SLOT_CYCLES - 1;
+    localparam integer SLOT_BEFORE_LAST = SLOT_CYCLES - 2;
+    wire decide = (slot_count_reg == SLOT_LAST[SW-1:0]);
+    assign kill_block = decide | (slot_count_reg == SLOT_BEFORE_LAST[SW-1:0]);
+
+    // QUEUE
+    reg [DEPTH-1:0] q_valid_reg;
+    reg [DEPTH*EW-1:0] q_data_reg;
+    reg [QW-1:0] q_count_reg;
+    reg [4:0] pending_reg;
+
+    wire [EW-1:0] head = q_data_reg[0+:EW];
+    wire [TW-1:0] head_tag = head[0+:TW];
+    wire head_block = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
+    wire head_fill = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
+    wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_tag[`BRQ_TAG_JOB]};
+    wire head_dead = job_dead[head_jid];
+    wire head_last = head_tag[`BRQ_TAG_JLAST];
+
+    // Fold still shows its old head in the cycle after a launch or a discard
+    wire fold_settled = ~launch_valid & ~fold_blk_discard;
+    wire room_for_last = ({3'd0, res_space} > pending_reg);
+    wire launch_fill = decide & head_fill;
+    wire launch_block = decide & head_block & ~head_dead & fold_settled & fold_blk_ready
+        & (~head_last | room_for_last);
+    wire discard_ok = ~decide & fold_settled & ~kill_valid & ~kill_next;
+    wire discard = discard_ok & head_block & (fold_blk_err | (head_dead & fold_blk_ready));
+    wire pop = launch_fill | launch_block | discard;
+
+    // QUEUE UPDATE
+    reg [DEPTH-1:0] next_valid;
+    reg [DEPTH*EW-1:0] next_data;
+    reg [DEPTH-1:0] keep;
+    integer fill_at;
+    integer i;
+    always @(*) begin
+        for (i = 0; i < DEPTH; i = i + 1) begin
+            keep[i] = q_valid_reg[i] & ~(pop && i == 0) & ~(kill_valid
+                && q_data_reg[i*EW+2+:`BRQ_CTX_W] == kill_ctx
+                && q_data_reg[i*EW+:2] == `BRQ_KIND_BLOCK);
+        end
+        next_valid = {DEPTH{1'b0}};
+        next_data  = {DEPTH * EW{1'b0}};
+        fill_at    = 0;
+        for (i = 0; i < DEPTH; i = i + 1) begin
+            if (keep[i]) begin
+                next_valid[fill_at]       = 1'b1;
+                next_data[fill_at*EW+:EW] = q_data_reg[i*EW+:EW];
+                fill_at                   = fill_at + 1;
+            end
+        end
+        if (push_valid) begin
+            next_valid[fill_at]       = 1'b1;
+            next_data[fill_at*EW+:EW] = {push_rate, push_code, push_tag};
+        end
+    end
+
+    // PENDING RESULTS
+    reg [4:0] last_count;
+    always @(*) begin
+        last_count = 5'd0;
+        for (i = 0; i < NJOB; i = i + 1) begin
+            last_count = last_count + {4'd0, job_last[i]};
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            slot_count_reg   <= {SW{1'b0}};
+            q_valid_reg      <= {DEPTH{1'b0}};
+            q_data_reg       <= {DEPTH * EW{1'b0}};
+            q_count_reg      <= {QW{1'b0}};
+            pending_reg      <= 5'd0;
+            launch_valid     <= 1'b0;
+            launch_tag       <= {TW{1'b0}};
+            launch_code      <= {`BRQ_CODE_W{1'b0}};
+            launch_rate      <= {`BRQ_RATE_W{1'b0}};
+            fold_blk_discard <= 1'b0;
+        end else begin
+            slot_count_reg   <= decide ? {SW{1'b0}} : slot_count_reg + 1'b1;
+            q_valid_reg      <= next_valid;
+            q_data_reg       <= next_data;
+            q_count_reg      <= fill_at[QW-1:0] + {{(QW - 1) {1'b0}}, push_valid};
+            pending_reg      <= last_count;
+            fold_blk_discard <= discard;
+
+            launch_valid     <= decide;
+            if (decide) begin
+                launch_tag <= (launch_fill | launch_block) ? head_tag : {TW{1'b0}};
+                launch_code <= launch_fill ? head[TW+:`BRQ_CODE_W] : {`BRQ_CODE_W{1'b0}};
+                launch_rate <= launch_fill ? head[TW+`BRQ_CODE_W+:`BRQ_RATE_W] : {`BRQ_RATE_W{1'b0}};
+            end
+        end
+    end
+
+    // JOB OCCUPANCY
+    reg [JW-1:0] entry_jid;
+    integer j;
+    always @(*) begin
+        job_queued = {NJOB{1'b0}};
+        ctx_queued = {`BRQ_NCTX{1'b0}};
+        for (j = 0; j < DEPTH; j = j + 1) begin
+            entry_jid = {q_data_reg[j*EW+2+:`BRQ_CTX_W], q_data_reg[j*EW+`BRQ_TAG_JOB]};
+            if (q_valid_reg[j]) begin
+                job_queued[entry_jid] = 1'b1;
+                if (q_data_reg[j*EW+:2] == `BRQ_KIND_BLOCK) begin
+                    ctx_queued[entry_jid[JW-1:1]] = 1'b1;
+                end
+            end
+        end
+    end
+
+    // OUTPUTS
+    assign queue_space      = (q_count_reg < DEPTH[QW-1:0]) & ~push_valid;
+    assign launch_blk_valid = launch_block;
+    assign launch_blk_jid   = head_jid;
+    assign launch_blk_last  = head_last;
+    assign fail_valid       = discard & fold_blk_err & ~head_dead;
+    assign fail_jid         = head_jid;
+
+endmodule
