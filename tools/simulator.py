@@ -1,0 +1,58 @@
+import os
+import re
+import subprocess
+import sys
+
+NAME = "poppy"
+
+# Lines that the simulator prints for $error, $fatal, failed assertions and compile errors.
+FAILURE_LINE = re.compile(r"^(ERROR|FATAL): |^\S+:\d+: error: ")
+
+
+def cocotb_config(*words):
+    out = subprocess.run([sys.executable, "-m", "cocotb_tools.config", *words],
+                         check=True, capture_output=True, text=True)
+    return out.stdout.strip()
+
+
+def version():
+    out = subprocess.run([NAME, "--version"], capture_output=True, text=True)
+    return out.stdout.strip() or out.stderr.strip()
+
+
+def run(job):
+    """Compile and run job in job.build_dir, writing job.log. Returns (exit code, timed out)."""
+    filelist = os.path.join(job.build_dir, "sources.f")
+    with open(filelist, "w") as out:
+        out.writelines(f"+incdir+{d}\n" for d in job.incdirs)
+        out.writelines(f"{f}\n" for f in job.sources)
+
+    argv = [NAME, "sim", "-f", filelist, "--top", job.toplevel,
+            "--timescale", "1ns/1ps", "--seed", str(job.seed),
+            "--threads", "1", "--build-threads", "1",
+            "--cache", os.path.join(job.build_dir, "cache"),
+            "-vpi", cocotb_config("--lib-name-path", "vpi", "icarus")]
+    argv += [f"-G{name}={value}" for name, value in job.parameters.items()]
+    argv += [f"+define+{name}={value}" for name, value in job.defines.items()]
+    if job.random_init:
+        argv.append(f"--two-state=random:{job.seed}")
+        for module in job.random_init:
+            argv += ["--two-state-module", module]
+
+    env = dict(os.environ, **job.env)
+    env["PYGPI_PYTHON_BIN"] = sys.executable
+    env["GPI_USERS"] = ";".join([cocotb_config("--libpython"),
+                                 cocotb_config("--pygpi-entry-point")])
+
+    with open(job.log, "w") as log:
+        try:
+            proc = subprocess.run(argv, cwd=job.build_dir, env=env, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=job.timeout)
+        except subprocess.TimeoutExpired:
+            return None, True
+    return proc.returncode, False
+
+
+def failures(lines):
+    """(line index, message) for every failure that the simulator itself reported."""
+    return [(i, line) for i, line in enumerate(lines) if FAILURE_LINE.match(line)]
