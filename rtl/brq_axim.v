@@ -1,0 +1,339 @@
+// AXI4 master shared by three read clients and one write client
+`include "brq_defs.vh"
+
+module brq_axim (
+    input wire clk,
+    input wire rst_n,
+
+    // READ CLIENT 0
+    input  wire                   rd0_req_valid,
+    output wire                   rd0_req_ready,
+    input  wire [`BRQ_AXI_AW-1:0] rd0_req_addr,
+    input  wire [            3:0] rd0_req_len,
+    output wire                   rd0_valid,
+    input  wire                   rd0_ready,
+    output wire [`BRQ_AXI_DW-1:0] rd0_data,
+    output wire                   rd0_last,
+    output wire                   rd0_err,
+
+    // READ CLIENT 1
+    input  wire                   rd1_req_valid,
+    output wire                   rd1_req_ready,
+    input  wire [`BRQ_AXI_AW-1:0] rd1_req_addr,
+    input  wire [            3:0] rd1_req_len,
+    output wire                   rd1_valid,
+    input  wire                   rd1_ready,
+    output wire [`BRQ_AXI_DW-1:0] rd1_data,
+    output wire                   rd1_last,
+    output wire                   rd1_err,
+
+    // READ CLIENT 2
+    input  wire                   rd2_req_valid,
+    output wire                   rd2_req_ready,
+    input  wire [`BRQ_AXI_AW-1:0] rd2_req_addr,
+    input  wire [            3:0] rd2_req_len,
+    output wire                   rd2_valid,
+    input  wire                   rd2_ready,
+    output wire [`BRQ_AXI_DW-1:0] rd2_data,
+    output wire                   rd2_last,
+    output wire                   rd2_err,
+
+    // WRITE CLIENT
+    input  wire                   wr_req_valid,
+    output wire                   wr_req_ready,
+    input  wire [`BRQ_AXI_AW-1:0] wr_req_addr,
+    input  wire [            3:0] wr_req_len,
+    input  wire                   wr_data_valid,
+    output wire                   wr_data_ready,
+    input  wire [`BRQ_AXI_DW-1:0] wr_data,
+    input  wire                   wr_data_last,
+    output wire                   wr_done_valid,
+    output wire                   wr_done_err,
+
+    // MEMORY MASTER
+    output wire                   m_axi_awid,
+    output wire [`BRQ_AXI_AW-1:0] m_axi_awaddr,
+    output wire [            7:0] m_axi_awlen,
+    output wire [            2:0] m_axi_awsize,
+    output wire [            1:0] m_axi_awburst,
+    output wire                   m_axi_awvalid,
+    input  wire                   m_axi_awready,
+    output wire [`BRQ_AXI_DW-1:0] m_axi_wdata,
+    output wire [            7:0] m_axi_wstrb,
+    output wire                   m_axi_wlast,
+    output wire                   m_axi_wvalid,
+    input  wire                   m_axi_wready,
+    input  wire                   m_axi_bid,
+    input  wire [            1:0] m_axi_bresp,
+    input  wire                   m_axi_bvalid,
+    output wire                   m_axi_bready,
+    output wire                   m_axi_arid,
+    output wire [`BRQ_AXI_AW-1:0] m_axi_araddr,
+    output wire [            7:0] m_axi_arlen,
+    output wire [            2:0] m_axi_arsize,
+    output wire [            1:0] m_axi_arburst,
+    output wire                   m_axi_arvalid,
+    input  wire                   m_axi_arready,
+    input  wire                   m_axi_rid,
+    input  wire [`BRQ_AXI_DW-1:0] m_axi_rdata,
+    input  wire [            1:0] m_axi_rresp,
+    input  wire                   m_axi_rlast,
+    input  wire                   m_axi_rvalid,
+    output wire                   m_axi_rready
+);
+
+    localparam AW = `BRQ_AXI_AW;
+    localparam DW = `BRQ_AXI_DW;
+    localparam NREAD = 3;
+    localparam LEN_W = 4;
+    localparam ALIGN_W = 3;
+    localparam [2:0] BEAT_SIZE = 3'd3;
+    localparam [7:0] STROBES = 8'hFF;
+
+    // READ REQUESTS
+    wire [NREAD-1:0] rd_req_valid = {rd2_req_valid, rd1_req_valid, rd0_req_valid};
+
+    reg              rd_busy_reg;
+    reg  [      1:0] rd_owner_reg;
+    reg  [      1:0] rd_first_reg;
+    reg              arvalid_reg;
+    reg  [   AW-1:0] araddr_reg;
+    reg  [LEN_W-1:0] arlen_reg;
+
+    // ROUND ROBIN
+    // rd_first_reg is the client that is looked at first, and it moves past every grant. When no
+    // other client asks, the index falls to the last one looked at, which then must be asking.
+    reg  [      1:0] rd_grant_index;
+    wire             rd_start = !rd_busy_reg && |rd_req_valid;
+
+    always @(*) begin
+        case (rd_first_reg)
+            2'd1: begin
+                if (rd_req_valid[1]) begin
+                    rd_grant_index = 2'd1;
+                end else if (rd_req_valid[2]) begin
+                    rd_grant_index = 2'd2;
+                end else begin
+                    rd_grant_index = 2'd0;
+                end
+            end
+            2'd2: begin
+                if (rd_req_valid[2]) begin
+                    rd_grant_index = 2'd2;
+                end else if (rd_req_valid[0]) begin
+                    rd_grant_index = 2'd0;
+                end else begin
+                    rd_grant_index = 2'd1;
+                end
+            end
+            default: begin
+                if (rd_req_valid[0]) begin
+                    rd_grant_index = 2'd0;
+                end else if (rd_req_valid[1]) begin
+                    rd_grant_index = 2'd1;
+                end else begin
+                    rd_grant_index = 2'd2;
+                end
+            end
+        endcase
+    end
+
+    assign rd0_req_ready = rd_start && rd_grant_index == 2'd0;
+    assign rd1_req_ready = rd_start && rd_grant_index == 2'd1;
+    assign rd2_req_ready = rd_start && rd_grant_index == 2'd2;
+
+    // CLIENT SELECT
+    reg [   AW-1:0] rd_grant_addr;
+    reg [LEN_W-1:0] rd_grant_len;
+    reg             rd_owner_ready;
+
+    always @(*) begin
+        case (rd_grant_index)
+            2'd1: begin
+                rd_grant_addr = rd1_req_addr;
+                rd_grant_len  = rd1_req_len;
+            end
+            2'd2: begin
+                rd_grant_addr = rd2_req_addr;
+                rd_grant_len  = rd2_req_len;
+            end
+            default: begin
+                rd_grant_addr = rd0_req_addr;
+                rd_grant_len  = rd0_req_len;
+            end
+        endcase
+        case (rd_owner_reg)
+            2'd1: rd_owner_ready = rd1_ready;
+            2'd2: rd_owner_ready = rd2_ready;
+            default: rd_owner_ready = rd0_ready;
+        endcase
+    end
+
+    // READ DATA SLICE
+    // Beats that arrive with no burst outstanding belong to a burst abandoned at reset and are
+    // dropped. The slice is empty then, so they are still accepted.
+    wire          rd_slice_ready;
+    wire          rd_out_valid;
+    wire [DW+1:0] rd_out;
+    wire          rd_out_last = rd_out[DW+1];
+    wire          rd_out_err = rd_out[DW];
+    wire          rd_out_take = rd_out_valid && rd_owner_ready;
+    wire          rd_in_valid = m_axi_rvalid && rd_busy_reg;
+
+    brq_axim_slice #(
+        .WIDTH(DW + 2)
+    ) u_rd_slice (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(rd_in_valid),
+        .s_ready(rd_slice_ready),
+        .s_data ({m_axi_rlast, m_axi_rresp != `BRQ_AXI_RESP_OKAY, m_axi_rdata}),
+        .m_valid(rd_out_valid),
+        .m_ready(rd_owner_ready),
+        .m_data (rd_out)
+    );
+
+    // READ BURST
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_busy_reg  <= 1'b0;
+            rd_owner_reg <= 2'd0;
+            rd_first_reg <= 2'd0;
+            arvalid_reg  <= 1'b0;
+            araddr_reg   <= {AW{1'b0}};
+            arlen_reg    <= {LEN_W{1'b0}};
+        end else begin
+            if (rd_start) begin
+                rd_busy_reg  <= 1'b1;
+                rd_owner_reg <= rd_grant_index;
+                rd_first_reg <= rd_grant_index == 2'd2 ? 2'd0 : rd_grant_index + 2'd1;
+                arvalid_reg  <= 1'b1;
+                araddr_reg   <= {rd_grant_addr[AW-1:ALIGN_W], {ALIGN_W{1'b0}}};
+                arlen_reg    <= rd_grant_len;
+            end else begin
+                if (m_axi_arvalid && m_axi_arready) begin
+                    arvalid_reg <= 1'b0;
+                end
+                if (rd_out_take && rd_out_last) begin
+                    rd_busy_reg <= 1'b0;
+                end
+            end
+        end
+    end
+
+    assign rd0_valid = rd_out_valid && rd_owner_reg == 2'd0;
+    assign rd1_valid = rd_out_valid && rd_owner_reg == 2'd1;
+    assign rd2_valid = rd_out_valid && rd_owner_reg == 2'd2;
+    assign rd0_data  = rd_out[DW-1:0];
+    assign rd1_data  = rd_out[DW-1:0];
+    assign rd2_data  = rd_out[DW-1:0];
+    assign rd0_last  = rd_out_last;
+    assign rd1_last  = rd_out_last;
+    assign rd2_last  = rd_out_last;
+    assign rd0_err   = rd_out_err;
+    assign rd1_err   = rd_out_err;
+    assign rd2_err   = rd_out_err;
+
+    // WRITE BURST
+    // The last beat is marked from the request length, so a client cannot end a burst early.
+    reg              wr_busy_reg;
+    reg              wr_beats_reg;
+    reg  [LEN_W-1:0] wr_left_reg;
+    reg              awvalid_reg;
+    reg  [   AW-1:0] awaddr_reg;
+    reg  [LEN_W-1:0] awlen_reg;
+    reg              wr_done_reg;
+    reg              wr_err_reg;
+
+    wire             wr_slice_ready;
+    wire             w_out_valid;
+    wire [     DW:0] w_out;
+    wire             wr_start = wr_req_valid && !wr_busy_reg;
+    wire             wr_beat_take = wr_data_valid && wr_beats_reg && wr_slice_ready;
+    wire             wr_resp = m_axi_bvalid && wr_busy_reg && !wr_beats_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            wr_busy_reg  <= 1'b0;
+            wr_beats_reg <= 1'b0;
+            wr_left_reg  <= {LEN_W{1'b0}};
+            awvalid_reg  <= 1'b0;
+            awaddr_reg   <= {AW{1'b0}};
+            awlen_reg    <= {LEN_W{1'b0}};
+            wr_done_reg  <= 1'b0;
+            wr_err_reg   <= 1'b0;
+        end else begin
+            wr_done_reg <= wr_resp;
+            if (wr_resp) begin
+                wr_err_reg <= m_axi_bresp != `BRQ_AXI_RESP_OKAY;
+            end
+            if (wr_start) begin
+                wr_busy_reg  <= 1'b1;
+                wr_beats_reg <= 1'b1;
+                wr_left_reg  <= wr_req_len;
+                awvalid_reg  <= 1'b1;
+                awaddr_reg   <= {wr_req_addr[AW-1:ALIGN_W], {ALIGN_W{1'b0}}};
+                awlen_reg    <= wr_req_len;
+            end else begin
+                if (m_axi_awvalid && m_axi_awready) begin
+                    awvalid_reg <= 1'b0;
+                end
+                if (wr_beat_take) begin
+                    if (wr_left_reg == {LEN_W{1'b0}}) begin
+                        wr_beats_reg <= 1'b0;
+                    end else begin
+                        wr_left_reg <= wr_left_reg - 1'b1;
+                    end
+                end
+                if (wr_resp) begin
+                    wr_busy_reg <= 1'b0;
+                end
+            end
+        end
+    end
+
+    brq_axim_slice #(
+        .WIDTH(DW + 1)
+    ) u_wr_slice (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(wr_data_valid && wr_beats_reg),
+        .s_ready(wr_slice_ready),
+        .s_data ({wr_left_reg == {LEN_W{1'b0}}, wr_data}),
+        .m_valid(w_out_valid),
+        .m_ready(m_axi_wready),
+        .m_data (w_out)
+    );
+
+    assign wr_req_ready  = !wr_busy_reg;
+    assign wr_data_ready = wr_beats_reg && wr_slice_ready;
+    assign wr_done_valid = wr_done_reg;
+    assign wr_done_err   = wr_err_reg;
+
+    // MEMORY MASTER
+    // Valids are held low and response readies high while rst_n is low, so that responses still
+    // owed by the interconnect are drained.
+    assign m_axi_awid    = 1'b0;
+    assign m_axi_awaddr  = awaddr_reg;
+    assign m_axi_awlen   = {{8 - LEN_W{1'b0}}, awlen_reg};
+    assign m_axi_awsize  = BEAT_SIZE;
+    assign m_axi_awburst = `BRQ_AXI_BURST_INCR;
+    assign m_axi_awvalid = rst_n && awvalid_reg;
+    assign m_axi_wdata   = w_out[DW-1:0];
+    assign m_axi_wstrb   = STROBES;
+    assign m_axi_wlast   = w_out[DW];
+    assign m_axi_wvalid  = rst_n && w_out_valid;
+    assign m_axi_bready  = 1'b1;
+    assign m_axi_arid    = 1'b0;
+    assign m_axi_araddr  = araddr_reg;
+    assign m_axi_arlen   = {{8 - LEN_W{1'b0}}, arlen_reg};
+    assign m_axi_arsize  = BEAT_SIZE;
+    assign m_axi_arburst = `BRQ_AXI_BURST_INCR;
+    assign m_axi_arvalid = rst_n && arvalid_reg;
+    assign m_axi_rready  = !rst_n || rd_slice_ready;
+
+    // The client's last flag is checked against the length by the bound checker, the single ID
+    // carries nothing, and the low address bits are dropped because every burst is 8-byte aligned.
+    wire unused_inputs = ^{wr_data_last, m_axi_bid, m_axi_rid, wr_req_addr[ALIGN_W-1:0], rd_grant_addr[ALIGN_W-1:0]};
+
+endmodule

@@ -1,0 +1,23 @@
+// Simulation model of the fakeram_64x22 memory macro
+module fakeram_64x22 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 5:0] addr_in,
+    input  wire [21:0] wd_in,
+    output reg  [21:0] rd_out
+);
+
+    reg [21:0] mem[0:63];
+
+    // Read data holds until the next read, and a write cycle leaves it unchanged.
+    always @(posedge clk) begin
+        if (ce_in && we_in) begin
+            mem[addr_in] <= wd_in;
+        end
+        if (ce_in && !we_in) begin
+            rd_out <= mem[addr_in];
+        end
+    end
+
+endmodule
