@@ -1,0 +1,118 @@
+include tools/tools.mk
+
+PYTHON ?= python3
+TEST_JOBS ?= 2
+TEST_ARGS ?=
+REQUIRE_TOP ?= 0
+VERIBLE_FLAGS := --indentation_spaces=4
+
+# SOURCES
+# Every rtl/brq_*.v is in both builds, except brq_cd.v and brq_cd_*.v, which only the CD build has.
+MACROS := $(sort $(wildcard rtl/macros/*.v))
+RTL_ALL := $(sort $(wildcard rtl/brq_*.v))
+RTL_CD_ONLY := $(filter rtl/brq_cd.v rtl/brq_cd_%.v,$(RTL_ALL))
+RTL_BASE := $(filter-out $(RTL_CD_ONLY),$(RTL_ALL))
+RTL_base := $(RTL_BASE)
+RTL_cd := $(RTL_ALL)
+CD_base := 0
+CD_cd := 1
+BUILDS := base cd
+
+# UNITS
+# The units are read from the instances in brq_top.v. A unit is checked on its own once its
+# file exists, and the top once every unit exists.
+UNITS := $(shell sed -nE 's/^[[:space:]]*(brq_[a-z0-9_]+)[[:space:]]+(\#|u_).*/\1/p' rtl/brq_top.v) brq_cd
+PRESENT := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit).v),$(unit)))
+MISSING := $(filter-out $(PRESENT) brq_cd,$(UNITS))
+
+UNIT_LIBS := -y rtl -y rtl/macros
+VERILATOR_LINT := verilator --lint-only -Wall --quiet lint/waivers.vlt +incdir+rtl
+SLANG_LINT := slang -q -Wextra -Werror --std 1364-2005 +incdir+rtl
+
+filelist_text = printf '%s\n' +incdir+rtl $(MACROS) $(RTL_$(1))
+
+.PHONY: help lint test elab filelists filelists-check waivers-check lint-header format format-check \
+	versions clean top-incomplete
+
+help:
+	@echo "make lint             Verilator and slang on every unit present and on both builds of the top"
+	@echo "make test             cocotb suites of dv/suites.txt on the simulator (TEST_ARGS for the runner)"
+	@echo "make elab             synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make filelists        rewrite rtl/brq_base.f and rtl/brq_cd.f from the files in rtl/"
+	@echo "make format           format the RTL with Verible"
+	@echo "make format-check     list RTL files that Verible would change"
+	@echo "make versions         versions of the tools in use"
+	@echo "make test TEST_ARGS='dv/unit/fft -k reset'   one suite, tests whose names match"
+	@echo "REQUIRE_TOP=1 makes a top that still lacks units an error instead of a notice."
+
+# FILE LISTS
+filelists:
+	@$(call filelist_text,base) > rtl/brq_base.f
+	@$(call filelist_text,cd) > rtl/brq_cd.f
+
+filelists-check:
+	@$(call filelist_text,base) | diff -u rtl/brq_base.f - || { echo "rtl/brq_base.f is out of date: run make filelists"; exit 1; }
+	@$(call filelist_text,cd) | diff -u rtl/brq_cd.f - || { echo "rtl/brq_cd.f is out of date: run make filelists"; exit 1; }
+
+# LINT
+# Waivers live in lint/waivers.vlt, each under a comment line that gives its reason.
+waivers-check:
+	@awk '/lint_off/ && previous !~ /^\/\/ / { print FILENAME ":" FNR ": waiver without a reason"; bad = 1 } \
+		{ previous = $$0 } END { exit bad }' lint/waivers.vlt
+	@! grep -n 'lint_off' $(RTL_ALL) $(MACROS) /dev/null | sed 's/$$/  (move this waiver to lint\/waivers.vlt)/' | grep .
+
+lint: filelists-check waivers-check lint-header $(addprefix lint-,$(PRESENT)) \
+	$(if $(MISSING),top-incomplete,$(addprefix lint-top-,$(BUILDS)))
+	@echo "lint passed: $(PRESENT) $(if $(MISSING),(top not linted),top-base top-cd)"
+
+lint-header:
+	gcc -x c -fsyntax-only -Wall -Wextra -Werror -pedantic -std=c99 sw/brq_regs.h
+
+lint-brq_%:
+	$(VERILATOR_LINT) $(UNIT_LIBS) rtl/brq_$*.v --top-module brq_$*
+	$(SLANG_LINT) $(UNIT_LIBS) rtl/brq_$*.v --top brq_$*
+	@if grep -q 'parameter CD_BUILD' rtl/brq_$*.v; then \
+		echo "$(VERILATOR_LINT) $(UNIT_LIBS) rtl/brq_$*.v --top-module brq_$* -GCD_BUILD=1"; \
+		$(VERILATOR_LINT) $(UNIT_LIBS) rtl/brq_$*.v --top-module brq_$* -GCD_BUILD=1 && \
+		$(SLANG_LINT) $(UNIT_LIBS) rtl/brq_$*.v --top brq_$* -G CD_BUILD=1; \
+	fi
+
+lint-top-%:
+	$(VERILATOR_LINT) -f rtl/brq_$*.f --top-module brq_top -GCD_BUILD=$(CD_$*)
+	$(SLANG_LINT) -f rtl/brq_$*.f --top brq_top -G CD_BUILD=$(CD_$*)
+
+top-incomplete:
+	@echo "NOTICE: brq_top not checked, units missing: $(MISSING)"
+	@test "$(REQUIRE_TOP)" != 1
+
+# ELABORATION
+elab: $(addprefix elab-,$(PRESENT)) $(if $(MISSING),top-incomplete,$(addprefix elab-top-,$(BUILDS)))
+	@echo "elab passed: $(PRESENT) $(if $(MISSING),(top not elaborated),top-base top-cd)"
+
+elab-brq_%:
+	$(call syn_lint,brq_$*,,rtl,$(MACROS),-y rtl rtl/brq_$*.v)
+
+elab-top-%:
+	$(call syn_lint,brq_top,CD_BUILD=$(CD_$*),rtl,$(MACROS),$(RTL_$*))
+
+# TESTS
+test:
+	$(PYTHON) dv/run_tests.py -j $(TEST_JOBS) $(TEST_ARGS)
+
+# FORMAT
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(RTL_ALL) $(MACROS)
+
+format-check:
+	@status=0; for file in $(RTL_ALL) $(MACROS); do \
+		verible-verilog-format $(VERIBLE_FLAGS) --verify $$file > /dev/null 2>&1 \
+			|| { echo "needs formatting: $$file"; status=1; }; \
+	done; exit $$status
+
+versions:
+	@$(tool_versions)
+	@verilator --version; slang --version; verible-verilog-format --version | head -1
+	@$(PYTHON) -c "import cocotb; print('cocotb', cocotb.__version__)"
+
+clean:
+	rm -rf build
