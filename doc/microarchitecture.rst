@@ -101,6 +101,8 @@ The tag (``BRQ_TAG_*``) travels with the block through fft, ncacc and det:
      - ``h = bitlen(N - 1)``
    * - ``THR``
      - detection threshold of the job
+   * - ``GEN``
+     - generation of the context and job bit, flipped by each kill of that pair
 
 Lane order. Fold output, code chips and the forward input carry, at cycle ``t`` (0
 to 511) of a slot, samples ``512 l + t`` in lane ``l``. The forward output and the
@@ -209,9 +211,13 @@ ncacc
 * Input is fft's output stream. For block slots it accumulates the power into
   cell ``CELL`` under the job's exponent, at index ``(t - SLIDE) mod 2048``.
 * The job exponent is kept per context and job bit, set by the block with ``JFIRST``.
-* ``kill_valid`` with ``kill_ctx`` and ``kill_jobs`` marks those jobs dropped: their
-  blocks still in the chain write nothing and produce no final pass. The mark
-  clears when the next block with ``JFIRST`` of that context and job bit arrives.
+* ncacc and det keep a generation bit per context and job bit, reset to zero and
+  flipped by every ``kill_valid`` that names the pair (``kill_ctx``, ``kill_jobs``).
+  Sched flips its own copy in the same cycle and stamps it into ``GEN`` of every
+  later slot of that pair. A block whose ``GEN`` differs from the current generation
+  belongs to a killed job: it writes nothing and produces no final pass. Because
+  the rule needs no clearing event, a killed job's first block that is still in the
+  transform when the kill arrives is dropped like the rest.
 * For a block with ``CLAST`` the final sums stream to det on ``m_*``: 512 cycles, four
   words per cycle with their grid indices in ``m_phase``, lane ``l`` sequential in
   the index and the lanes 512 indices apart, with ``m_first`` and ``m_last`` on the
@@ -235,9 +241,16 @@ det
   word 0 (``NSAT``, saturation flag, ``A``), then ``NSAT`` times four peaks of two words
   in result-block order, ``last`` on the final word, with context and job bit. The
   acceptance of the summary word is the job's commit point.
-* ``res_space`` is the number of free job result buffers (0 to 2). Sched does not
-  launch the last block of a job while ``res_space`` is less than or equal to the
-  number of jobs with a launched last block that det has not yet handed off.
+* ``res_space`` is the number of free job result buffers (0 to 2). Det takes a
+  buffer at the first cycle of the final pass of a job's last cell and frees it when
+  the last result word is accepted. Sched does not launch the last block of a job
+  while ``res_space`` is less than or equal to the number of jobs whose last block
+  has been launched and has not yet been reported by ``blk_done``.
+* Previous-cell reads. Det issues at most four reads of cell ``d - 1`` between 14
+  and 17 cycles after the last cycle of cell ``d``'s final pass. ncacc answers each in
+  three cycles and writes none of a slot's rows to the banks earlier than 41 cycles
+  after the slot's first sample, so the reads see cell ``d - 1`` as it was even when
+  the next job starts on that cell in the following slot.
 * ``kill`` drops the job's state and any result not yet handed off.
 
 sched

@@ -92,6 +92,7 @@
 `define BRQ_TAG_NCLOG     52:49
 `define BRQ_TAG_THR       60:53
 `define BRQ_TAG_SATLAST   61
+`define BRQ_TAG_GEN       62
 
 // AXI
 `define BRQ_AXI_AW        32

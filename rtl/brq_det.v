@@ -40,6 +40,9 @@ module brq_det (
     localparam ACC_W = `BRQ_ACC_W;
     localparam PHASE_W = `BRQ_PHASE_W;
     localparam KEY_W = 1 + ACC_W + PHASE_W;
+    localparam PAIRS = 2 * `BRQ_NCTX;
+
+    integer index;
 
     function hits;
         input [`BRQ_CTX_W-1:0] ctx;
@@ -51,17 +54,35 @@ module brq_det (
         end
     endfunction
 
-    wire [       `BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
+    wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
+
+    // GENERATIONS
+    reg  [     PAIRS-1:0] gen_reg;
+    reg  [     PAIRS-1:0] flip;
+
+    always @(*) begin
+        for (index = 0; index < PAIRS; index = index + 1) begin
+            flip[index] = hits(index[`BRQ_CTX_W:1], index[0], kill);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            gen_reg <= {PAIRS{1'b0}};
+        end else begin
+            gen_reg <= gen_reg ^ flip;
+        end
+    end
 
     // INPUT
-    reg                          in_valid_reg;
-    reg                          in_first_reg;
-    reg                          in_last_reg;
-    reg                          in_sat_reg;
-    reg  [       `BRQ_TAG_W-1:0] in_tag_reg;
-    reg  [      `BRQ_AEXP_W-1:0] in_aexp_reg;
-    reg  [  `BRQ_LANE_ACC_W-1:0] in_data_reg;
-    reg  [`BRQ_LANE_PHASE_W-1:0] in_phase_reg;
+    reg                         in_valid_reg;
+    reg                         in_first_reg;
+    reg                         in_last_reg;
+    reg                         in_sat_reg;
+    reg [       `BRQ_TAG_W-1:0] in_tag_reg;
+    reg [      `BRQ_AEXP_W-1:0] in_aexp_reg;
+    reg [  `BRQ_LANE_ACC_W-1:0] in_data_reg;
+    reg [`BRQ_LANE_PHASE_W-1:0] in_phase_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -86,7 +107,9 @@ module brq_det (
     end
 
     // PASS TRACKING
-    // A pass whose job is killed while it streams, or before its peaks are out, makes no event.
+    // A pass of an older generation, or whose job is killed while it streams or before its peaks
+    // are out, makes no event. The accumulator drops such passes too, but the word it sends in the
+    // cycle of a kill still arrives here, and it may be the first of a pass.
     reg cut_reg;
     reg end_cut_reg;
     reg [`BRQ_TAG_W-1:0] end_tag_reg;
@@ -94,9 +117,9 @@ module brq_det (
     reg end_sat_reg;
     reg [ACC_W-1:0] end_mean_reg;
 
-    wire cut_now = (in_first_reg ? 1'b0 : cut_reg) || (in_valid_reg && hits(
-        in_tag_reg[`BRQ_TAG_CTX], in_tag_reg[`BRQ_TAG_JOB], kill
-    ));
+    wire [`BRQ_CTX_W:0] in_pair = {in_tag_reg[`BRQ_TAG_CTX], in_tag_reg[`BRQ_TAG_JOB]};
+    wire in_stale = in_tag_reg[`BRQ_TAG_GEN] != gen_reg[in_pair] || flip[in_pair];
+    wire cut_now = (in_first_reg ? 1'b0 : cut_reg) || (in_valid_reg && in_stale);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -105,7 +128,7 @@ module brq_det (
         end else begin
             if (in_valid_reg) begin
                 cut_reg <= cut_now;
-            end else if (hits(in_tag_reg[`BRQ_TAG_CTX], in_tag_reg[`BRQ_TAG_JOB], kill)) begin
+            end else if (flip[in_pair]) begin
                 cut_reg <= 1'b1;
             end
             if (in_last_reg) begin
@@ -192,6 +215,7 @@ module brq_det (
     wire [            3:0] job_area;
     wire [ `BRQ_CTX_W-1:0] job_ctx;
     wire                   job_job;
+    wire                   job_gen;
     wire [   `BRQ_SAT_W:0] job_nsat;
     wire                   job_sat;
     wire [`BRQ_AEXP_W-1:0] job_aexp;
@@ -231,6 +255,7 @@ module brq_det (
         .job_area(job_area),
         .job_ctx(job_ctx),
         .job_job(job_job),
+        .job_gen(job_gen),
         .job_nsat(job_nsat),
         .job_sat(job_sat),
         .job_aexp(job_aexp),
@@ -250,6 +275,7 @@ module brq_det (
         .job_area     (job_area),
         .job_ctx      (job_ctx),
         .job_job      (job_job),
+        .job_gen      (job_gen),
         .job_nsat     (job_nsat),
         .job_sat      (job_sat),
         .job_aexp     (job_aexp),
@@ -265,6 +291,7 @@ module brq_det (
         .kill_valid   (kill_valid),
         .kill_ctx     (kill_ctx),
         .kill_jobs    (kill_jobs),
+        .pair_gen     (gen_reg),
         .m_res_valid  (m_res_valid),
         .m_res_ready  (m_res_ready),
         .m_res_data   (m_res_data),

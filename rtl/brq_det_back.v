@@ -40,6 +40,7 @@ module brq_det_back (
     output wire [            3:0] job_area,
     output wire [ `BRQ_CTX_W-1:0] job_ctx,
     output wire                   job_job,
+    output wire                   job_gen,
     output wire [   `BRQ_SAT_W:0] job_nsat,
     output wire                   job_sat,
     output wire [`BRQ_AEXP_W-1:0] job_aexp,
@@ -129,6 +130,7 @@ module brq_det_back (
 
     reg  [      `BRQ_CTX_W-1:0] ctx_reg;
     reg                         job_reg;
+    reg                         gen_reg;
     reg  [     `BRQ_CELL_W-1:0] ord_reg;
     reg  [      `BRQ_SAT_W-1:0] sat_index_reg;
     reg                         dlo_reg;
@@ -190,6 +192,7 @@ module brq_det_back (
         if (start) begin
             ctx_reg        <= tag_ctx;
             job_reg        <= tag_job;
+            gen_reg        <= ev_tag[`BRQ_TAG_GEN];
             ord_reg        <= tag_ord;
             sat_index_reg  <= ev_tag[`BRQ_TAG_SAT];
             dlo_reg        <= tag_dlo;
@@ -739,6 +742,7 @@ module brq_det_back (
     assign job_area  = area_reg;
     assign job_ctx   = ctx_reg;
     assign job_job   = job_reg;
+    assign job_gen   = gen_reg;
     assign job_nsat  = {1'b0, sat_index_reg} + 1'b1;
     assign job_sat   = job_sat_reg;
     assign job_aexp  = aexp_reg;

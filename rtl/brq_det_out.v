@@ -10,6 +10,7 @@ module brq_det_out (
     input wire [            3:0] job_area,
     input wire [ `BRQ_CTX_W-1:0] job_ctx,
     input wire                   job_job,
+    input wire                   job_gen,
     input wire [   `BRQ_SAT_W:0] job_nsat,
     input wire                   job_sat,
     input wire [`BRQ_AEXP_W-1:0] job_aexp,
@@ -28,9 +29,10 @@ module brq_det_out (
     output wire [ 7:0] free_area,
 
     // JOB KILL
-    input wire                  kill_valid,
-    input wire [`BRQ_CTX_W-1:0] kill_ctx,
-    input wire [           1:0] kill_jobs,
+    input wire                   kill_valid,
+    input wire [ `BRQ_CTX_W-1:0] kill_ctx,
+    input wire [            1:0] kill_jobs,
+    input wire [2*`BRQ_NCTX-1:0] pair_gen,
 
     // RESULTS
     output wire                   m_res_valid,
@@ -42,7 +44,7 @@ module brq_det_out (
     output wire [            1:0] res_space
 );
 
-    localparam JOB_W = 4 + `BRQ_CTX_W + 1 + `BRQ_SAT_W + 1 + 1 + `BRQ_AEXP_W;
+    localparam JOB_W = 4 + `BRQ_CTX_W + 2 + `BRQ_SAT_W + 1 + 1 + `BRQ_AEXP_W;
 
     localparam [2:0] O_IDLE = 3'd0;
     localparam [2:0] O_SUMMARY = 3'd1;
@@ -64,21 +66,23 @@ module brq_det_out (
     wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // QUEUE OF TWO
-    // Fields: {area, ctx, job, nsat, sat, aexp}.
+    // Fields: {area, ctx, job, gen, nsat, sat, aexp}.
     reg [1:0] queue_valid_reg;
     reg [JOB_W-1:0] queue_reg[0:1];
     reg committed_reg;
 
-    wire [JOB_W-1:0] incoming = {job_area, job_ctx, job_job, job_nsat, job_sat, job_aexp};
+    wire [JOB_W-1:0] incoming = {job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp};
     wire [3:0] head_area = queue_reg[0][JOB_W-1-:4];
     wire [`BRQ_CTX_W-1:0] head_ctx = queue_reg[0][JOB_W-5-:`BRQ_CTX_W];
     wire head_job = queue_reg[0][JOB_W-5-`BRQ_CTX_W];
+    wire head_gen = queue_reg[0][JOB_W-6-`BRQ_CTX_W];
     wire [`BRQ_SAT_W:0] head_nsat = queue_reg[0][`BRQ_AEXP_W+1+:`BRQ_SAT_W+1];
     wire head_sat = queue_reg[0][`BRQ_AEXP_W];
     wire [`BRQ_AEXP_W-1:0] head_aexp = queue_reg[0][`BRQ_AEXP_W-1:0];
     wire [3:0] tail_area = queue_reg[1][JOB_W-1-:4];
     wire [`BRQ_CTX_W-1:0] tail_ctx = queue_reg[1][JOB_W-5-:`BRQ_CTX_W];
     wire tail_job = queue_reg[1][JOB_W-5-`BRQ_CTX_W];
+    wire tail_gen = queue_reg[1][JOB_W-6-`BRQ_CTX_W];
 
     reg [2:0] state_reg;
     reg [5:0] entry_reg;
@@ -89,11 +93,13 @@ module brq_det_out (
     wire [5:0] entry_last = {sat_last, 2'b11};
     wire done = state_reg == O_WORD1 && accept && entry_reg == entry_last;
 
-    // A kill drops a queued job unless its summary has been taken, which is its commit point.
-    wire drop_head = queue_valid_reg[0] && !committed_reg && hits(
-        head_ctx, head_job, kill
-    ) && !accept;
-    wire drop_tail = queue_valid_reg[1] && hits(tail_ctx, tail_job, kill);
+    // A kill drops a queued job unless its summary has been taken, which is its commit point. A
+    // job that finished in the cycle of its kill joins the queue and is dropped there by its
+    // generation, before its summary can be offered.
+    wire head_stale = hits(head_ctx, head_job, kill) || head_gen != pair_gen[{head_ctx, head_job}];
+    wire tail_stale = hits(tail_ctx, tail_job, kill) || tail_gen != pair_gen[{tail_ctx, tail_job}];
+    wire drop_head = queue_valid_reg[0] && !committed_reg && head_stale && !accept;
+    wire drop_tail = queue_valid_reg[1] && tail_stale;
     wire pop = done || drop_head;
 
     // Survivors move up, then a finished job joins at the end.

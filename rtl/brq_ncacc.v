@@ -72,9 +72,16 @@ module brq_ncacc (
     wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // PER-JOB TABLES
-    reg [PAIRS-1:0] mark_reg;
+    reg [PAIRS-1:0] gen_reg;
     reg [PAIRS-1:0] sat_reg;
     reg [PAIRS*AEXP_W-1:0] aexp_reg;
+    reg [PAIRS-1:0] flip;
+
+    always @(*) begin
+        for (index = 0; index < PAIRS; index = index + 1) begin
+            flip[index] = kill_hit(index[3:0], kill);
+        end
+    end
 
     // SLOT ARRIVAL
     wire new_slot = s_valid && s_first;
@@ -83,8 +90,10 @@ module brq_ncacc (
     wire tag_jfirst = s_tag[`BRQ_TAG_JFIRST];
     wire [`BRQ_EXP_W-1:0] tag_exp = s_tag[`BRQ_TAG_EXP];
     wire [AEXP_W-1:0] first_aexp = {tag_exp, 1'b0} + 8'd6 + {4'd0, s_tag[`BRQ_TAG_NCLOG]};
-    wire tag_open = tag_block && tag_jfirst && !kill_hit(tag_pair, kill);
-    wire tag_drop = !tag_open && (mark_reg[tag_pair] || kill_hit(tag_pair, kill));
+    // A slot is stale when its generation is behind the pair's or a kill of the pair lands with
+    // its first sample. A kill later in the slot drops the rest of it through slot_drop_reg.
+    wire tag_drop = s_tag[`BRQ_TAG_GEN] != gen_reg[tag_pair] || flip[tag_pair];
+    wire tag_open = tag_block && tag_jfirst && !tag_drop;
 
     reg slot_block_reg;
     reg slot_drop_reg;
@@ -136,22 +145,15 @@ module brq_ncacc (
         end
     end
 
-    // JOB EXPONENT AND KILL MARKS
+    // JOB EXPONENT AND GENERATIONS
     always @(posedge clk) begin
         if (!rst_n) begin
-            mark_reg <= {PAIRS{1'b0}};
+            gen_reg  <= {PAIRS{1'b0}};
             aexp_reg <= {(PAIRS * AEXP_W) {1'b0}};
         end else begin
+            gen_reg <= gen_reg ^ flip;
             if (new_slot && tag_open) begin
-                mark_reg[tag_pair] <= 1'b0;
                 aexp_reg[tag_pair*AEXP_W+:AEXP_W] <= first_aexp;
-            end
-            if (kill_valid) begin
-                for (index = 0; index < 2; index = index + 1) begin
-                    if (kill_jobs[index]) begin
-                        mark_reg[{kill_ctx, index[0]}] <= 1'b1;
-                    end
-                end
             end
         end
     end

@@ -4,9 +4,10 @@ module brq_det_sva (
     input logic rst_n,
 
     // FINAL PASS
-    input logic s_valid,
-    input logic s_first,
-    input logic s_last,
+    input logic        s_valid,
+    input logic        s_first,
+    input logic        s_last,
+    input logic [63:0] s_tag,
 
     // READS
     input logic rd_valid,
@@ -27,13 +28,20 @@ module brq_det_sva (
     input logic [ 1:0] res_space,
 
     // INTERNALS
-    input logic       event_valid,
-    input logic       back_idle,
-    input logic       event_start,
-    input logic       new_job,
-    input logic       area_free,
-    input logic       job_valid,
-    input logic [1:0] queue_valid
+    input logic        event_valid,
+    input logic        back_idle,
+    input logic        event_start,
+    input logic [63:0] event_tag,
+    input logic        new_job,
+    input logic        area_free,
+    input logic        job_valid,
+    input logic [ 2:0] job_ctx,
+    input logic        job_job,
+    input logic [ 1:0] queue_valid,
+    input logic        reserve_valid,
+    input logic [63:0] reserve_tag,
+    input logic        head_gen,
+    input logic        committed
 );
 
     localparam int SLOT = 512;
@@ -41,13 +49,40 @@ module brq_det_sva (
     // accumulator allows until 27 cycles after the last word of the pass.
     localparam int READ_WINDOW = 27;
     localparam int READS = 4;
+    localparam int TAG_GEN = 62;
 
     default clocking cb @(posedge clk);
     endclocking
     default disable iff (!rst_n);
 
-    function automatic logic hits(input logic [2:0] ctx, input logic job);
-        return kill_valid && kill_ctx == ctx && kill_jobs[job];
+    // Functions read only their arguments, so that every value in a property is a sampled one.
+    logic [5:0] kill;
+    assign kill = {kill_valid, kill_ctx, kill_jobs};
+
+    function automatic logic hits(input logic [5:0] request, input logic [2:0] ctx,
+                                  input logic job);
+        return request[5] && request[4:2] == ctx && request[job];
+    endfunction
+
+    // GENERATIONS
+    logic [15:0] gen;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            gen <= '0;
+        end else if (kill_valid) begin
+            for (int job = 0; job < 2; job++) begin
+                if (kill_jobs[job]) begin
+                    gen[{kill_ctx, job[0]}] <= ~gen[{kill_ctx, job[0]}];
+                end
+            end
+        end
+    end
+
+    // A tag of the current generation whose job is not being killed in this cycle.
+    function automatic logic live(input logic [15:0] pair_gen, input logic [5:0] request,
+                                  input logic [63:0] tag);
+        return tag[TAG_GEN] == pair_gen[{tag[4:2], tag[5]}] && !hits(request, tag[4:2], tag[5]);
     endfunction
 
     // STREAM
@@ -101,7 +136,7 @@ module brq_det_sva (
     // RESULTS
     a_res_hold :
     assert property (m_res_valid && !m_res_ready && !hits(
-        m_res_ctx, m_res_job
+        kill, m_res_ctx, m_res_job
     ) |=> m_res_valid && $stable(
         {m_res_data, m_res_last, m_res_ctx, m_res_job}
     ))
@@ -110,8 +145,37 @@ module brq_det_sva (
     a_res_space :
     assert property (res_space <= 2'd2);
 
+    // A buffer comes free only through the acceptance of a last result word or through a kill,
+    // which may take two cycles to reach a job that finished in the cycle of the kill.
+    logic [1:0] last_space;
+    logic       handed_off;
+    logic [1:0] killed_before;
+
+    always_ff @(posedge clk) begin
+        last_space    <= res_space;
+        handed_off    <= m_res_valid && m_res_ready && m_res_last;
+        killed_before <= {killed_before[0], kill_valid};
+    end
+
+    a_space_free :
+    assert property (res_space > last_space |-> handed_off || |killed_before)
+    else $error("result buffer freed without a hand-off or a kill");
+
     a_res_known :
     assert property (m_res_valid |-> !$isunknown({m_res_data, m_res_last}));
+
+    a_res_current :
+    assert property (m_res_valid && !committed |-> head_gen == gen[{m_res_ctx, m_res_job}])
+    else $error("result offered for a job of an older generation");
+
+    // KILLED JOBS
+    a_reserve_live :
+    assert property (reserve_valid |-> live(gen, kill, reserve_tag))
+    else $error("result buffer taken for a killed job");
+
+    a_event_live :
+    assert property (event_start |-> live(gen, kill, event_tag))
+    else $error("cell event started for a killed job");
 
     // INTERNALS
     a_event_idle :
@@ -133,32 +197,44 @@ module brq_det_sva (
     cover property (&queue_valid);
     c_kill_in_pass :
     cover property (s_valid && kill_valid);
+    c_stale_pass :
+    cover property (s_valid && s_first && s_tag[TAG_GEN] != gen[{s_tag[4:2], s_tag[5]}]);
+    c_kill_at_finish :
+    cover property (job_valid && hits(kill, job_ctx, job_job));
 
 endmodule
 
 bind brq_det brq_det_sva u_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_valid     (s_valid),
-    .s_first     (s_first),
-    .s_last      (s_last),
-    .rd_valid    (rd_valid),
-    .rd_rsp_valid(rd_rsp_valid),
-    .kill_valid  (kill_valid),
-    .kill_ctx    (kill_ctx),
-    .kill_jobs   (kill_jobs),
-    .m_res_valid (m_res_valid),
-    .m_res_ready (m_res_ready),
-    .m_res_data  (m_res_data),
-    .m_res_last  (m_res_last),
-    .m_res_ctx   (m_res_ctx),
-    .m_res_job   (m_res_job),
-    .res_space   (res_space),
-    .event_valid (u_back.ev_valid),
-    .back_idle   (u_back.idle),
-    .event_start (u_back.start),
-    .new_job     (u_back.new_job),
-    .area_free   (u_back.alloc_ok),
-    .job_valid   (u_out.job_valid),
-    .queue_valid (u_out.queue_valid_reg)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_valid      (s_valid),
+    .s_first      (s_first),
+    .s_last       (s_last),
+    .s_tag        (s_tag),
+    .rd_valid     (rd_valid),
+    .rd_rsp_valid (rd_rsp_valid),
+    .kill_valid   (kill_valid),
+    .kill_ctx     (kill_ctx),
+    .kill_jobs    (kill_jobs),
+    .m_res_valid  (m_res_valid),
+    .m_res_ready  (m_res_ready),
+    .m_res_data   (m_res_data),
+    .m_res_last   (m_res_last),
+    .m_res_ctx    (m_res_ctx),
+    .m_res_job    (m_res_job),
+    .res_space    (res_space),
+    .event_valid  (u_back.ev_valid),
+    .back_idle    (u_back.idle),
+    .event_start  (u_back.start),
+    .event_tag    (u_back.ev_tag),
+    .new_job      (u_back.new_job),
+    .area_free    (u_back.alloc_ok),
+    .job_valid    (u_out.job_valid),
+    .job_ctx      (u_out.job_ctx),
+    .job_job      (u_out.job_job),
+    .queue_valid  (u_out.queue_valid_reg),
+    .reserve_valid(u_out.reserve_valid),
+    .reserve_tag  (in_tag_reg),
+    .head_gen     (u_out.head_gen),
+    .committed    (u_out.committed_reg)
 );

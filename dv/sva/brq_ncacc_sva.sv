@@ -39,14 +39,19 @@ module brq_ncacc_sva (
     input logic [23:0] age,
     input logic [ 1:0] miss,
     input logic [ 3:0] victim,
-    input logic [11:0] uses
+    input logic [11:0] uses,
+    input logic [ 1:0] accumulate
 );
 
     localparam int SLOT = 512;
     localparam int LATENCY = 16;
     localparam int READ_LATENCY = 3;
     localparam int READ_MAX = 8;
+    // A stream sample reaches the accumulate stage of the row caches this many cycles later.
+    localparam int ACC_DELAY = 13;
     localparam logic [1:0] KIND_BLOCK = 2'd1;
+    localparam int TAG_JFIRST = 22;
+    localparam int TAG_GEN = 62;
     // A row load issued later than this many cycles after its allocation is too late for the
     // first sample of the row.
     localparam int LOAD_AGE_MAX = 8;
@@ -55,8 +60,31 @@ module brq_ncacc_sva (
     endclocking
     default disable iff (!rst_n);
 
-    function automatic logic hits(input logic [63:0] tag);
-        return kill_valid && kill_ctx == tag[4:2] && kill_jobs[tag[5]];
+    // Functions read only their arguments, so that every value in a property is a sampled one.
+    logic [5:0] kill;
+    assign kill = {kill_valid, kill_ctx, kill_jobs};
+
+    function automatic logic hits(input logic [5:0] request, input logic [63:0] tag);
+        return request[5] && request[4:2] == tag[4:2] && request[tag[5]];
+    endfunction
+
+    // GENERATIONS
+    logic [15:0] gen;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            gen <= '0;
+        end else if (kill_valid) begin
+            for (int job = 0; job < 2; job++) begin
+                if (kill_jobs[job]) begin
+                    gen[{kill_ctx, job[0]}] <= ~gen[{kill_ctx, job[0]}];
+                end
+            end
+        end
+    end
+
+    function automatic logic current(input logic [15:0] pair_gen, input logic [63:0] tag);
+        return tag[TAG_GEN] == pair_gen[{tag[4:2], tag[5]}];
     endfunction
 
     // STREAM TIMING
@@ -104,15 +132,39 @@ module brq_ncacc_sva (
 
     // A pass runs without a gap unless a kill of its job ends it.
     a_pass_gap :
-    assert property (m_valid && !m_last |=> m_valid || $past(hits(m_tag)))
+    assert property (m_valid && !m_last |=> m_valid || $past(hits(kill, m_tag)))
     else $error("final pass broken without a kill");
 
     a_pass_tag :
     assert property (m_valid && !m_first |-> $stable(m_tag));
 
     a_pass_after_kill :
-    assert property (m_valid && hits(m_tag) |=> !m_valid || m_first)
+    assert property (m_valid && hits(kill, m_tag) |=> !m_valid || m_first)
     else $error("final pass continued after its job was killed");
+
+    a_pass_current :
+    assert property (m_valid |-> current(gen, m_tag))
+    else $error("final pass of an older generation of its context and job");
+
+    // WRITES OF STALE BLOCKS
+    // The tag of every sample follows it to the accumulate stage, where only the current
+    // generation of its pair may add to a row.
+    logic [63:0] slot_tag;
+    logic [63:0] acc_tag  [ACC_DELAY];
+
+    always_ff @(posedge clk) begin
+        if (s_valid && s_first) begin
+            slot_tag <= s_tag;
+        end
+        acc_tag[0] <= s_valid && s_first ? s_tag : slot_tag;
+        for (int stage = 1; stage < ACC_DELAY; stage++) begin
+            acc_tag[stage] <= acc_tag[stage-1];
+        end
+    end
+
+    a_write_current :
+    assert property (|accumulate |-> current(gen, acc_tag[ACC_DELAY-1]))
+    else $error("a block of an older generation added to a row");
 
     // DETECTION READS
     a_read_latency :
@@ -173,10 +225,17 @@ module brq_ncacc_sva (
     else $error("block-done pulse without a block slot");
 
     // COVERAGE
+    logic block_start;
+    assign block_start = s_valid && s_first && s_tag[1:0] == KIND_BLOCK;
+
     c_read_in_pass :
     cover property (rd_valid && m_valid);
     c_kill_in_pass :
-    cover property (m_valid && hits(m_tag));
+    cover property (m_valid && hits(kill, m_tag));
+    c_stale_job_first :
+    cover property (block_start && s_tag[TAG_JFIRST] && !current(gen, s_tag));
+    c_gen_flipped :
+    cover property (block_start && s_tag[TAG_GEN] && current(gen, s_tag));
     c_wrap :
     cover property (s_valid && s_first && s_tag[41:31] == 11'd2047);
 
@@ -208,5 +267,6 @@ bind brq_ncacc brq_ncacc_sva u_sva (
     .age           ({g_rows[1].u_rows.age, g_rows[0].u_rows.age}),
     .miss          ({g_rows[1].u_rows.miss, g_rows[0].u_rows.miss}),
     .victim        ({g_rows[1].u_rows.victim, g_rows[0].u_rows.victim}),
-    .uses          ({g_rows[1].u_rows.uses, g_rows[0].u_rows.uses})
+    .uses          ({g_rows[1].u_rows.uses, g_rows[0].u_rows.uses}),
+    .accumulate    ({g_rows[1].u_rows.x1_op, g_rows[0].u_rows.x1_op})
 );
