@@ -106,7 +106,9 @@ The tag (``BRQ_TAG_*``) travels with the block through fft, ncacc and det:
 
 Lane order. Fold output, code chips and the forward input carry, at cycle ``t`` (0
 to 511) of a slot, samples ``512 l + t`` in lane ``l``. The forward output and the
-spectrum cache use the same lane order, which brq_fft defines. The inverse output
+spectrum cache use the same lane order: at cycle ``c`` lane ``l = 2 l1 + l0`` carries
+element ``{c[8:1], l1, c[0], l0}`` of the forward output, whose bin is the 11-bit
+reversal of that index. The inverse output
 carries code phase ``512 l + t`` in lane ``l`` at cycle ``t``. Complex lane words are
 ``{Q, I}`` with I in the low half; lane ``l`` is bits ``[32 l +: 32]``.
 

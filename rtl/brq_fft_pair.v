@@ -1,0 +1,290 @@
+// Radix-2^2 pair of size 2^LOG2L of the forward or inverse transform on four lanes
+module brq_fft_pair #(
+    parameter LOG2L   = 11,
+    parameter INVERSE = 0
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  8:0] phase,  // local phase of din
+    input  wire [127:0] din,    // lane l in bits [32 l +: 32]
+    output wire [127:0] dout
+);
+
+    localparam ROT_NONE = 0;
+    localparam ROT_MINUS_J = 1;
+    localparam ROT_PLUS_J = 2;
+    localparam INDEX_W = LOG2L - 2;
+
+    // Inside the pair, lane bits 1 and 0 hold element bits LOG2L-1 and LOG2L-2, so the lane
+    // of an element is its quarter q, and j1 is the low phase bits. The forward pair gets
+    // them by exchanging lane bits with time bits LOG2L-1 and LOG2L-2, the inverse pair with
+    // time bits LOG2L-4 and LOG2L-3, or time bit 0 alone for its first pair.
+    localparam FIRST_DEPTH = INVERSE ? (LOG2L == 3 ? 1 : 1 << (LOG2L - 4)) :
+        (LOG2L == 11 ? 0 : 1 << (LOG2L - 1));
+    localparam SECOND_DEPTH = INVERSE ? (LOG2L == 3 ? 0 : 1 << (LOG2L - 3)) :
+        (LOG2L == 11 ? 0 : 1 << (LOG2L - 2));
+    localparam SWAP_DELAY = FIRST_DEPTH + SECOND_DEPTH;
+
+    // The twiddle registers load with the data entering the multiplier input register.
+    localparam ROM_OFFSET = INVERSE ? SWAP_DELAY : SWAP_DELAY + 1;
+
+    wire [127:0] mul_in;
+    wire [127:0] mul_out;
+    wire [INDEX_W-1:0] rom_index = phase[INDEX_W-1:0] - ROM_OFFSET[INDEX_W-1:0];
+
+    generate
+        if (!INVERSE) begin : g_forward
+
+            // SWAPS
+            wire [127:0] swapped;
+
+            if (LOG2L == 11) begin : g_no_swap
+                assign swapped = din;
+
+                wire unused_inputs = rst_n ^ (^phase);
+            end else begin : g_swap
+                wire [ 8:0] second_phase = phase - FIRST_DEPTH[8:0];
+                wire [63:0] high_out_low;
+                wire [63:0] high_out_high;
+                wire [63:0] low_out_low;
+                wire [63:0] low_out_high;
+
+                // lane bit 1 pairs lanes 0-2 and 1-3
+                brq_fft_swap #(
+                    .DEPTH(FIRST_DEPTH),
+                    .WIDTH(64)
+                ) u_swap_high (
+                    .clk     (clk),
+                    .rst_n   (rst_n),
+                    .sel     (phase[LOG2L-1]),
+                    .in_low  (din[63:0]),
+                    .in_high (din[127:64]),
+                    .out_low (high_out_low),
+                    .out_high(high_out_high)
+                );
+
+                // lane bit 0 pairs lanes 0-1 and 2-3
+                brq_fft_swap #(
+                    .DEPTH(SECOND_DEPTH),
+                    .WIDTH(64)
+                ) u_swap_low (
+                    .clk     (clk),
+                    .rst_n   (rst_n),
+                    .sel     (second_phase[LOG2L-2]),
+                    .in_low  ({high_out_high[31:0], high_out_low[31:0]}),
+                    .in_high ({high_out_high[63:32], high_out_low[63:32]}),
+                    .out_low (low_out_low),
+                    .out_high(low_out_high)
+                );
+
+                assign swapped = {
+                    low_out_high[63:32], low_out_low[63:32], low_out_high[31:0], low_out_low[31:0]
+                };
+            end
+
+            // STEP 1 BUTTERFLIES
+            wire [127:0] step1;
+
+            brq_fft_bf #(
+                .ROT(ROT_NONE)
+            ) u_step1_even (
+                .clk (clk),
+                .a   (swapped[31:0]),
+                .b   (swapped[95:64]),
+                .sum (step1[31:0]),
+                .diff(step1[95:64])
+            );
+
+            brq_fft_bf #(
+                .ROT(ROT_NONE)
+            ) u_step1_odd (
+                .clk (clk),
+                .a   (swapped[63:32]),
+                .b   (swapped[127:96]),
+                .sum (step1[63:32]),
+                .diff(step1[127:96])
+            );
+
+            // STEP 3 BUTTERFLIES WITH -j ON THE LAST QUARTER
+            brq_fft_bf #(
+                .ROT(ROT_NONE)
+            ) u_step3_low (
+                .clk (clk),
+                .a   (step1[31:0]),
+                .b   (step1[63:32]),
+                .sum (mul_in[31:0]),
+                .diff(mul_in[63:32])
+            );
+
+            brq_fft_bf #(
+                .ROT(ROT_MINUS_J)
+            ) u_step3_high (
+                .clk (clk),
+                .a   (step1[95:64]),
+                .b   (step1[127:96]),
+                .sum (mul_in[95:64]),
+                .diff(mul_in[127:96])
+            );
+
+            assign dout = mul_out;
+
+        end else begin : g_inverse
+
+            // SWAPS
+            wire [127:0] swapped;
+            wire [ 63:0] low_out_low;
+            wire [ 63:0] low_out_high;
+            wire [127:0] after_low;
+
+            brq_fft_swap #(
+                .DEPTH(FIRST_DEPTH),
+                .WIDTH(64)
+            ) u_swap_low (
+                .clk     (clk),
+                .rst_n   (rst_n),
+                .sel     (phase[$clog2(FIRST_DEPTH)]),
+                .in_low  ({din[95:64], din[31:0]}),
+                .in_high ({din[127:96], din[63:32]}),
+                .out_low (low_out_low),
+                .out_high(low_out_high)
+            );
+
+            assign after_low = {
+                low_out_high[63:32], low_out_low[63:32], low_out_high[31:0], low_out_low[31:0]
+            };
+
+            if (LOG2L == 3) begin : g_one_swap
+                assign swapped = after_low;
+            end else begin : g_two_swaps
+                wire [ 8:0] second_phase = phase - FIRST_DEPTH[8:0];
+                wire [63:0] high_out_low;
+                wire [63:0] high_out_high;
+
+                brq_fft_swap #(
+                    .DEPTH(SECOND_DEPTH),
+                    .WIDTH(64)
+                ) u_swap_high (
+                    .clk     (clk),
+                    .rst_n   (rst_n),
+                    .sel     (second_phase[LOG2L-3]),
+                    .in_low  (after_low[63:0]),
+                    .in_high (after_low[127:64]),
+                    .out_low (high_out_low),
+                    .out_high(high_out_high)
+                );
+
+                assign swapped = {high_out_high, high_out_low};
+            end
+
+            reg [127:0] swapped_reg;
+
+            always @(posedge clk) begin
+                swapped_reg <= swapped;
+            end
+
+            assign mul_in = swapped_reg;
+
+            // STEP 3 BUTTERFLIES
+            wire [127:0] step3;
+
+            brq_fft_bf #(
+                .ROT(ROT_NONE)
+            ) u_step3_low (
+                .clk (clk),
+                .a   (mul_out[31:0]),
+                .b   (mul_out[63:32]),
+                .sum (step3[31:0]),
+                .diff(step3[63:32])
+            );
+
+            brq_fft_bf #(
+                .ROT(ROT_NONE)
+            ) u_step3_high (
+                .clk (clk),
+                .a   (mul_out[95:64]),
+                .b   (mul_out[127:96]),
+                .sum (step3[95:64]),
+                .diff(step3[127:96])
+            );
+
+            // STEP 1 BUTTERFLIES WITH +j ON THE LAST QUARTER
+            brq_fft_bf #(
+                .ROT(ROT_NONE)
+            ) u_step1_even (
+                .clk (clk),
+                .a   (step3[31:0]),
+                .b   (step3[95:64]),
+                .sum (dout[31:0]),
+                .diff(dout[95:64])
+            );
+
+            brq_fft_bf #(
+                .ROT(ROT_PLUS_J)
+            ) u_step1_odd (
+                .clk (clk),
+                .a   (step3[63:32]),
+                .b   (step3[127:96]),
+                .sum (dout[63:32]),
+                .diff(dout[127:96])
+            );
+
+        end
+    endgenerate
+
+    // TWIDDLES
+    // Quarter q sits in lane q and takes factor j1 mq with mq = 0, 2, 1, 3. Lane 0 only
+    // waits for the multiplier latency.
+    reg [31:0] lane0_delay_reg[0:2];
+
+    always @(posedge clk) begin
+        lane0_delay_reg[0] <= mul_in[31:0];
+        lane0_delay_reg[1] <= lane0_delay_reg[0];
+        lane0_delay_reg[2] <= lane0_delay_reg[1];
+    end
+
+    assign mul_out[31:0] = lane0_delay_reg[2];
+
+    wire unity = rom_index == {INDEX_W{1'b0}};
+
+    genvar lane;
+    for (lane = 1; lane < 4; lane = lane + 1) begin : g_twiddle
+        localparam MQ = lane == 1 ? 2 : lane == 2 ? 1 : 3;
+
+        wire [15:0] rom_re;
+        wire [15:0] rom_im;
+        reg  [ 8:0] w_re_high_reg;
+        reg  [ 7:0] w_re_low_reg;
+        reg  [ 8:0] w_im_high_reg;
+        reg  [ 7:0] w_im_low_reg;
+
+        brq_fft_twiddle #(
+            .LOG2L(LOG2L),
+            .MQ   (MQ)
+        ) u_rom (
+            .index(rom_index),
+            .w_re (rom_re),
+            .w_im (rom_im)
+        );
+
+        // m = 0 bypasses the rounding multiply, which a factor of 2^15 reproduces exactly.
+        always @(posedge clk) begin
+            w_re_high_reg <= unity ? 9'd128 : {rom_re[15], rom_re[15:8]};
+            w_re_low_reg  <= unity ? 8'd0 : rom_re[7:0];
+            w_im_high_reg <= unity ? 9'd0 : {rom_im[15], rom_im[15:8]};
+            w_im_low_reg  <= unity ? 8'd0 : rom_im[7:0];
+        end
+
+        brq_fft_cmul #(
+            .CONJ(INVERSE)
+        ) u_cmul (
+            .clk      (clk),
+            .z        (mul_in[32*lane+:32]),
+            .w_re_high(w_re_high_reg),
+            .w_re_low (w_re_low_reg),
+            .w_im_high(w_im_high_reg),
+            .w_im_low (w_im_low_reg),
+            .y        (mul_out[32*lane+:32])
+        );
+    end
+
+endmodule
