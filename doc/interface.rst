@@ -322,7 +322,8 @@ times the entry size.
 Enabling. A write that sets ``enable`` is refused with SLVERR, and changes nothing,
 when the context's region overlaps the region of any other context that is enabled
 or has an accepted job. Two regions overlap when they share a cell; a region of zero
-cells overlaps nothing. Enabling also clears the error state. Clearing ``enable``
+cells overlaps nothing. Setting ``enable`` while it is clear also clears the error
+state; writing 1 to an enabled context changes nothing. Clearing ``enable``
 stops descriptor fetches at once; accepted jobs still run to their records.
 
 Abort. Writing ``abort`` ends every accepted job of the context that has not reached

@@ -188,7 +188,6 @@ module brq_sched #(
     wire kill_block;
     wire launch_blk_valid;
     wire [JW-1:0] launch_blk_jid;
-    wire launch_blk_last;
     wire fail_valid;
     wire [JW-1:0] fail_jid;
     wire [NJOB-1:0] job_queued;
@@ -199,8 +198,6 @@ module brq_sched #(
     // WRITER EVENTS
     wire commit_valid;
     wire [JW-1:0] commit_jid;
-    wire handoff_valid;
-    wire [JW-1:0] handoff_jid;
     wire result_valid;
     wire [JW-1:0] result_jid;
     wire result_err;
@@ -219,7 +216,6 @@ module brq_sched #(
     wire [NJOB*4-1:0] job_nclog;
     wire [NJOB*32-1:0] job_resaddr;
     wire [NJOB-1:0] job_dead;
-    wire [NJOB-1:0] job_last;
     wire [NCTX-1:0] gnt_job;
     wire [NCTX-1:0] gnt_active;
     wire [NCTX-1:0] kill_req;
@@ -245,6 +241,7 @@ module brq_sched #(
     wire [`BRQ_AXI_DW-1:0] st_rdata;
 
     wire blk_done_block = blk_done_valid & (blk_done_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
+    wire blk_done_last = blk_done_block & blk_done_tag[`BRQ_TAG_JLAST];
     wire [JW-1:0] blk_done_jid = {blk_done_tag[`BRQ_TAG_CTX], blk_done_tag[`BRQ_TAG_JOB]};
 
     // CONTEXT TRACKERS
@@ -290,7 +287,6 @@ module brq_sched #(
                 .kill_jobs(kill_jobs),
                 .launch_blk_valid(launch_blk_valid),
                 .launch_blk_jid(launch_blk_jid),
-                .launch_blk_last(launch_blk_last),
                 .fail_valid(fail_valid),
                 .fail_jid(fail_jid),
                 .job_queued(job_queued[2*c+:2]),
@@ -302,8 +298,6 @@ module brq_sched #(
                 .commit_fields({
                     res_data[`BRQ_R0_NSAT], res_data[`BRQ_R0_AEXP], res_data[`BRQ_R0_SAT]
                 }),
-                .handoff_valid(handoff_valid),
-                .handoff_jid(handoff_jid),
                 .result_valid(result_valid),
                 .result_jid(result_jid),
                 .result_err(result_err),
@@ -321,7 +315,6 @@ module brq_sched #(
                 .job_nclog(job_nclog[c*8+:8]),
                 .job_resaddr(job_resaddr[c*64+:64]),
                 .job_dead(job_dead[c*2+:2]),
-                .job_last_out(job_last[c*2+:2]),
                 .gnt_job(gnt_job[c]),
                 .gnt_active(gnt_active[c]),
                 .kill_req(kill_req[c]),
@@ -485,7 +478,7 @@ module brq_sched #(
         .kill_valid     (kill_valid),
         .kill_ctx       (kill_ctx),
         .kill_jobs      (kill_jobs),
-        .done_last      (blk_done_block & blk_done_tag[`BRQ_TAG_JLAST]),
+        .done_last      (blk_done_last),
         .rel_sched_valid(rel_sched_valid),
         .st_valid       (st_b_valid),
         .st_addr        (st_b_addr),
@@ -586,7 +579,7 @@ module brq_sched #(
         .kill_ctx        (kill_ctx),
         .kill_block      (kill_block),
         .job_dead        (job_dead),
-        .job_last        (job_last),
+        .done_last       (blk_done_last),
         .res_space       (res_space),
         .fold_blk_ready  (fold_blk_ready),
         .fold_blk_err    (fold_blk_err),
@@ -597,7 +590,6 @@ module brq_sched #(
         .launch_rate     (launch_rate),
         .launch_blk_valid(launch_blk_valid),
         .launch_blk_jid  (launch_blk_jid),
-        .launch_blk_last (launch_blk_last),
         .fail_valid      (fail_valid),
         .fail_jid        (fail_jid),
         .job_queued      (job_queued),
@@ -638,8 +630,6 @@ module brq_sched #(
         .wr_done_err  (wr_done_err),
         .commit_valid (commit_valid),
         .commit_jid   (commit_jid),
-        .handoff_valid(handoff_valid),
-        .handoff_jid  (handoff_jid),
         .result_valid (result_valid),
         .result_jid   (result_jid),
         .result_err   (result_err),

@@ -55,6 +55,8 @@ module brq_sched_check #(
 );
 
     localparam CW = `BRQ_CTX_W;
+    localparam [`BRQ_RATE_W-1:0] RATE_MIN = 32'h75555556;
+    localparam [`BRQ_RATE_W-1:0] RATE_MAX = 32'h8AAAAAAA;
 
     localparam [1:0] CHK_IDLE = 2'd0;
     localparam [1:0] CHK_REQ = 2'd1;
@@ -78,6 +80,13 @@ module brq_sched_check #(
     reg ns_valid_reg;
     reg count_ok_reg;
     reg [3:0] nclog_reg;
+
+    // RATE BOUNDS
+    reg rate_pend_reg;  // high halves still to compare
+    reg [15:0] rate_high_reg;
+    reg low_above_reg;
+    reg low_below_reg;
+    reg rate_bad_reg;
 
     // RUNNING CHECKS
     reg [`BRQ_NCODE-1:0] codes_reg;
@@ -116,6 +125,13 @@ module brq_sched_check #(
     // SATELLITE WORD
     wire [`BRQ_CODE_W-1:0] s_code = word_data[`BRQ_DS_CODE];
     wire s_dup = codes_reg[s_code];
+    wire [`BRQ_RATE_W-1:0] s_rate = word_data[`BRQ_DS_RATE];
+
+    // The 32-bit bounds are compared a half at a time, the low halves one cycle ahead.
+    wire rate_ge = (rate_high_reg > RATE_MIN[31:16])
+        | ((rate_high_reg == RATE_MIN[31:16]) & low_above_reg);
+    wire rate_le = (rate_high_reg < RATE_MAX[31:16])
+        | ((rate_high_reg == RATE_MAX[31:16]) & low_below_reg);
 
     // CELL WORD
     wire [`BRQ_SAT_W-1:0] c_sat = word_data[`BRQ_DC_SAT];
@@ -160,7 +176,8 @@ module brq_sched_check #(
     // DECISION
     wire sign_idle = (sign_pend_reg == 2'd0) & ~sgn_chk_rsp_valid & ~sgn_valid_reg;
     wire chk_idle = ~chk_need_reg | chk_done_reg;
-    wire decide = active_reg & ended_reg & counted_reg & ~decided_reg & chk_idle & sign_idle;
+    wire decide = active_reg & ended_reg & counted_reg & ~decided_reg & chk_idle & sign_idle
+        & ~rate_pend_reg;
     wire cd_bad = cd_reg & (CD_BUILD == 0);
     wire order_bad = order_bad_reg | ~any_cell_reg
         | (last_sat_reg != (nsat_reg[`BRQ_SAT_W:0] - 5'd1));
@@ -168,7 +185,7 @@ module brq_sched_check #(
 
     reg [3:0] cause;
     always @(*) begin
-        if (!count_ok_reg) begin
+        if (!count_ok_reg || rate_bad_reg) begin
             cause = `BRQ_CAUSE_COUNT;
         end else if (cd_bad) begin
             cause = `BRQ_CAUSE_CD;
@@ -208,6 +225,11 @@ module brq_sched_check #(
             ns_valid_reg   <= 1'b0;
             count_ok_reg   <= 1'b0;
             nclog_reg      <= 4'd0;
+            rate_pend_reg  <= 1'b0;
+            rate_high_reg  <= 16'd0;
+            low_above_reg  <= 1'b0;
+            low_below_reg  <= 1'b0;
+            rate_bad_reg   <= 1'b0;
             codes_reg      <= {`BRQ_NCODE{1'b0}};
             dropped_reg    <= {`BRQ_NCODE{1'b0}};
             cells_reg      <= {`BRQ_NCELL{1'b0}};
@@ -235,6 +257,7 @@ module brq_sched_check #(
                 head_reg       <= 1'b0;
                 ns_valid_reg   <= 1'b0;
                 count_ok_reg   <= 1'b0;
+                rate_bad_reg   <= 1'b0;
                 codes_reg      <= {`BRQ_NCODE{1'b0}};
                 dropped_reg    <= ~code_loaded;
                 cells_reg      <= {`BRQ_NCELL{1'b0}};
@@ -283,6 +306,15 @@ module brq_sched_check #(
             if (is_sat) begin
                 codes_reg     <= codes_reg | ({{(`BRQ_NCODE - 1) {1'b0}}, 1'b1} << s_code);
                 order_bad_reg <= order_bad_reg | s_dup;
+            end
+
+            // RATE BOUNDS
+            rate_pend_reg <= is_sat;
+            rate_high_reg <= s_rate[31:16];
+            low_above_reg <= (s_rate[15:0] >= RATE_MIN[15:0]);
+            low_below_reg <= (s_rate[15:0] <= RATE_MAX[15:0]);
+            if (rate_pend_reg && !alloc_valid && !(rate_ge && rate_le)) begin
+                rate_bad_reg <= 1'b1;
             end
 
             // CELL WORDS

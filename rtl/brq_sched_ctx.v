@@ -53,7 +53,6 @@ module brq_sched_ctx #(
     input wire [           1:0] kill_jobs,
     input wire                  launch_blk_valid,
     input wire [  `BRQ_CTX_W:0] launch_blk_jid,
-    input wire                  launch_blk_last,
     input wire                  fail_valid,
     input wire [  `BRQ_CTX_W:0] fail_jid,
     input wire [           1:0] job_queued,
@@ -65,8 +64,6 @@ module brq_sched_ctx #(
     input wire                  commit_valid,
     input wire [  `BRQ_CTX_W:0] commit_jid,
     input wire [          13:0] commit_fields,  // NSAT, A, saturation
-    input wire                  handoff_valid,
-    input wire [  `BRQ_CTX_W:0] handoff_jid,
     input wire                  result_valid,
     input wire [  `BRQ_CTX_W:0] result_jid,
     input wire                  result_err,
@@ -86,7 +83,6 @@ module brq_sched_ctx #(
     output wire [               7:0] job_nclog,
     output wire [              63:0] job_resaddr,
     output wire [               1:0] job_dead,
-    output wire [               1:0] job_last_out,
 
     // GRANT STATE
     output reg        gnt_job,
@@ -130,6 +126,7 @@ module brq_sched_ctx #(
     reg [1:0] acc_reg;  // accepted
     reg [1:0] rej_reg;
     reg [1:0] rsv_reg;  // entries reserved
+    reg [1:0] held_reg;  // entries referenced in the code unit
     reg [1:0] gdone_reg;  // every slot granted
     reg [1:0] cmt_reg;  // past the commit point
     reg [1:0] abt_reg;  // abort target
@@ -139,7 +136,6 @@ module brq_sched_ctx #(
     reg [1:0] reld_reg;  // release issued
     reg [1:0] fin_reg;  // record fields final
     reg [1:0] norec_reg;
-    reg [1:0] jl_reg;  // last block launched, result not handed off
     reg [9:0] bout_reg;  // launched blocks not yet done, 5 bits per job
     reg [3:0] status_reg;
     reg [7:0] cause_reg;
@@ -210,8 +206,9 @@ module brq_sched_ctx #(
     // RECORD REQUEST
     wire rp = rec_ptr_reg;
     wire rp_norec = occ_reg[rp] & norec_reg[rp];
-    wire rp_abend = ended[rp] & ~etg_reg[rp] & (~rsv_reg[rp] | reld_reg[rp] | cmt_reg[rp]);
-    wire rp_silent = ended[rp] & etg_reg[rp] & (~rsv_reg[rp] | reld_reg[rp] | cmt_reg[rp]);
+    // A slot leaves only once its entries are released, so its codes stay in use until then
+    wire rp_abend = ended[rp] & ~etg_reg[rp] & ~held_reg[rp];
+    wire rp_silent = ended[rp] & etg_reg[rp] & ~held_reg[rp];
     assign rec_req   = occ_reg[rp] & fin_reg[rp] & ~norec_reg[rp];
     assign rec_index = index_reg[16*rp+:16];
 
@@ -256,6 +253,7 @@ module brq_sched_ctx #(
             acc_reg         <= 2'b00;
             rej_reg         <= 2'b00;
             rsv_reg         <= 2'b00;
+            held_reg        <= 2'b00;
             gdone_reg       <= 2'b00;
             cmt_reg         <= 2'b00;
             abt_reg         <= 2'b00;
@@ -265,7 +263,6 @@ module brq_sched_ctx #(
             reld_reg        <= 2'b00;
             fin_reg         <= 2'b00;
             norec_reg       <= 2'b00;
-            jl_reg          <= 2'b00;
             bout_reg        <= 10'd0;
             codes_reg       <= {2 * `BRQ_NCODE{1'b0}};
             alloc_ptr_reg   <= 1'b0;
@@ -315,6 +312,7 @@ module brq_sched_ctx #(
                 acc_reg[alloc_ptr_reg]          <= 1'b0;
                 rej_reg[alloc_ptr_reg]          <= 1'b0;
                 rsv_reg[alloc_ptr_reg]          <= 1'b0;
+                held_reg[alloc_ptr_reg]         <= 1'b0;
                 gdone_reg[alloc_ptr_reg]        <= 1'b0;
                 cmt_reg[alloc_ptr_reg]          <= 1'b0;
                 abt_reg[alloc_ptr_reg]          <= 1'b0;
@@ -324,7 +322,6 @@ module brq_sched_ctx #(
                 reld_reg[alloc_ptr_reg]         <= 1'b0;
                 fin_reg[alloc_ptr_reg]          <= 1'b0;
                 norec_reg[alloc_ptr_reg]        <= 1'b0;
-                jl_reg[alloc_ptr_reg]           <= 1'b0;
                 fetch_job_reg                   <= alloc_ptr_reg;
                 alloc_ptr_reg                   <= ~alloc_ptr_reg;
                 index_reg[16*alloc_ptr_reg+:16] <= dring_tail;
@@ -379,7 +376,8 @@ module brq_sched_ctx #(
             for (k = 0; k < 2; k = k + 1) begin
                 // RESERVATION
                 if (rsv_ok_valid && rsv_ok_jid == {ME, k[0]}) begin
-                    rsv_reg[k] <= 1'b1;
+                    rsv_reg[k]  <= 1'b1;
+                    held_reg[k] <= 1'b1;
                 end
 
                 // LAST GRANT
@@ -396,12 +394,6 @@ module brq_sched_ctx #(
                     2'b01:   bout_reg[5*k+:5] <= bout_reg[5*k+:5] - 5'd1;
                     default: bout_reg[5*k+:5] <= bout_reg[5*k+:5];
                 endcase
-                if (launch_blk_valid && launch_blk_jid == {ME, k[0]} && launch_blk_last) begin
-                    jl_reg[k] <= 1'b1;
-                end
-                if (handoff_valid && handoff_jid == {ME, k[0]}) begin
-                    jl_reg[k] <= 1'b0;
-                end
 
                 // REFUSED SPAN
                 if (fail_valid && fail_jid == {ME, k[0]} && !killed[k]) begin
@@ -426,12 +418,13 @@ module brq_sched_ctx #(
                 // KILL ISSUED
                 if (here_kill && kill_jobs[k]) begin
                     kd_reg[k] <= 1'b1;
-                    jl_reg[k] <= 1'b0;
                 end
 
                 // COMMIT
+                // The multiply released the entries before the result could commit
                 if (commit_valid && commit_jid == {ME, k[0]}) begin
                     cmt_reg[k]        <= 1'b1;
+                    held_reg[k]       <= 1'b0;
                     abt_reg[k]        <= 1'b0;
                     sat_reg[k]        <= commit_fields[0];
                     aexp_reg[8*k+:8]  <= commit_fields[8:1];
@@ -452,6 +445,11 @@ module brq_sched_ctx #(
                 // RELEASE ISSUED
                 if (rel_ack && rel_job == k[0]) begin
                     reld_reg[k] <= 1'b1;
+                end
+
+                // Held through the cycle of the release pulse, which the code unit takes at its end
+                if (reld_reg[k]) begin
+                    held_reg[k] <= 1'b0;
                 end
             end
 
@@ -503,7 +501,6 @@ module brq_sched_ctx #(
     assign job_nclog = nclog_reg;
     assign job_resaddr = resaddr_reg;
     assign job_dead = killed;
-    assign job_last_out = jl_reg;
 
     assign codes_used = (codes_reg[0+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[0] & acc_reg[0]}})
         | (codes_reg[`BRQ_NCODE+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[1] & acc_reg[1]}});

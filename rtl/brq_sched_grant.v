@@ -138,6 +138,7 @@ module brq_sched_grant (
     wire                    arb_done;
     wire [          CW-1:0] arb_winner;
     reg  [        NCTX-1:0] backlog_reg;
+    reg  [      2*NCTX-1:0] gen_reg;  // kill generation per context and job bit
 
     // FOLD COMMAND HOLD
     reg                     cmd_valid_reg;
@@ -239,6 +240,7 @@ module brq_sched_grant (
         block_tag[`BRQ_TAG_NCLOG]   = job_nclog[w_jid*4+:4];
         block_tag[`BRQ_TAG_THR]     = job_thr[w_jid*`BRQ_THR_W+:`BRQ_THR_W];
         block_tag[`BRQ_TAG_SATLAST] = ({1'b0, w_sat} == w_nsat - 5'd1);
+        block_tag[`BRQ_TAG_GEN]     = gen_reg[w_jid];
     end
 
     reg [`BRQ_TAG_W-1:0] fill_tag;
@@ -248,6 +250,7 @@ module brq_sched_grant (
         fill_tag[`BRQ_TAG_CTX]   = win_reg;
         fill_tag[`BRQ_TAG_JOB]   = gnt_job[win_reg];
         fill_tag[`BRQ_TAG_ENTRY] = fill_entry_reg;
+        fill_tag[`BRQ_TAG_GEN]   = gen_reg[w_jid];
     end
 
     // GRANT SEQUENCE
@@ -261,6 +264,17 @@ module brq_sched_grant (
     reg [AW-1:0] upd_sd_reg;
     wire [11:0] upd_lo = {1'b0, upd_acc_reg[10:0]} + {1'b0, upd_sd_reg[10:0]};
     wire [11:0] upd_hi = upd_acc_reg[AW-1:11] + upd_sd_reg[AW-1:11] + {11'd0, upd_carry_reg};
+
+    // KILL GENERATIONS
+    // Grants and kills share one state machine, so no tag is built in the cycle of a kill.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            gen_reg <= {2 * NCTX{1'b0}};
+        end else if (kill_valid) begin
+            gen_reg[{kill_ctx_reg, 1'b0}] <= gen_reg[{kill_ctx_reg, 1'b0}] ^ kill_jobs_reg[0];
+            gen_reg[{kill_ctx_reg, 1'b1}] <= gen_reg[{kill_ctx_reg, 1'b1}] ^ kill_jobs_reg[1];
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin

@@ -23,7 +23,7 @@ module brq_sched_launch #(
 
     // JOB STATE
     input wire [2*`BRQ_NCTX-1:0] job_dead,
-    input wire [2*`BRQ_NCTX-1:0] job_last,
+    input wire                   done_last,
     input wire [            1:0] res_space,
 
     // FOLD
@@ -40,7 +40,6 @@ module brq_sched_launch #(
     // EVENTS
     output wire                   launch_blk_valid,
     output wire [   `BRQ_CTX_W:0] launch_blk_jid,
-    output wire                   launch_blk_last,
     output wire                   fail_valid,
     output wire [   `BRQ_CTX_W:0] fail_jid,
     output reg  [2*`BRQ_NCTX-1:0] job_queued,
@@ -65,7 +64,7 @@ module brq_sched_launch #(
     reg [DEPTH-1:0] q_valid_reg;
     reg [DEPTH*EW-1:0] q_data_reg;
     reg [QW-1:0] q_count_reg;
-    reg [4:0] pending_reg;
+    reg [4:0] last_out_reg;  // last blocks launched and not yet done
 
     wire [EW-1:0] head = q_data_reg[0+:EW];
     wire [TW-1:0] head_tag = head[0+:TW];
@@ -77,7 +76,7 @@ module brq_sched_launch #(
 
     // Fold still shows its old head in the cycle after a launch or a discard
     wire fold_settled = ~launch_valid & ~fold_blk_discard;
-    wire room_for_last = ({3'd0, res_space} > pending_reg);
+    wire room_for_last = ({3'd0, res_space} > last_out_reg);
     wire launch_fill = decide & head_fill;
     wire launch_block = decide & head_block & ~head_dead & fold_settled & fold_blk_ready
         & (~head_last | room_for_last);
@@ -113,22 +112,13 @@ module brq_sched_launch #(
         end
     end
 
-    // PENDING RESULTS
-    reg [4:0] last_count;
-    always @(*) begin
-        last_count = 5'd0;
-        for (i = 0; i < NJOB; i = i + 1) begin
-            last_count = last_count + {4'd0, job_last[i]};
-        end
-    end
-
     always @(posedge clk) begin
         if (!rst_n) begin
             slot_count_reg   <= {SW{1'b0}};
             q_valid_reg      <= {DEPTH{1'b0}};
             q_data_reg       <= {DEPTH * EW{1'b0}};
             q_count_reg      <= {QW{1'b0}};
-            pending_reg      <= 5'd0;
+            last_out_reg     <= 5'd0;
             launch_valid     <= 1'b0;
             launch_tag       <= {TW{1'b0}};
             launch_code      <= {`BRQ_CODE_W{1'b0}};
@@ -139,10 +129,19 @@ module brq_sched_launch #(
             q_valid_reg      <= next_valid;
             q_data_reg       <= next_data;
             q_count_reg      <= fill_at[QW-1:0] + {{(QW - 1) {1'b0}}, push_valid};
-            pending_reg      <= last_count;
             fold_blk_discard <= discard;
 
-            launch_valid     <= decide;
+            // LAST BLOCKS IN FLIGHT
+            // A kill leaves the count alone, because ncacc reports dropped blocks as done too.
+            case ({
+                launch_block & head_last, done_last
+            })
+                2'b10:   last_out_reg <= last_out_reg + 5'd1;
+                2'b01:   last_out_reg <= last_out_reg - 5'd1;
+                default: last_out_reg <= last_out_reg;
+            endcase
+
+            launch_valid <= decide;
             if (decide) begin
                 launch_tag <= (launch_fill | launch_block) ? head_tag : {TW{1'b0}};
                 launch_code <= launch_fill ? head[TW+:`BRQ_CODE_W] : {`BRQ_CODE_W{1'b0}};
@@ -172,7 +171,6 @@ module brq_sched_launch #(
     assign queue_space      = (q_count_reg < DEPTH[QW-1:0]) & ~push_valid;
     assign launch_blk_valid = launch_block;
     assign launch_blk_jid   = head_jid;
-    assign launch_blk_last  = head_last;
     assign fail_valid       = discard & fold_blk_err & ~head_dead;
     assign fail_jid         = head_jid;
 

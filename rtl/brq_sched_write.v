@@ -44,8 +44,6 @@ module brq_sched_write (
     // EVENTS
     output wire                  commit_valid,
     output wire [  `BRQ_CTX_W:0] commit_jid,
-    output wire                  handoff_valid,
-    output wire [  `BRQ_CTX_W:0] handoff_jid,
     output reg                   result_valid,
     output reg  [  `BRQ_CTX_W:0] result_jid,
     output reg                   result_err,
@@ -267,7 +265,5 @@ module brq_sched_write (
     assign res_ready = take_summary | (in_burst & wr_data_ready) | draining;
     assign commit_valid = take_summary;
     assign commit_jid = res_jid;
-    assign handoff_valid = res_valid & res_ready & res_last;
-    assign handoff_jid = res_jid;
 
 endmodule

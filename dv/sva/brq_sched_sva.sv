@@ -10,7 +10,11 @@ module brq_sched_sva #(
     input logic [63:0] launch_tag,
     input logic        kill_valid,
     input logic [ 2:0] kill_ctx,
+    input logic [ 1:0] kill_jobs,
     input logic        fold_blk_discard,
+    input logic        blk_done_valid,
+    input logic [63:0] blk_done_tag,
+    input logic [ 1:0] res_space,
 
     // HANDSHAKES
     input logic        chk_req_valid,
@@ -42,6 +46,10 @@ module brq_sched_sva #(
     input logic [ 7:0] quota_members
 );
 
+    localparam logic [1:0] KIND_BLOCK = 2'd1;
+    localparam int TAG_JLAST = 23;
+    localparam int TAG_GEN = 62;
+
     // SLOT CLOCK
     int unsigned since_reset;
     int unsigned since_launch;
@@ -70,6 +78,45 @@ module brq_sched_sva #(
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) kill_valid |-> !launch_valid);
     a_kill_not_discard :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) kill_valid |-> !fold_blk_discard);
+
+    // KILL GENERATIONS
+    // Own copy of the generations, flipped by the kill pulses at the ports
+    logic [15:0] gen;
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            gen <= '0;
+        end else if (kill_valid) begin
+            for (int job = 0; job < 2; job++) begin
+                if (kill_jobs[job]) gen[{kill_ctx, job[0]}] <= ~gen[{kill_ctx, job[0]}];
+            end
+        end
+    end
+
+    a_fold_cmd_gen :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        fold_cmd_valid && fold_cmd_ready
+        |-> fold_cmd_tag[TAG_GEN] == gen[{fold_cmd_tag[4:2], fold_cmd_tag[5]}]);
+    a_launch_gen :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        launch_valid && launch_tag[1:0] == KIND_BLOCK
+        |-> launch_tag[TAG_GEN] == gen[{launch_tag[4:2], launch_tag[5]}]);
+
+    // RESULT SPACE
+    // A last block is launched only while det has more free buffers than there are last blocks
+    // launched and not yet reported done. The decision falls in the cycle before the pulse.
+    logic [4:0] last_out;
+    logic launch_last;
+    logic done_last;
+    assign launch_last = launch_valid && launch_tag[1:0] == KIND_BLOCK && launch_tag[TAG_JLAST];
+    assign done_last = blk_done_valid && blk_done_tag[1:0] == KIND_BLOCK && blk_done_tag[TAG_JLAST];
+    always_ff @(posedge clk) begin
+        if (!rst_n) last_out <= '0;
+        else last_out <= last_out + 5'(launch_last) - 5'(done_last);
+    end
+
+    a_last_block_room :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        launch_last |-> $past(res_space) > $past(last_out));
 
     // HANDSHAKE STABILITY
     a_chk_stable :
@@ -131,7 +178,8 @@ module brq_sched_ctx_sva (
     input logic       rec_ptr,
     input logic       rec_done,
     input logic       fetch_err,
-    input logic       fetch_job
+    input logic       fetch_job,
+    input logic [1:0] held
 );
 
     // A record is written only for the oldest job, once its fields are final
@@ -149,6 +197,10 @@ module brq_sched_ctx_sva (
             $past(occ[j]) && !occ[j]
             |-> $past(rec_done && rec_ptr == j) || $past(norec[j] && rec_ptr == j)
                 || $past(fetch_err && fetch_job == j));
+
+        // A job slot holding spectrum entries is never freed, so its codes stay in use
+        a_held_occupied :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1) held[j] |-> occ[j]);
     end
 
 endmodule
@@ -162,7 +214,11 @@ bind brq_sched brq_sched_sva #(
     .launch_tag(launch_tag),
     .kill_valid(kill_valid),
     .kill_ctx(kill_ctx),
+    .kill_jobs(kill_jobs),
     .fold_blk_discard(fold_blk_discard),
+    .blk_done_valid(blk_done_valid),
+    .blk_done_tag(blk_done_tag),
+    .res_space(res_space),
     .chk_req_valid(chk_req_valid),
     .chk_req_ready(chk_req_ready),
     .chk_req_ctx(chk_req_ctx),
@@ -199,5 +255,6 @@ bind brq_sched_ctx brq_sched_ctx_sva u_sva (
     .rec_ptr(rec_ptr_reg),
     .rec_done(here_rec),
     .fetch_err(here_ferr),
-    .fetch_job(fetch_job_reg)
+    .fetch_job(fetch_job_reg),
+    .held(held_reg)
 );
