@@ -3,3 +3,32 @@
 
 // The geometry read client of the master has no user until the collective detection unit joins the top.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_top.v" -match "*'geo_rd_*"
+
+// The transform reads the fill first flag only in its bound checker, which checks its alignment.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_fft.v" -match "*'s_fill_first'*"
+
+// The latency constant is read by the bound checker only.
+lint_off -rule UNUSEDPARAM -file "*rtl/brq_fft.v" -match "*'LATENCY'*"
+// The cache phase constant is read by the bound checker only.
+lint_off -rule UNUSEDPARAM -file "*rtl/brq_fft.v" -match "*'SPEC_PHASE'*"
+
+// Phase offsets are integers, and only their low nine bits count within a slot.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_fft.v" -match "*'offset'*"
+
+// The scaled butterfly drops bit 0 of its 17-bit sum by design.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_fft_bf.v" -match "*'total'*"
+
+// The scheduler checks fold's head tag only in its bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'fold_blk_tag'*"
+
+// Completion needs only the kind, context, job and last-block fields of the tag.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'blk_done_tag'*"
+
+// Descriptor words carry reserved bits that no field uses.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_check.v" -match "*'word_data'*"
+// Words 0 and 1 of a descriptor carry reserved bits that no field uses.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_ctx.v" -match "*'word_data'*"
+// Cell and satellite words carry reserved bits that no field uses.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_grant.v" -match "*'st_rdata'*"
+// Satellite words carry reserved bits that no field uses.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_resv.v" -match "*'st_rdata'*"

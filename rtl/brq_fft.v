@@ -10,9 +10,7 @@ module brq_fft (
     input wire                        s_valid,
     input wire [      `BRQ_TAG_W-1:0] s_tag,
     input wire [`BRQ_LANE_DATA_W-1:0] s_data,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire                        s_fill_first,  // checked by the bound checker only
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire                        s_fill_valid,
     input wire [      `BRQ_LANES-1:0] s_fill_chips,
 
@@ -94,10 +92,8 @@ module brq_fft (
 
     // Fixed latency from s_first to m_first: 1,604 cycles. The first spectrum cache access of
     // a slot, read or write, comes 540 cycles after its s_first. The bound checker reads both.
-    /* verilator lint_off UNUSEDPARAM */
     localparam LATENCY = OFF_OUT + 1;
     localparam SPEC_PHASE = OFF_Y + 3;
-    /* verilator lint_on UNUSEDPARAM */
 
     // Tag records hand a slot on at these offsets, never more than one slot apart.
     localparam OFF_MID = SLOT / 2;
@@ -105,7 +101,6 @@ module brq_fft (
     localparam OFF_INV_MID = (OFF_X + OFF_OUT) / 2;
 
     // Phase of a point at an offset, and whether a block starts there; offsets wrap at a slot
-    /* verilator lint_off UNUSEDSIGNAL */
     function [8:0] phase_at;
         input [8:0] phase;
         input integer offset;
@@ -113,7 +108,6 @@ module brq_fft (
             phase_at = phase - offset[8:0];
         end
     endfunction
-    /* verilator lint_on UNUSEDSIGNAL */
 
     function at_offset;
         input [8:0] phase;

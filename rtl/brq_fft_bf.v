@@ -13,7 +13,6 @@ module brq_fft_bf #(
     localparam ROT_MINUS_J = 1;
 
     // (x + y + 1) >> 1 and (x - y + 1) >> 1 on 17 bits; bit 0 of the sum is dropped
-    /* verilator lint_off UNUSEDSIGNAL */
     function [15:0] half_add;
         input [15:0] x;
         input [15:0] y;
@@ -33,7 +32,6 @@ module brq_fft_bf #(
             half_sub = total[16:1];
         end
     endfunction
-    /* verilator lint_on UNUSEDSIGNAL */
 
     wire [15:0] a_re = a[15:0];
     wire [15:0] a_im = a[31:16];

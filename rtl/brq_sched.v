@@ -83,10 +83,8 @@ module brq_sched #(
     output wire [ `BRQ_CODE_W-1:0] fold_cmd_code,
     input  wire                    fold_blk_ready,
     input  wire                    fold_blk_err,
-    // verilator lint_off UNUSEDSIGNAL
     // Only the bound checker compares fold's head tag with the launch queue
     input  wire [  `BRQ_TAG_W-1:0] fold_blk_tag,
-    // verilator lint_on UNUSEDSIGNAL
     output wire                    fold_blk_discard,
 
     // SLOT LAUNCH
@@ -100,10 +98,8 @@ module brq_sched #(
     output wire [`BRQ_CTX_W-1:0] kill_ctx,
     output wire [           1:0] kill_jobs,
     input  wire                  blk_done_valid,
-    // verilator lint_off UNUSEDSIGNAL
     // Completion needs only the kind, context, job and last-block fields
     input  wire [`BRQ_TAG_W-1:0] blk_done_tag,
-    // verilator lint_on UNUSEDSIGNAL
 
     // RESULTS
     input  wire                   res_valid,

@@ -17,10 +17,8 @@ module brq_sched_check #(
     input wire                   fetch_job,
     input wire                   word_valid,
     input wire [            5:0] word_index,
-    // verilator lint_off UNUSEDSIGNAL
     // Descriptor words have bits that no field uses
     input wire [`BRQ_AXI_DW-1:0] word_data,
-    // verilator lint_on UNUSEDSIGNAL
     input wire                   fetch_done_valid,
     input wire                   fetch_err_valid,
 

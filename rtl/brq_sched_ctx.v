@@ -22,10 +22,8 @@ module brq_sched_ctx #(
     input  wire [ `BRQ_CTX_W-1:0] alloc_ctx,
     input  wire                   word_valid,
     input  wire                   word_index,
-    // verilator lint_off UNUSEDSIGNAL
     // Words 0 and 1 have bits that no field uses
     input  wire [`BRQ_AXI_DW-1:0] word_data,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire                   fetch_done_valid,
     input  wire                   fetch_err_valid,
     input  wire [ `BRQ_CTX_W-1:0] fetch_ctx,

@@ -32,10 +32,8 @@ module brq_sched_grant (
     // DESCRIPTOR STORE
     output wire                   st_valid,
     output wire [            9:0] st_addr,
-    // verilator lint_off UNUSEDSIGNAL
     // Cell and satellite words have bits that no field uses
     input  wire [`BRQ_AXI_DW-1:0] st_rdata,
-    // verilator lint_on UNUSEDSIGNAL
 
     // LAUNCH QUEUE
     output reg                   push_valid,

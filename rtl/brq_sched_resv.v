@@ -25,10 +25,8 @@ module brq_sched_resv (
     output wire                   st_valid,
     output wire [            9:0] st_addr,
     input  wire                   st_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // Satellite words carry bits that no field uses
     input  wire [`BRQ_AXI_DW-1:0] st_rdata,
-    // verilator lint_on UNUSEDSIGNAL
 
     // CODE UNIT
     output wire                              res_req_valid,
