@@ -37,8 +37,9 @@ While ``rst_n`` is low, and in the cycle in which it is sampled low:
 
 The first cycle after reset accepts transfers on every port. There is a single
 clock domain, so a reset always resets the whole block. A transfer that was in
-flight on the AXI master when reset rose is abandoned; the host must not reuse its
-buffers until the interconnect has completed it.
+flight on the AXI master when reset rose is abandoned. Reset must be held until the
+interconnect has completed every such transfer, because a late response after reset
+would be taken as part of a new burst.
 
 Top-level ports
 ---------------
@@ -142,7 +143,8 @@ and written low, epoch set) at its first beat. Pin changes caused by enabling a
 context or accepting a job take effect for milliseconds whose first beat arrives
 four or more cycles later; for earlier ones the order is free.
 
-Stopping by ``CAP_CTRL.stop`` takes effect at the next beat. The millisecond in
+A ``CAP_CTRL`` write with both start and stop set re-arms capture. Stopping by
+``CAP_CTRL.stop`` takes effect at the next beat. The millisecond in
 progress is left without a valid stamp. Restarting resets the epoch to
 ``CAP_EPOCH``.
 
