@@ -1,0 +1,298 @@
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+OKAY = 0
+SLVERR = 2
+MASK64 = (1 << 64) - 1
+
+
+@dataclass
+class ErrorRule:
+    kind: str           # "read" or "write"
+    low: int            # byte addresses, low inclusive, high exclusive
+    high: int
+    count: int = None   # bursts left to fail, None for every one
+
+    def hits(self, kind, address):
+        return (kind == self.kind and self.low <= address < self.high
+                and (self.count is None or self.count > 0))
+
+
+@dataclass
+class Burst:
+    address: int
+    length: int
+    generation: int
+    beats: list = field(default_factory=list)
+    resp: int = OKAY
+    wait: int = 0
+    cycle: int = 0
+
+
+class AxiMemory:
+    """Memory behind the AXI4 master with random stalls, latency and injected bus errors.
+
+    One coroutine serves all five channels. At each rising edge it takes the handshakes
+    of the cycle that ends, checks the protocol, then drives the next cycle.
+    """
+
+    def __init__(self, dut, rng, stall=0.0, latency=(1, 4)):
+        self.dut = dut
+        self.rng = rng
+        self.stall = stall
+        self.latency = latency
+        self.words = {}
+        self.rules = []
+        self.violations = []
+        self.reset_violations = []
+        self.read_log = []
+        self.write_log = []
+        self.cycle = 0
+        self.generation = 0
+        self.reads_open = 0
+        self.writes_open = 0
+        self.ar_ready = 0
+        self.aw_ready = 0
+        self.w_ready = 0
+        self.r_bursts = []
+        self.r_beat = None
+        self.aw_bursts = []
+        self.w_beats = []
+        self.w_bursts = []
+        self.b_queue = []
+        self.b_beat = None
+        self.previous = {}
+        self.task = None
+        self._drive()
+
+    # MEMORY ACCESS
+
+    def write_words(self, address, values):
+        for offset, value in enumerate(values):
+            self.words[address + 8 * offset] = value & MASK64
+
+    def read_words(self, address, count):
+        return [self.words.get(address + 8 * offset, 0) for offset in range(count)]
+
+    def fill(self, address, count, value):
+        self.write_words(address, [value] * count)
+
+    def inject(self, kind, low, high, count=None):
+        rule = ErrorRule(kind, low, high, count)
+        self.rules.append(rule)
+        return rule
+
+    def clear_errors(self):
+        self.rules = []
+
+    def writes_to(self, low, high):
+        return [entry for entry in self.write_log if low <= entry[1] < high]
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    # HELPERS
+
+    def _chance(self):
+        return self.rng.random() >= self.stall
+
+    def _wait(self):
+        return self.rng.randint(*self.latency)
+
+    def _error_for(self, kind, addresses):
+        hit = False
+        for rule in self.rules:
+            if any(rule.hits(kind, a) for a in addresses):
+                hit = True
+                if rule.count is not None:
+                    rule.count -= 1
+        return SLVERR if hit else OKAY
+
+    def _flag(self, text):
+        self.violations.append(f"cycle {self.cycle}: {text}")
+
+    def _check_request(self, kind, address, length, size, burst, ident):
+        if size != 3:
+            self._flag(f"{kind} size {size}")
+        if burst != 1:
+            self._flag(f"{kind} burst type {burst}")
+        if length > 15:
+            self._flag(f"{kind} len {length}")
+        if ident != 0:
+            self._flag(f"{kind} id {ident}")
+        if address % 8:
+            self._flag(f"{kind} address {address:#x} not 8-byte aligned")
+        if (address & 0xFFF) + 8 * (length + 1) > 0x1000:
+            self._flag(f"{kind} burst at {address:#x} len {length} crosses 4 KB")
+
+    def _sample(self):
+        dut = self.dut
+        value = lambda handle: int(handle.value) if handle.value.is_resolvable else None
+        return dict(
+            rst_n=value(dut.rst_n),
+            arvalid=value(dut.m_axi_arvalid), araddr=value(dut.m_axi_araddr),
+            arlen=value(dut.m_axi_arlen), arsize=value(dut.m_axi_arsize),
+            arburst=value(dut.m_axi_arburst), arid=value(dut.m_axi_arid),
+            rready=value(dut.m_axi_rready),
+            awvalid=value(dut.m_axi_awvalid), awaddr=value(dut.m_axi_awaddr),
+            awlen=value(dut.m_axi_awlen), awsize=value(dut.m_axi_awsize),
+            awburst=value(dut.m_axi_awburst), awid=value(dut.m_axi_awid),
+            wvalid=value(dut.m_axi_wvalid), wdata=value(dut.m_axi_wdata),
+            wstrb=value(dut.m_axi_wstrb), wlast=value(dut.m_axi_wlast),
+            bready=value(dut.m_axi_bready))
+
+    def _check_stable(self, now, valid, fields, handshake):
+        before = self.previous
+        if not before or before.get("rst_n") != 1 or now["rst_n"] != 1:
+            return
+        if before[valid] == 1 and not handshake:
+            if now[valid] != 1:
+                self._flag(f"{valid} dropped before its handshake")
+            elif any(now[f] != before[f] for f in fields):
+                self._flag(f"payload of {valid} changed before its handshake")
+
+    # CYCLE
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            now = self._sample()
+            self._handshakes(now)
+            self.previous = now
+            self._advance()
+            self._drive()
+
+    def _handshakes(self, now):
+        in_reset = now["rst_n"] != 1
+        if now["rst_n"] == 1:
+            for name in ("arvalid", "awvalid", "wvalid", "rready", "bready"):
+                if now[name] is None:
+                    self._flag(f"{name} unknown out of reset")
+
+        # Nothing is taken while reset is low; the reset checks report a stray valid.
+        ar_take = self.ar_ready and now["arvalid"] == 1 and not in_reset
+        aw_take = self.aw_ready and now["awvalid"] == 1 and not in_reset
+        w_take = self.w_ready and now["wvalid"] == 1 and not in_reset
+        self._check_stable(now, "arvalid", ("araddr", "arlen", "arsize", "arburst"), self._ar_took)
+        self._check_stable(now, "awvalid", ("awaddr", "awlen", "awsize", "awburst"), self._aw_took)
+        self._check_stable(now, "wvalid", ("wdata", "wstrb", "wlast"), self._w_took)
+        self._ar_took, self._aw_took, self._w_took = ar_take, aw_take, w_take
+
+        if in_reset:
+            self._reset_seen(now)
+
+        if self.r_beat is not None and now["rready"] == 1:
+            burst, index = self.r_beat
+            self.r_beat = None
+            burst.beats.pop(0)
+            if not burst.beats:
+                self.r_bursts.remove(burst)
+                if burst.generation == self.generation:
+                    self.reads_open -= 1
+
+        if self.b_beat is not None and now["bready"] == 1:
+            if self.b_beat.generation == self.generation:
+                self.writes_open -= 1
+            self.b_beat = None
+
+        if ar_take:
+            address, length = now["araddr"], now["arlen"]
+            self._check_request("read", address, length, now["arsize"], now["arburst"], now["arid"])
+            if self.reads_open:
+                self._flag(f"second read burst at {address:#x} while one is outstanding")
+            self.reads_open += 1
+            addresses = [address + 8 * k for k in range(length + 1)]
+            burst = Burst(address, length, self.generation, wait=self._wait(), cycle=self.cycle)
+            burst.resp = self._error_for("read", addresses)
+            burst.beats = [(self.words.get(a, 0), burst.resp, k == length)
+                           for k, a in enumerate(addresses)]
+            self.r_bursts.append(burst)
+            self.read_log.append((self.cycle, address, length + 1, burst.resp))
+
+        if aw_take:
+            address, length = now["awaddr"], now["awlen"]
+            self._check_request("write", address, length, now["awsize"], now["awburst"], now["awid"])
+            if self.writes_open:
+                self._flag(f"second write burst at {address:#x} while one is outstanding")
+            self.writes_open += 1
+            self.aw_bursts.append(Burst(address, length, self.generation, cycle=self.cycle))
+
+        if w_take:
+            if now["wstrb"] != 0xFF:
+                self._flag(f"write strobes {now['wstrb']:#x}")
+            self.w_beats.append(now["wdata"])
+            if now["wlast"] == 1:
+                self.w_bursts.append(self.w_beats)
+                self.w_beats = []
+
+        while self.aw_bursts and self.w_bursts:
+            burst = self.aw_bursts.pop(0)
+            data = self.w_bursts.pop(0)
+            if len(data) != burst.length + 1:
+                self._flag(f"write at {burst.address:#x}: {len(data)} beats for len {burst.length}")
+            addresses = [burst.address + 8 * k for k in range(len(data))]
+            burst.resp = self._error_for("write", addresses)
+            if burst.resp == OKAY:
+                self.write_words(burst.address, data)
+            self.write_log.append((self.cycle, burst.address, data, burst.resp))
+            burst.wait = self._wait()
+            self.b_queue.append(burst)
+
+    def _reset_seen(self, now):
+        # Transfers in flight are abandoned; owed responses are still delivered and drained.
+        if self.generation_open():
+            self.generation += 1
+        self.reads_open = 0
+        self.writes_open = 0
+        self.aw_bursts = []
+        self.w_beats = []
+        self.w_bursts = []
+        for name in ("arvalid", "awvalid", "wvalid"):
+            if now[name] != 0:
+                self.reset_violations.append(f"cycle {self.cycle}: {name} is {now[name]} in reset")
+        for name in ("rready", "bready"):
+            if now[name] != 1:
+                self.reset_violations.append(f"cycle {self.cycle}: {name} is {now[name]} in reset")
+
+    def generation_open(self):
+        return self.reads_open or self.writes_open or self.aw_bursts or self.w_beats
+
+    def _advance(self):
+        for burst in self.r_bursts + self.b_queue:
+            if burst.wait > 0:
+                burst.wait -= 1
+
+    def _drive(self):
+        dut = self.dut
+        self.ar_ready = int(self._chance())
+        self.aw_ready = int(self._chance())
+        self.w_ready = int(self._chance())
+
+        if self.r_beat is None and self.r_bursts and self.r_bursts[0].wait == 0 and self._chance():
+            burst = self.r_bursts[0]
+            self.r_beat = (burst, 0)
+        if self.r_beat is not None:
+            data, resp, last = self.r_beat[0].beats[0]
+            dut.m_axi_rvalid.value = 1
+            dut.m_axi_rdata.value = data
+            dut.m_axi_rresp.value = resp
+            dut.m_axi_rlast.value = int(last)
+        else:
+            dut.m_axi_rvalid.value = 0
+            dut.m_axi_rlast.value = 0
+        dut.m_axi_rid.value = 0
+
+        if self.b_beat is None and self.b_queue and self.b_queue[0].wait == 0 and self._chance():
+            self.b_beat = self.b_queue.pop(0)
+        dut.m_axi_bvalid.value = int(self.b_beat is not None)
+        dut.m_axi_bresp.value = self.b_beat.resp if self.b_beat is not None else 0
+        dut.m_axi_bid.value = 0
+
+        dut.m_axi_arready.value = self.ar_ready
+        dut.m_axi_awready.value = self.aw_ready
+        dut.m_axi_wready.value = self.w_ready
+
+    _ar_took = _aw_took = _w_took = False

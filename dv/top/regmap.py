@@ -1,0 +1,119 @@
+# GLOBAL REGISTERS
+ID = 0x000
+BUILD = 0x004
+IRQ_STATUS = 0x010
+IRQ_ENABLE = 0x014
+CAP_CTRL = 0x020
+CAP_COUNT = 0x024
+CAP_EPOCH = 0x028
+CAP_STATUS = 0x02C
+CAP_DROPPED = 0x030
+CAP_SLIPS = 0x034
+CODE_CMD = 0x040
+CODE_ADDR = 0x044
+CODE_STATUS = 0x048
+CODE_LOADED = 0x04C
+
+ID_VALUE = 0x42525131
+
+# CONTEXT REGISTERS
+CTX_BASE = 0x100
+CTX_STRIDE = 0x40
+CTX_CTRL = 0x00
+CTX_STATUS = 0x04
+CTX_WEIGHT = 0x08
+CTX_REGION = 0x0C
+CTX_WINDOW = 0x10
+DRING_BASE = 0x14
+DRING_LOG2 = 0x18
+DRING_HEAD = 0x1C
+DRING_TAIL = 0x20
+RRING_BASE = 0x24
+RRING_LOG2 = 0x28
+RRING_HEAD = 0x2C
+RRING_TAIL = 0x30
+ERR_INFO = 0x34
+
+STAMP_BASE = 0x400
+NCTX = 8
+RING_MS = 128
+
+# IRQ BITS
+IRQ_RECORD = 0
+IRQ_ERROR = 8
+IRQ_CODE_DONE = 1 << 16
+IRQ_CODE_REFUSED = 1 << 17
+IRQ_CODE_ERROR = 1 << 18
+IRQ_CAP_OVERFLOW = 1 << 19
+IRQ_CAP_SLIP = 1 << 20
+IRQ_CAP_DONE = 1 << 21
+IRQ_DRAINED = 24
+IRQ_MASK = 0xFF3FFFFF
+
+# FIELDS
+CAP_START = 1 << 0
+CAP_STOP = 1 << 1
+CAP_MODE_COUNT = 1 << 2
+CAPST_RUNNING = 1 << 0
+CAPST_OVERFLOW = 1 << 1
+CAPST_ALIGNED = 1 << 2
+CODE_GO = 1 << 31
+CODEST_BUSY = 1 << 0
+CODEST_DONE = 1 << 1
+CODEST_REFUSED = 1 << 2
+CODEST_ERROR = 1 << 3
+CTL_ENABLE = 1 << 0
+CTL_ABORT = 1 << 1
+CTL_DRAIN = 1 << 2
+CTXST_BUSY = 1 << 0
+CTXST_ERROR = 1 << 1
+CTXST_DRAINED = 1 << 2
+CTXST_ABORTING = 1 << 3
+
+OKAY = 0
+SLVERR = 2
+
+
+def ctx(c, offset):
+    return CTX_BASE + CTX_STRIDE * c + offset
+
+
+def stamp(r):
+    return STAMP_BASE + 4 * r
+
+
+def region_word(first, count):
+    return (first & 0x1F) | ((count & 0x3F) << 8)
+
+
+def window_word(start, length):
+    return (start & 0xFFFF) | ((length & 0xFF) << 16)
+
+
+def build_word(cd_build):
+    return int(bool(cd_build)) | (7 << 4) | (32 << 8)
+
+
+# Readable bits of every mapped register after reset.
+RESET_VALUES = {ID: ID_VALUE, IRQ_STATUS: 0, IRQ_ENABLE: 0, CAP_CTRL: 0, CAP_COUNT: 0,
+                CAP_EPOCH: 0, CAP_STATUS: 0, CAP_DROPPED: 0, CAP_SLIPS: 0, CODE_CMD: 0,
+                CODE_ADDR: 0, CODE_STATUS: 0, CODE_LOADED: 0}
+CTX_RESET_VALUES = {CTX_CTRL: 0, CTX_STATUS: 0, CTX_WEIGHT: 1, CTX_REGION: 0, CTX_WINDOW: 0,
+                    DRING_BASE: 0, DRING_LOG2: 0, DRING_HEAD: 0, DRING_TAIL: 0, RRING_BASE: 0,
+                    RRING_LOG2: 0, RRING_HEAD: 0, RRING_TAIL: 0, ERR_INFO: 0}
+
+# Writable bits of the read-write and configuration registers.
+RW_MASKS = {IRQ_ENABLE: IRQ_MASK, CAP_CTRL: CAP_MODE_COUNT, CAP_COUNT: 0xFFFF,
+            CAP_EPOCH: 0xFFFF, CODE_CMD: 0x1F}
+CTX_RW_MASKS = {CTX_CTRL: CTL_DRAIN, DRING_HEAD: 0xFFFF, RRING_TAIL: 0xFFFF}
+
+READ_ONLY = [ID, BUILD, CAP_STATUS, CODE_STATUS, CODE_LOADED]
+CTX_READ_ONLY = [CTX_STATUS, DRING_TAIL, RRING_HEAD, ERR_INFO]
+
+
+def mapped(address):
+    if address in RESET_VALUES or address == BUILD:
+        return True
+    if CTX_BASE <= address < CTX_BASE + NCTX * CTX_STRIDE:
+        return (address - CTX_BASE) % CTX_STRIDE in CTX_RESET_VALUES
+    return STAMP_BASE <= address < STAMP_BASE + 4 * RING_MS

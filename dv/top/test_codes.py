@@ -1,0 +1,109 @@
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+import cocotb
+
+import regmap as rm
+from brq_model import Cell, Descriptor, Satellite, words
+from env import Env, job_cycles
+from scenes import SatelliteSpec, doppler_cells, make_scene
+
+
+async def job_with_code_six(env, name):
+    scene = make_scene(name, 6, [SatelliteSpec(code=6, delay=321.0, amplitude=0.4)])
+    await env.capture(60, scene.beats, count=6)
+    await env.load_code(6, scene.chips[6])
+    await env.setup_context(4, region=(0, 4), window=(60, 6))
+    await env.write(rm.IRQ_ENABLE, rm.IRQ_CODE_REFUSED | rm.IRQ_CODE_DONE)
+    await env.write(rm.IRQ_STATUS, rm.IRQ_MASK)
+    return lambda: Descriptor(epoch=60, span=2, nc=3, sats=[Satellite(6, 0x7FE00000)],
+                              cells=doppler_cells(0, 0, 0.0, 3, 250.0), threshold=40)
+
+
+@cocotb.test()
+async def reload_refused_in_use_then_same_rate(dut):
+    env = Env(dut, "codes/refused in use then reload")
+    await env.start()
+    desc = await job_with_code_six(env, "codes/scene")
+    first = desc()
+    index = env.post(4, first)
+    old_result = env.posted[4][index][2]
+    await env.ring(4)
+
+    # the job is well into its blocks before the reload is tried
+    await env.poll(rm.ctx(4, rm.CTX_STATUS), rm.CTXST_BUSY, rm.CTXST_BUSY, 4000, interval=4)
+    await env.cycles(1000)
+    other = env.np_rng.integers(0, 2, 1023)
+    await env.load_code(6, other, outcome="refused")
+    await env.expect_read(rm.IRQ_STATUS, rm.IRQ_CODE_REFUSED, rm.IRQ_CODE_REFUSED | rm.IRQ_CODE_DONE)
+    await env.expect_read(rm.CODE_LOADED, 1 << 6, 1 << 6)
+    await env.wait_records(4, 1, job_cycles(first))
+    env.check_record(4, await env.take_record(4))
+
+    await env.write(rm.IRQ_STATUS, rm.IRQ_MASK)
+    await env.load_code(6, other)
+    await env.expect_read(rm.IRQ_STATUS, rm.IRQ_CODE_DONE, rm.IRQ_CODE_REFUSED | rm.IRQ_CODE_DONE)
+    second = desc()
+    second_index = env.post(4, second)
+    if env.posted[4][second_index][2] == old_result:
+        env.fail("the reloaded code gives the same expected result, so the case proves nothing")
+    await env.ring(4)
+    await env.wait_records(4, 1, job_cycles(second))
+    env.check_record(4, await env.take_record(4))
+    env.finish()
+
+
+@cocotb.test()
+async def reload_right_after_busy(dut):
+    env = Env(dut, "codes/reload right after busy")
+    await env.start()
+    desc = await job_with_code_six(env, "codes/busy scene")
+    first = desc()
+    env.post(4, first)
+    await env.ring(4)
+
+    # busy means an accepted job, and an accepted job's code cannot be reloaded
+    await env.poll(rm.ctx(4, rm.CTX_STATUS), rm.CTXST_BUSY, rm.CTXST_BUSY, 4000, interval=1)
+    await env.load_code(6, env.np_rng.integers(0, 2, 1023), outcome="refused")
+    await env.wait_records(4, 1, job_cycles(first))
+    env.check_record(4, await env.take_record(4))
+    env.finish()
+
+
+@cocotb.test()
+async def load_bus_error_and_busy(dut):
+    env = Env(dut, "codes/bus error and busy", latency=(20, 40))
+    await env.start()
+    chips = env.np_rng.integers(0, 2, 1023)
+    await env.load_code(2, chips)
+
+    # an error on the last word leaves the code unloaded
+    address = env.code_address(2)
+    env.mem.inject("read", address + 8 * 18, address + 8 * 19, count=1)
+    await env.write(rm.IRQ_STATUS, rm.IRQ_MASK)
+    await env.load_code(2, chips, outcome="error")
+    await env.expect_read(rm.IRQ_STATUS, rm.IRQ_CODE_ERROR, rm.IRQ_CODE_ERROR | rm.IRQ_CODE_DONE)
+    await env.expect_read(rm.CODE_LOADED, 0, 1 << 2)
+
+    await env.capture(0, env.np_rng.integers(0, 1 << 16, 512), count=1)
+    await env.setup_context(0, region=(0, 1), window=(0, 1))
+    env.post(0, Descriptor(epoch=0, span=1, nc=1, sats=[Satellite(2)], cells=[Cell(0, 0)]))
+    await env.ring(0)
+    await env.wait_records(0, 1, 20000)
+    record = await env.take_record(0)
+    if words.decode_record(record)["cause"] != words.CODE:
+        env.fail(f"job on an unloaded code: {words.decode_record(record)}")
+    env.check_record(0, record)
+
+    # a second go while a load is busy is refused and changes nothing
+    env.mem.write_words(env.code_address(5), words.code_image_words(chips))
+    await env.write(rm.CODE_ADDR, env.code_address(5))
+    await env.write(rm.CODE_CMD, rm.CODE_GO | 5)
+    await env.expect_read(rm.CODE_STATUS, rm.CODEST_BUSY, rm.CODEST_BUSY)
+    await env.write(rm.CODE_CMD, rm.CODE_GO | 7, expect=rm.SLVERR)
+    await env.expect_read(rm.CODE_CMD, 5, 0x1F)
+    await env.poll(rm.CODE_STATUS, rm.CODEST_BUSY, 0, 4000)
+    await env.expect_read(rm.CODE_LOADED, 1 << 5, (1 << 5) | (1 << 7))
+    env.finish()

@@ -1,0 +1,567 @@
+import os
+from types import SimpleNamespace
+
+import pathlib
+import sys
+
+import cocotb
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3] / "dv" / "model"))
+
+
+from brq_model.engine import ContextConfig
+from brq_model.sched_model import (KIND_BLOCK, KIND_FILL, RATE_MAX, RATE_MIN, block_slots,
+                                   result_bursts, tag_decode, validate)
+from brq_model.words import (ABORTED, CAPTURE, CD, CODE, COUNT, DONE, FAILED, NONE, ORDER,
+                             REGION, REJECTED, RESULT, SIGN, SPAN, WINDOW, Cell, Descriptor,
+                             Satellite)
+from sched_env import EXP_MASK, SchedEnv
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+RATE = 0x7FE00000
+
+
+# SET-UP
+
+def configure(env, c, first, count, weight=1, win_start=0, win_len=128, rring_log2=4):
+    ctx = env.ctx[c]
+    ctx.enable = 1
+    ctx.weight = weight
+    ctx.region_first = first
+    ctx.region_count = count
+    ctx.win_start = win_start
+    ctx.win_len = win_len
+    ctx.dring_base = 0x100000 + 0x10000 * c
+    ctx.dring_log2 = 4
+    ctx.rring_base = 0x200000 + 0x1000 * c
+    ctx.rring_log2 = rring_log2
+
+
+def standard(env):
+    env.stamps = set(range(0, 256))
+    for code in range(16):
+        env.load_code(code)
+
+
+def job(jobid, cells, sats=None, epoch=8, span=1, nc=2, resaddr=None, **extra):
+    sats = sats or [Satellite(code=1, rate=RATE)]
+    return Descriptor(epoch=epoch, span=span, nc=nc, sats=sats,
+                      cells=[Cell(sat=s, cell=k, drift=d, fcw=f) for s, k, d, f in cells],
+                      jobid=jobid, resaddr=0x300000 + 0x400 * jobid if resaddr is None else resaddr,
+                      **extra)
+
+
+def expected_cause(env, c, desc):
+    ctx = env.ctx[c]
+    config = ContextConfig(region_first=ctx.region_first, region_count=ctx.region_count,
+                           window_start=ctx.win_start, window_len=ctx.win_len)
+    capture = SimpleNamespace(stamp_valid=lambda e: e in env.stamps)
+    codes = SimpleNamespace(loaded=lambda k: k in env.codes, entries=env.codes)
+    return validate(desc, config, capture, codes)
+
+
+def records(env, c, count):
+    return [env.record_at(c, i) for i in range(count)]
+
+
+def launched(env, ctx=None, kind=None):
+    out = []
+    for cycle, tag, code, rate in env.launches:
+        fields = tag_decode(tag)
+        if fields["kind"] == 0 or (kind is not None and fields["kind"] != kind):
+            continue
+        if ctx is not None and fields["ctx"] != ctx:
+            continue
+        out.append((cycle, tag, code, rate))
+    return out
+
+
+def check_job_slots(env, c, jobbit, desc, entries, cmds, gen=0):
+    """Fold commands of one job equal the block slots from the rules, in order."""
+    expected = block_slots(desc, c, jobbit, entries, gen)
+    assert len(cmds) == len(expected), f"{len(cmds)} block grants, expected {len(expected)}"
+    for index, (cmd, slot) in enumerate(zip(cmds, expected)):
+        got, want = tag_decode(cmd["tag"]), tag_decode(slot.tag)
+        assert got == want, f"block {index}: tag {got} expected {want}"
+        assert cmd["epoch"] == slot.epoch and cmd["span"] == slot.span, f"block {index} span"
+        assert cmd["fcw"] == slot.fcw and cmd["sign"] == int(slot.sign), f"block {index} fold word"
+        assert cmd["code"] == slot.code, f"block {index} code"
+
+
+def job_cmds(env, c, jobbit, since=0, until=None):
+    out = []
+    for cycle, cmd in env.fold_cmds:
+        fields = tag_decode(cmd["tag"])
+        if fields["ctx"] == c and fields["job"] == jobbit and cycle >= since:
+            if until is None or cycle <= until:
+                out.append(cmd)
+    return out
+
+
+async def wait_records(env, c, count, limit):
+    await env.run_until(lambda: env.ev_record[c] >= count, limit, f"{count} records of context {c}")
+
+
+# TESTS
+
+@cocotb.test()
+async def test_one_job(dut):
+    """One job from descriptor to record: fills, block tags, results across 4 KB, record."""
+    env = SchedEnv(dut, SEED)
+    standard(env)
+    configure(env, 2, first=4, count=4)
+    desc = job(0x1234, [(0, 4, 100, 0x01000000), (0, 5, -300, -0x2000000), (1, 6, 5000, 0x123)],
+               sats=[Satellite(code=1, rate=RATE), Satellite(code=2, rate=RATE + 64)],
+               epoch=10, span=2, nc=3, resaddr=0x10FC0, threshold=77)
+    await env.start()
+    env.post(2, [desc.words()])
+    await wait_records(env, 2, 1, 40000)
+    await env.step(20)
+    env.check_clean()
+
+    assert expected_cause(env, 2, desc) == NONE
+    assert len(env.reservations) == 1
+    _, holder, entries = env.reservations[0]
+    assert holder == (2, 0)
+
+    # Fills of both new entries come before any block
+    slots = [tag_decode(t) for _, t, _, _ in env.launches if tag_decode(t)["kind"] != 0]
+    kinds = [s["kind"] for s in slots]
+    assert kinds[:2] == [KIND_FILL, KIND_FILL] and all(k == KIND_BLOCK for k in kinds[2:])
+    fills = launched(env, kind=KIND_FILL)
+    assert sorted(tag_decode(t)["entry"] for _, t, _, _ in fills) == sorted(entries[:2])
+    for _, tag, code, rate in fills:
+        sat = entries.index(tag_decode(tag)["entry"])
+        assert (code, rate) == (desc.sats[sat].code, desc.sats[sat].rate)
+    check_job_slots(env, 2, 0, desc, entries, job_cmds(env, 2, 0))
+    blocks = launched(env, kind=KIND_BLOCK)
+    assert [t & ~EXP_MASK for _, t, _, _ in blocks] == [c["tag"] for c in job_cmds(env, 2, 0)]
+
+    # Result block in bursts that never cross 4 KB
+    words = env.result_words((2, 0))
+    for i, word in enumerate(words[1:]):
+        assert env.memory.get(0x10FC0 + 8 * i) == word, f"result word {i}"
+    bursts = result_bursts(0x10FC0, 8 * 2)
+    assert bursts[0] == (0x10FC0, 8)
+
+    record = env.record_at(2, 0)
+    summary = words[0]
+    assert record == dict(jobid=0x1234, status=DONE, cause=NONE, saturated=(summary >> 40) & 1,
+                          nsat=2, aexp=(summary >> 56) - 256 * ((summary >> 63) & 1), index=0)
+    assert env.sig("dring_tail") >> 32 & 0xFFFF == 1
+    assert env.sig("rring_head") >> 32 & 0xFFFF == 1
+    assert env.ev_record[2] == 1 and sum(env.ev_record) == 1
+    assert env.sig("ctx_busy") == 0 and env.sig("code_in_use") == 0
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Jobs of one context follow each other with no idle slot once spectra are cached."""
+    env = SchedEnv(dut, SEED + 1)
+    standard(env)
+    configure(env, 0, first=0, count=8)
+    descs = [job(10 + i, [(0, i, 40 * i, 0x100 * i), (0, i + 4, 0, 0)], nc=4, epoch=4 + i)
+             for i in range(4)]
+    await env.start()
+    env.post(0, [d.words() for d in descs])
+    await wait_records(env, 0, 4, 60000)
+    await env.step(20)
+    env.check_clean()
+
+    assert [r["jobid"] for r in records(env, 0, 4)] == [10, 11, 12, 13]
+    assert all(r["status"] == DONE and r["index"] == i for i, r in enumerate(records(env, 0, 4)))
+    entries = env.reservations[0][2]
+    for i, desc in enumerate(descs):
+        assert env.reservations[i][1] == (0, i % 2)
+        check_job_slots(env, 0, i % 2, desc, entries, job_cmds(env, 0, i % 2)[8 * (i // 2):8 * (i // 2) + 8])
+
+    # From the first block on, every slot carries a block until the last one
+    cycles = [cycle for cycle, tag, _, _ in env.launches]
+    kinds = [tag_decode(tag)["kind"] for _, tag, _, _ in env.launches]
+    first = kinds.index(KIND_BLOCK)
+    last = len(kinds) - 1 - kinds[::-1].index(KIND_BLOCK)
+    assert all(k == KIND_BLOCK for k in kinds[first:last + 1]), "idle slot between jobs"
+    assert last - first + 1 == 32
+    assert all(b - a == 512 for a, b in zip(cycles, cycles[1:]))
+
+
+@cocotb.test()
+async def test_reject_causes(dut):
+    """Every validation cause, in the order of the checks, then a job that runs."""
+    env = SchedEnv(dut, SEED + 2)
+    standard(env)
+    env.stamps -= set(range(40, 46))
+    env.codes.pop(20, None)
+    env.load_code(3, sign_base=1000)
+    env.load_code(4, sign_base=0)
+    configure(env, 1, first=8, count=8, win_start=0, win_len=64)
+    good = [(0, 8, 0, 0)]
+    descs = [
+        job(1, good, span=0),
+        job(2, good, nsat_field=0),
+        job(3, good, span=2, nc=65),
+        job(4, good, cd=True),
+        job(5, [(1, 8, 0, 0)]),
+        job(6, [(0, 8, 0, 0), (1, 9, 0, 0), (0, 10, 0, 0)],
+            sats=[Satellite(code=1), Satellite(code=2)]),
+        job(7, [(0, 8, 0, 0), (0, 9, 0, 0)], sats=[Satellite(code=1), Satellite(code=2)]),
+        job(8, [(0, 8, 0, 0), (1, 8, 0, 0)], sats=[Satellite(code=1), Satellite(code=2)]),
+        job(9, [(0, 8, 0, 0), (1, 9, 0, 0)], sats=[Satellite(code=1), Satellite(code=1)]),
+        job(10, [(0, 20, 0, 0)]),
+        job(11, good, epoch=60, span=4, nc=2),
+        job(12, good, epoch=38, span=2, nc=2),
+        job(13, good, sats=[Satellite(code=20)]),
+        job(14, good, sats=[Satellite(code=3)], sign=True),
+        job(15, [(1, 8, 0, 0)], cd=True, span=0),
+        job(16, good, sats=[Satellite(code=4)], sign=True, epoch=20, span=3, nc=4),
+    ]
+    causes = [expected_cause(env, 1, d) for d in descs]
+    assert causes == [COUNT, COUNT, COUNT, CD, ORDER, ORDER, ORDER, ORDER, ORDER, REGION, WINDOW,
+                      CAPTURE, CODE, SIGN, COUNT, NONE]
+    await env.start()
+    env.post(1, [d.words() for d in descs])
+    await wait_records(env, 1, len(descs), 80000)
+    await env.step(20)
+    env.check_clean()
+
+    got = records(env, 1, len(descs))
+    for i, (record, desc, cause) in enumerate(zip(got, descs, causes)):
+        status = DONE if cause == NONE else REJECTED
+        assert (record["jobid"], record["status"], record["cause"], record["index"]) == \
+            (desc.jobid, status, cause, i), f"descriptor {i}: {record}"
+        if cause != NONE:
+            assert record["nsat"] == desc.nsat & 31 and record["aexp"] == 0
+    assert len(env.reservations) == 1
+    assert len(launched(env, kind=KIND_BLOCK)) == 4
+
+
+@cocotb.test()
+async def test_failures(dut):
+    """A refused span and a result bus error fail their jobs; the next jobs complete."""
+    env = SchedEnv(dut, SEED + 3)
+    standard(env)
+    configure(env, 3, first=0, count=4)
+    descs = [job(30, [(0, 0, 0, 0), (0, 1, 0, 0)], nc=4, epoch=16),
+             job(31, [(0, 2, 0, 0)], nc=2, epoch=30),
+             job(32, [(0, 3, 0, 0)], nc=2, epoch=40, resaddr=0x500000),
+             job(33, [(0, 0, 0, 0)], nc=2, epoch=50)]
+    env.fold_errors = {(3, 18)}
+    env.write_errors = {0x500000 + 8 * 5}
+    await env.start()
+    env.post(3, [d.words() for d in descs])
+    await wait_records(env, 3, 4, 60000)
+    await env.step(20)
+    env.check_clean()
+
+    got = records(env, 3, 4)
+    assert (got[0]["status"], got[0]["cause"]) == (FAILED, SPAN)
+    assert (got[1]["status"], got[1]["cause"]) == (DONE, NONE)
+    assert (got[2]["status"], got[2]["cause"], got[2]["aexp"]) == (FAILED, RESULT, 0)
+    assert (got[3]["status"], got[3]["cause"]) == (DONE, NONE)
+    assert any(holder == (3, 0) for _, holder, _ in env.releases), "failed job not released"
+    assert env.discards == 1
+    kill = [k for k in env.kills if k[1] == 3]
+    assert kill and kill[0][2] == 1
+
+    # The kill flipped the generation of job bit 0 only
+    def gens(jobbit, after):
+        return {tag_decode(cmd["tag"])["gen"] for cycle, cmd in env.fold_cmds
+                if tag_decode(cmd["tag"])["job"] == jobbit and (cycle > kill[0][0]) == after}
+
+    assert gens(0, False) == gens(1, False) == gens(1, True) == {0} and gens(0, True) == {1}
+
+
+@cocotb.test()
+async def test_bus_errors(dut):
+    """Descriptor fetch and record write bus errors put the context in its error state."""
+    env = SchedEnv(dut, SEED + 4)
+    standard(env)
+    configure(env, 5, first=0, count=4)
+    first = job(50, [(0, 0, 0, 0)], nc=2)
+    bad = job(51, [(0, 1, 0, 0)], nc=2)
+    await env.start()
+    env.post(5, [first.words(), bad.words()])
+    env.read_errors = {env.ctx[5].dring_base + 512 + 8 * 2}
+    await wait_records(env, 5, 1, 30000)
+    await env.step(200)
+    env.check_clean()
+    assert env.ev_error[5] == 1
+    assert env.sig("ctx_error") >> 5 & 1
+    assert (env.sig("err_info") >> (17 * 5)) & 0x1FFFF == 1
+    assert (env.sig("dring_tail") >> 80) & 0xFFFF == 1
+    assert env.record_at(5, 0)["jobid"] == 50
+
+    # Enabling again clears the error and the descriptor is fetched again
+    env.read_errors = set()
+    env.ctx[5].enable = 0
+    await env.step(4)
+    env.ctx[5].enable = 1
+    await env.step(4)
+    assert not env.sig("ctx_error") >> 5 & 1
+    await wait_records(env, 5, 2, 30000)
+    assert env.record_at(5, 1)["jobid"] == 51 and env.record_at(5, 1)["index"] == 1
+
+    # A failing record write names the job and ends the other job without a record
+    third, fourth = job(52, [(0, 2, 0, 0)], nc=8), job(53, [(0, 3, 0, 0)], nc=8)
+    env.write_errors = {env.ctx[5].rring_base + 16 * 2}
+    env.post(5, [third.words(), fourth.words()])
+    await env.run_until(lambda: env.ev_error[5] == 2, 40000, "record write error")
+    await env.run_until(lambda: env.sig("ctx_busy") >> 5 & 1 == 0, 40000, "context idle")
+    await env.step(20)
+    env.check_clean()
+    assert (env.sig("err_info") >> (17 * 5)) & 0x1FFFF == (1 << 16) | 52
+    assert env.ev_record[5] == 2
+    assert (env.sig("rring_head") >> 80) & 0xFFFF == 2
+    assert env.sig("code_in_use") == 0
+
+
+@cocotb.test()
+async def test_record_ring_of_two(dut):
+    """A record ring of two with a slow host: every job gets exactly one record, in order."""
+    env = SchedEnv(dut, SEED + 5)
+    standard(env)
+    configure(env, 6, first=0, count=8, rring_log2=1)
+    descs = []
+    for i in range(8):
+        if i % 3 == 1:
+            descs.append(job(60 + i, [(0, 0, 0, 0)], span=0))
+        else:
+            descs.append(job(60 + i, [(0, i % 8, 0, 0)], nc=2, epoch=4 * i))
+    await env.start()
+    env.post(6, [d.words() for d in descs])
+    seen = []
+    for _ in range(400):
+        await env.step(300)
+        head = (env.sig("rring_head") >> 96) & 0xFFFF
+        tail = env.ctx[6].rring_tail
+        assert (head - tail) & 0xFFFF <= 2, "record ring overrun"
+        if head != tail:
+            seen.append(env.record_at(6, tail))
+            env.ctx[6].rring_tail = (tail + 1) & 0xFFFF
+        if len(seen) == len(descs):
+            break
+    env.check_clean()
+    assert [r["jobid"] for r in seen] == [d.jobid for d in descs]
+    assert [r["index"] for r in seen] == list(range(len(descs)))
+    assert [r["status"] for r in seen] == [REJECTED if i % 3 == 1 else DONE for i in range(8)]
+    assert env.ev_record[6] == len(descs)
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """Abort with blocks in flight: slots stop within 1,024 cycles, one aborted record each."""
+    env = SchedEnv(dut, SEED + 6)
+    standard(env)
+    configure(env, 0, first=0, count=8, weight=2)
+    configure(env, 1, first=8, count=8, weight=1)
+    long_jobs = [job(70, [(0, k, 10 * k, 0) for k in range(4)], nc=12),
+                 job(71, [(0, k + 4, 0, 0) for k in range(2)], nc=8)]
+    other = job(80, [(0, 8, 7, 0), (0, 9, -9, 0)], sats=[Satellite(code=5, rate=RATE)], nc=6)
+    await env.start()
+    env.post(0, [d.words() for d in long_jobs])
+    env.post(1, [other.words()])
+    await env.run_until(lambda: len(launched(env, ctx=0, kind=KIND_BLOCK)) >= 6, 60000, "blocks")
+    abort_cycle = env.cycle
+    env.abort_pulse = 1
+    await env.step(1)
+    await wait_records(env, 0, 2, 60000)
+    await wait_records(env, 1, 1, 60000)
+    await env.step(20)
+    env.check_clean()
+
+    after = [cycle for cycle, tag, _, _ in launched(env, ctx=0) if cycle > abort_cycle]
+    bound = max(after) - abort_cycle if after else 0
+    dut._log.info("last slot of the aborted jobs started %d cycles after the abort", bound)
+    assert bound <= 1024, f"slot {bound} cycles after abort"
+    got = records(env, 0, 2)
+    assert [(r["jobid"], r["status"], r["cause"]) for r in got] == [(70, ABORTED, 0), (71, ABORTED, 0)]
+    kills = [k for k in env.kills if k[1] == 0]
+    assert kills and kills[0][2] == 3 and kills[0][0] - abort_cycle <= 32
+    assert {h for _, h, _ in env.releases} >= {(0, 0), (0, 1)}
+
+    # Records only after every launched block of the aborted jobs is done
+    last_done = max(c for c, t, _, _ in launched(env, ctx=0, kind=KIND_BLOCK)) + env.done_latency
+    record_writes = [c for c, a, _ in env.writes if a == env.ctx[0].rring_base]
+    assert record_writes and record_writes[0] >= last_done
+
+    # The other context ran its job untouched
+    assert env.record_at(1, 0)["status"] == DONE
+    entries = [e for _, h, e in env.reservations if h == (1, 0)][0]
+    check_job_slots(env, 1, 0, other, entries, job_cmds(env, 1, 0))
+    assert env.sig("ctx_aborting") == 0 and env.sig("ctx_busy") == 0
+
+    # The code stayed in use up to the release pulses of the aborted jobs
+    assert env.in_use_checks > 0
+    assert all(in_use >> 1 & 1 for _, h, in_use in env.releases if h[0] == 0)
+    assert env.sig("code_in_use") == 0
+
+    # Both job bits of context 0 are a generation on, and the next jobs carry it
+    since = env.cycle
+    again = [job(72, [(0, 0, 0, 0), (0, 1, 0, 0)], nc=2), job(73, [(0, 2, 0, 0)], nc=3)]
+    env.post(0, [d.words() for d in again])
+    await wait_records(env, 0, 4, 30000)
+    await env.step(20)
+    env.check_clean()
+    assert [(r["jobid"], r["status"]) for r in records(env, 0, 4)[2:]] == [(72, DONE), (73, DONE)]
+    for jobbit, desc in enumerate(again):
+        entries = [e for _, h, e in env.reservations if h == (0, jobbit)][-1]
+        check_job_slots(env, 0, jobbit, desc, entries, job_cmds(env, 0, jobbit, since=since), gen=1)
+
+
+@cocotb.test()
+async def test_reservation_order(dut):
+    """A big job waiting for entries is not overtaken by later small jobs."""
+    env = SchedEnv(dut, SEED + 7)
+    standard(env)
+    env.cache.usable = 16
+    configure(env, 0, first=0, count=10)
+    configure(env, 1, first=10, count=12)
+    configure(env, 2, first=22, count=10)
+    holder_job = job(90, [(s, s, 0, 0) for s in range(10)],
+                     sats=[Satellite(code=s, rate=RATE + s) for s in range(10)], nc=3)
+    big = job(91, [(s, 10 + s, 0, 0) for s in range(12)],
+              sats=[Satellite(code=s, rate=RATE + 100 + s) for s in range(12)], nc=1)
+    small = [job(92 + i, [(0, 22 + i, 0, 0)], sats=[Satellite(code=15, rate=RATE + 200 + i)], nc=1)
+             for i in range(4)]
+    await env.start()
+    env.post(0, [holder_job.words()])
+    await env.run_until(lambda: len(env.reservations) == 1, 20000, "first reservation")
+    env.post(1, [big.words()])
+    await env.run_until(lambda: any(h == (1, 0) for _, h, _ in env.res_order), 20000, "big attempt")
+    env.post(2, [s.words() for s in small])
+    await wait_records(env, 1, 1, 200000)
+    await wait_records(env, 2, 4, 200000)
+    env.check_clean()
+
+    order = [(h, ok) for _, h, ok in env.res_order]
+    first_big = order.index(((1, 0), False))
+    big_ok = order.index(((1, 0), True))
+    between = [h for h, ok in order[first_big:big_ok] if ok]
+    assert not between, f"reserved while the big job waited: {between}"
+    assert [r["status"] for r in records(env, 2, 4)] == [DONE] * 4
+
+
+@cocotb.test()
+async def test_drain(dut):
+    """Drain stops fetching; accepted jobs finish and the context goes idle."""
+    env = SchedEnv(dut, SEED + 8)
+    standard(env)
+    configure(env, 4, first=0, count=4)
+    descs = [job(40 + i, [(0, i, 0, 0)], nc=2, epoch=8 + i) for i in range(3)]
+    await env.start()
+    env.post(4, [descs[0].words()])
+    await env.run_until(lambda: env.sig("ctx_jobs") >> 16 & 0xF, 5000, "first job accepted")
+    env.ctx[4].drain = 1
+    env.post(4, [d.words() for d in descs[1:]])
+    await wait_records(env, 4, 1, 30000)
+    await env.step(3000)
+    assert (env.sig("dring_tail") >> 64) & 0xFFFF == 1, "fetched while draining"
+    assert not env.sig("ctx_busy") >> 4 & 1
+    env.ctx[4].drain = 0
+    await wait_records(env, 4, 3, 30000)
+    env.check_clean()
+    assert [r["jobid"] for r in records(env, 4, 3)] == [40, 41, 42]
+
+
+@cocotb.test()
+async def test_rate_bounds(dut):
+    """Rate words just outside either bound are rejected with COUNT, the bounds themselves run."""
+    env = SchedEnv(dut, SEED + 9)
+    standard(env)
+    configure(env, 7, first=0, count=4)
+    one = [(0, 0, 0, 0)]
+    two = [(0, 0, 0, 0), (1, 1, 0, 0)]
+    rates = [RATE_MIN - 1, RATE_MAX + 1, RATE_MIN, RATE_MAX, 0x75550000, 0x7555FFFF, 0x75560000,
+             0x8AAA0000, 0x8AAAFFFF, 0x8AAB0000, 0, 0xFFFFFFFF]
+    descs = [job(120 + i, one, sats=[Satellite(code=1 + i % 2, rate=rate)], nc=1)
+             for i, rate in enumerate(rates)]
+    descs += [
+        job(140, two, sats=[Satellite(code=1, rate=RATE), Satellite(code=2, rate=RATE_MAX + 1)]),
+        job(141, one, sats=[Satellite(code=1, rate=RATE_MIN - 1)], cd=True),
+        job(142, one, sats=[Satellite(code=20, rate=RATE_MAX + 1)]),
+    ]
+    causes = [expected_cause(env, 7, d) for d in descs]
+    assert causes == [COUNT, COUNT, NONE, NONE, COUNT, NONE, NONE, NONE, COUNT, COUNT, COUNT, COUNT,
+                      COUNT, COUNT, COUNT]
+    await env.start()
+    env.post(7, [d.words() for d in descs])
+    await wait_records(env, 7, len(descs), 80000)
+    await env.step(20)
+    env.check_clean()
+
+    for i, (record, desc, cause) in enumerate(zip(records(env, 7, len(descs)), descs, causes)):
+        status = DONE if cause == NONE else REJECTED
+        assert (record["jobid"], record["status"], record["cause"]) == (desc.jobid, status, cause), \
+            f"rate {desc.sats[-1].rate:#010x}: {record}"
+    accepted = [d for d, cause in zip(descs, causes) if cause == NONE]
+    assert len(env.reservations) == len(accepted)
+    assert sorted(rate for _, _, _, rate in launched(env, kind=KIND_FILL)) == \
+        sorted(d.sats[0].rate for d in accepted)
+
+
+def last_block_launch(env, c):
+    hits = [cycle for cycle, tag, _, _ in launched(env, ctx=c, kind=KIND_BLOCK)
+            if tag_decode(tag)["jlast"]]
+    return hits[0] if hits else None
+
+
+def waited_decisions(env, c):
+    """(res_space, last blocks in flight) at each slot decision while the context's last block
+    was ready at fold's head, up to and including the one that launched it."""
+    head = [cmd for _, cmd in env.fold_cmds if tag_decode(cmd["tag"])["ctx"] == c
+            and tag_decode(cmd["tag"])["jlast"]][0]
+    before = [cycle for cycle, _, _, _ in launched(env, ctx=c, kind=KIND_BLOCK)
+              if cycle < last_block_launch(env, c)]
+    start = max([head["ready"]] + [cycle + 1 for cycle in before])
+    return [env.space_seen[cycle - 1] for cycle, _, _, _ in env.launches
+            if start < cycle <= last_block_launch(env, c)]
+
+
+@cocotb.test()
+async def test_result_space(dut):
+    """Det holding results: a last block waits while res_space is at most the last blocks in flight."""
+    env = SchedEnv(dut, SEED + 10)
+    standard(env)
+    for c in range(4):
+        configure(env, c, first=4 * c, count=4)
+    descs = [job(150 + c, [(0, 4 * c, 0, 0)], nc=2, epoch=8 + c) for c in range(4)]
+    env.results_allowed = 0
+    await env.start()
+
+    # Two results held leave no space
+    env.post(0, [descs[0].words()])
+    env.post(1, [descs[1].words()])
+    await env.run_until(lambda: env.det_busy == 2, 40000, "two results held")
+    env.post(2, [descs[2].words()])
+    env.post(3, [descs[3].words()])
+    await env.run_until(lambda: len(launched(env, ctx=2, kind=KIND_BLOCK)) == 1, 20000, "first block")
+    await env.step(4 * env.slot_cycles)
+    assert last_block_launch(env, 2) is None, "last block launched with res_space 0"
+    assert env.sig("res_space") == 0
+
+    # One result leaves: the last block goes at the next slot
+    opened = env.cycle
+    env.results_allowed = 1
+    await env.run_until(lambda: last_block_launch(env, 2) is not None, 4000, "last block of context 2")
+    waits = waited_decisions(env, 2)
+    assert (0, 0) in waits[:-1] and waits[-1] == (1, 0), waits
+    assert all(space <= out for space, out in waits[:-1]), waits
+    assert [cycle for cycle, _, _ in env.last_launches if cycle > opened] == [last_block_launch(env, 2)]
+
+    # Context 3's last block waits with space 1 behind one launched last block, then with none
+    await env.run_until(lambda: env.det_busy == 2 and env.last_out == 0, 10000, "result of context 2")
+    await env.step(2 * env.slot_cycles)
+    assert last_block_launch(env, 3) is None, "last block launched without result space"
+    env.results_allowed = 1
+    await env.run_until(lambda: last_block_launch(env, 3) is not None, 4000, "last block of context 3")
+    waits = waited_decisions(env, 3)
+    assert (1, 1) in waits[:-1] and (0, 0) in waits[:-1] and waits[-1] == (1, 0), waits
+    assert all(space <= out for space, out in waits[:-1]), waits
+
+    # Every result then leaves and each job completes
+    env.results_allowed = None
+    for c in range(4):
+        await wait_records(env, c, 1, 20000)
+    env.check_clean()
+    assert [env.record_at(c, 0)["status"] for c in range(4)] == [DONE] * 4
+    assert len(env.last_launches) == 4
