@@ -135,7 +135,7 @@ one slip, and the next mark realigns by the early-mark rule. Each slip raises
 Pinning. Before capture writes the first beat of epoch ``e`` into ring millisecond
 ``r = e mod 128``, it checks the stamp already there. The millisecond is pinned when
 the stamp is written and its epoch lies in the window of a context that is enabled
-or still has an accepted job. A window is ``[WIN_START, WIN_START + WIN_LEN)``. At
+or busy. A window is ``[WIN_START, WIN_START + WIN_LEN)``. At
 a pinned millisecond capture stops in the overflow state, raises ``cap_overflow``
 and counts every beat from that one on in ``CAP_DROPPED`` until the host stops and
 restarts capture. A millisecond that is not pinned has its stamp cleared (valid
@@ -264,7 +264,7 @@ Context ``c`` (0 to 7) has a block at ``0x100 + 0x40 c``.
    * - 0x04
      - ``CTX_STATUS``
      - RO
-     - [0] busy (has an accepted job), [1] error, [2] drained, [3] aborting, [7:4] accepted jobs
+     - [0] busy (fetching a descriptor or holding a fetched one that has no record yet), [1] error, [2] drained, [3] aborting, [7:4] accepted jobs
    * - 0x08
      - ``CTX_WEIGHT``
      - CFG
@@ -314,7 +314,7 @@ Context ``c`` (0 to 7) has a block at ``0x100 + 0x40 c``.
      - RO
      - [15:0] descriptor index of the failing fetch, or job id bits [15:0] of the failing record write; [16] 0 fetch, 1 record write
 
-Access CFG means writable only while the context is disabled and has no accepted job.
+Access CFG means writable only while the context is disabled and not busy.
 A write at any other time answers SLVERR and changes nothing. A weight outside 1 to
 32, a region with first + count over 32, a window length over 128 or a ring size over
 8 also answers SLVERR and changes nothing. Ring indices are free-running 16-bit
@@ -323,17 +323,18 @@ times the entry size.
 
 Enabling. A write that sets ``enable`` is refused with SLVERR, and changes nothing,
 when the context's region overlaps the region of any other context that is enabled
-or has an accepted job. Two regions overlap when they share a cell; a region of zero
+or busy. Two regions overlap when they share a cell; a region of zero
 cells overlaps nothing. Setting ``enable`` while it is clear also clears the error
 state; writing 1 to an enabled context changes nothing. Clearing ``enable``
-stops descriptor fetches at once; accepted jobs still run to their records.
+stops descriptor fetches at once. A descriptor already being fetched is validated as
+usual, and every fetched descriptor still ends with its record.
 
 Abort. Writing ``abort`` ends every accepted job of the context that has not reached
 its commit point; see `Abort and drain`_. Fetching continues while the context is
 enabled and not draining.
 
 Drain. While ``drain`` is set the context fetches no descriptor. ``CTX_STATUS.drained``
-is high while drain is set and the context has no accepted job; its rising edge
+is high while drain is set and the context is not busy; its rising edge
 raises ``drained`` in ``IRQ_STATUS``.
 
 Snapshot stamps
