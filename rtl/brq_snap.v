@@ -130,6 +130,7 @@ module brq_snap (
     wire                    cmd_start = pipe_start_reg[DELAY-1];
     wire                    cmd_stop = pipe_stop_reg[DELAY-1];
     wire                    start_ahead = |pipe_start_reg[DELAY-2:0];
+    wire                    start_next = pipe_start_reg[DELAY-2];
 
     // WINDOW ENDS
     reg  [NCTX*EPOCH_W-1:0] win_end_reg;
@@ -178,7 +179,6 @@ module brq_snap (
     wire stop_pending = (stopping_reg || cmd_stop) && !cmd_start;
     wire stop_now = stop_pending && beat_valid;
     wire [1:0] state_cmd = cmd_start ? CAP_ARMED : (stop_now ? CAP_IDLE : state_reg);
-    wire [EPOCH_W-1:0] arm_epoch = cmd_start ? pend_epoch_reg : cur_epoch_reg;
     wire armed = state_cmd == CAP_ARMED;
     wire running = state_cmd == CAP_RUN;
     wire overflowed = state_cmd == CAP_OVERFLOW;
@@ -192,13 +192,14 @@ module brq_snap (
     wire ms_end = early || last_beat;
     wire count_done = ms_end && mode_reg && left_reg[15:1] == 15'd0;
 
-    // A first mark whose pin is not ready yet, right after a restart, is not taken.
-    wire first_mark = beat_valid && armed && beat_user && pin_fresh && look_epoch_reg == arm_epoch;
+    // The look-ahead holds the start epoch by the time the start arrives. Two starts within
+    // three cycles leave it refilling, and a first mark then waits until it is fresh.
+    wire first_mark = beat_valid && armed && beat_user && pin_fresh;
     wire run_start = beat_valid && running && (ms_full || (early && !count_done));
     wire start_ms = first_mark || run_start;
     wire go_overflow = start_ms && pin_pinned;
     wire begin_ms = start_ms && !pin_pinned;
-    wire [EPOCH_W-1:0] start_epoch = armed ? arm_epoch : look_epoch_reg;
+    wire [EPOCH_W-1:0] start_epoch = look_epoch_reg;
     wire [RING_W-1:0] start_slot = start_epoch[RING_W-1:0];
     wire [RING_W-1:0] cur_slot = cur_epoch_reg[RING_W-1:0];
 
@@ -225,24 +226,20 @@ module brq_snap (
     end
 
     // LOOK-AHEAD EPOCH
-    // Out of a run the look-ahead follows the epoch that the next start will use.
-    wire               tracking = state_next == CAP_IDLE || state_next == CAP_OVERFLOW;
-    wire [EPOCH_W-1:0] track_epoch = start_ahead ? pend_epoch_reg : cap_epoch;
-    reg  [EPOCH_W-1:0] look_next;
+    // The look-ahead takes the start epoch one cycle before the start reaches the capture. A
+    // start written while an earlier one is still refilling the stages counts as a jump.
+    wire start_jump = cap_start && start_ahead;
+    reg [EPOCH_W-1:0] look_next;
 
     always @(*) begin
-        if (begin_ms) begin
-            look_next = start_epoch + 1'b1;
-        end else if (tracking) begin
-            look_next = track_epoch;
-        end else if (cmd_start) begin
+        if (start_next) begin
             look_next = pend_epoch_reg;
+        end else if (begin_ms) begin
+            look_next = start_epoch + 1'b1;
         end else begin
             look_next = look_epoch_reg;
         end
     end
-
-    wire look_jump = !begin_ms && look_next != look_epoch_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -325,7 +322,12 @@ module brq_snap (
         .rst_n        (rst_n),
         .look_slot    (look_epoch_reg[RING_W-1:0]),
         .shift        (begin_ms),
-        .jump         (look_jump),
+        .jump         (start_jump),
+        .start_slot   (pend_epoch_reg[RING_W-1:0]),
+        .start_queue  (pipe_start_reg[DELAY-2:0]),
+        .write_valid  (begin_ms || last_beat),
+        .write_slot   (begin_ms ? start_slot : cur_slot),
+        .write_written(!begin_ms),
         .ctx_active   (ctx_enable | ctx_busy),
         .win_start    (ctx_win_start),
         .win_end      (win_end_reg),
@@ -369,10 +371,15 @@ module brq_snap (
         end
     end
 
-    assign cap_running     = state_reg == CAP_ARMED || state_reg == CAP_RUN;
-    assign cap_overflow    = state_reg == CAP_OVERFLOW;
-    assign cap_aligned     = state_reg == CAP_RUN && marked_reg;
-    assign cap_cur_epoch   = cur_epoch_reg;
+    // STATUS
+    // A start still in the input delay already reads as armed at its epoch, because the host
+    // may read the status right after the write.
+    wire start_waiting = |pipe_start_reg;
+
+    assign cap_running     = start_waiting || state_reg == CAP_ARMED || state_reg == CAP_RUN;
+    assign cap_overflow    = !start_waiting && state_reg == CAP_OVERFLOW;
+    assign cap_aligned     = !start_waiting && state_reg == CAP_RUN && marked_reg;
+    assign cap_cur_epoch   = start_waiting ? pend_epoch_reg : cur_epoch_reg;
     assign ev_cap_overflow = ev_overflow_reg;
     assign ev_cap_slip     = ev_slip_reg;
     assign ev_cap_done     = ev_done_reg;

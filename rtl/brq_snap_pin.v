@@ -8,7 +8,16 @@ module brq_snap_pin (
     // RING SLOT OF THE NEXT EPOCH
     input wire [`BRQ_RING_MS_W-1:0] look_slot,
     input wire shift,  // the next epoch steps by one at this edge
-    input wire jump,  // the next epoch takes an unrelated value at this edge
+    input wire jump,  // the stages no longer match the next epoch after this edge
+
+    // PENDING START
+    input wire [`BRQ_RING_MS_W-1:0] start_slot,
+    input wire [2:0] start_queue,  // bit k: the start reaches the capture in 3 - k cycles
+
+    // STAMP WRITE OF THE CAPTURE
+    input wire                      write_valid,
+    input wire [`BRQ_RING_MS_W-1:0] write_slot,
+    input wire                      write_written,
 
     // CONTEXTS, WINDOWS AND STAMPS
     input wire [                `BRQ_NCTX-1:0] ctx_active,
@@ -29,59 +38,91 @@ module brq_snap_pin (
     localparam STAMP_W = EPOCH_W + 1;
     localparam AHEAD = 3;  // epochs held in the stamp stage
     localparam ACTIVE_DELAY = 3;  // capture input delay less one
+    localparam [RING_W-1:0] ONE_SLOT = 1;
 
     // Entry k of each stage belongs to the next epoch plus k. When the capture starts a
     // millisecond the entries move down by one, so a mark on every beat still finds its pin
     // ready; after a jump the stages refill and fresh stays low for three cycles.
+    //
+    // While a start waits in the input delay the stages refill from the start slot, each one in
+    // the cycle after the running capture last needs it, and ignore that capture's shifts. A
+    // first mark right at the start then finds its pin ready.
     reg  [    AHEAD*STAMP_W-1:0] stamp_stage_reg;
-    reg  [           2*NCTX-1:0] hit_stage_reg;
+    reg  [           RING_W-1:0] stamp_slot_reg;  // slot of entry 0
+    reg  [           2*NCTX-1:0] window_stage_reg;
+    reg  [                  1:0] written_stage_reg;
+    reg  [           RING_W-1:0] window_slot_reg;  // slot of entry 0
     reg                          pinned_reg;
     reg  [ACTIVE_DELAY*NCTX-1:0] active_delay_reg;
     reg  [                  1:0] age_reg;
 
+    // STAGE TURNOVER
+    wire                         read_start = |start_queue;
+    wire                         shift_stamp = shift && !read_start;
+    wire                         shift_window = shift && !(|start_queue[2:1]);
+    wire                         shift_pinned = shift && !start_queue[2];
+    wire [           RING_W-1:0] read_slot = read_start ? start_slot : look_slot;
+
     // STAMP READS
+    // A stamp that the capture writes at this edge is taken from the write, here and in the
+    // later stages, because a capture that is still running may write a start slot.
     wire [(AHEAD+1)*STAMP_W-1:0] stamp_read;
 
     genvar ahead_index;
     generate
         for (ahead_index = 0; ahead_index <= AHEAD; ahead_index = ahead_index + 1) begin : g_read
-            wire [RING_W-1:0] slot = look_slot + ahead_index[RING_W-1:0];
+            wire [RING_W-1:0] slot = read_slot + ahead_index[RING_W-1:0];
+            wire              rewrite = write_valid && write_slot == slot;
             assign stamp_read[ahead_index*STAMP_W+:STAMP_W] = {
-                stamp_written[slot], stamp_epoch[slot*EPOCH_W+:EPOCH_W]
+                rewrite ? write_written : stamp_written[slot], stamp_epoch[slot*EPOCH_W+:EPOCH_W]
             };
         end
     endgenerate
 
-    wire [AHEAD*STAMP_W-1:0] stamp_next = shift ? stamp_read[STAMP_W+:AHEAD*STAMP_W]
-                                                : stamp_read[0+:AHEAD*STAMP_W];
+    wire [AHEAD*STAMP_W-1:0] stamp_next = shift_stamp ? stamp_read[STAMP_W+:AHEAD*STAMP_W]
+                                                      : stamp_read[0+:AHEAD*STAMP_W];
+    wire [RING_W-1:0] stamp_slot_next = shift_stamp ? read_slot + ONE_SLOT : read_slot;
 
-    // WINDOW HITS
-    wire [AHEAD*NCTX-1:0] hit;
+    // WINDOW COMPARES
+    wire [AHEAD*NCTX-1:0] in_window;
+    wire [AHEAD-1:0] written;
 
     genvar entry_index;
     genvar ctx_index;
     generate
         for (entry_index = 0; entry_index < AHEAD; entry_index = entry_index + 1) begin : g_entry
             wire [STAMP_W-1:0] stamp = stamp_stage_reg[entry_index*STAMP_W+:STAMP_W];
-            wire               written = stamp[EPOCH_W];
+            wire [ RING_W-1:0] slot = stamp_slot_reg + entry_index[RING_W-1:0];
+            wire               rewrite = write_valid && write_slot == slot;
             wire [EPOCH_W-1:0] epoch = stamp[EPOCH_W-1:0];
+            assign written[entry_index] = rewrite ? write_written : stamp[EPOCH_W];
             for (ctx_index = 0; ctx_index < NCTX; ctx_index = ctx_index + 1) begin : g_ctx
                 wire above_start = epoch >= win_start[ctx_index*EPOCH_W+:EPOCH_W];
                 wire below_end = epoch < win_end[ctx_index*EPOCH_W+:EPOCH_W];
-                wire in_window = win_wrap[ctx_index] ? (above_start || below_end)
-                                                     : (above_start && below_end);
-                assign hit[entry_index*NCTX+ctx_index] = written && in_window;
+                assign in_window[entry_index*NCTX+ctx_index] = win_wrap[ctx_index]
+                    ? (above_start || below_end) : (above_start && below_end);
             end
         end
     endgenerate
 
-    wire [2*NCTX-1:0] hit_next = shift ? hit[NCTX+:2*NCTX] : hit[0+:2*NCTX];
-    wire [  NCTX-1:0] hit_head = shift ? hit_stage_reg[NCTX+:NCTX] : hit_stage_reg[0+:NCTX];
-    wire [  NCTX-1:0] active_then = active_delay_reg[(ACTIVE_DELAY-1)*NCTX+:NCTX];
+    wire [2*NCTX-1:0] window_next = shift_window ? in_window[NCTX+:2*NCTX] : in_window[0+:2*NCTX];
+    wire [1:0] written_next = shift_window ? written[2:1] : written[1:0];
+    wire [RING_W-1:0] window_slot_next = shift_window ? stamp_slot_reg + ONE_SLOT : stamp_slot_reg;
+
+    // HEAD ENTRY
+    wire [RING_W-1:0] head_slot = shift_pinned ? window_slot_reg + ONE_SLOT : window_slot_reg;
+    wire head_rewrite = write_valid && write_slot == head_slot;
+    wire head_written = head_rewrite ? write_written : written_stage_reg[shift_pinned];
+    wire [  NCTX-1:0] head_window = shift_pinned ? window_stage_reg[NCTX+:NCTX]
+                                                 : window_stage_reg[0+:NCTX];
+    wire [NCTX-1:0] active_then = active_delay_reg[(ACTIVE_DELAY-1)*NCTX+:NCTX];
 
     always @(posedge clk) begin
-        stamp_stage_reg <= stamp_next;
-        hit_stage_reg   <= hit_next;
+        stamp_stage_reg   <= stamp_next;
+        stamp_slot_reg    <= stamp_slot_next;
+        window_stage_reg  <= window_next;
+        written_stage_reg <= written_next;
+        window_slot_reg   <= window_slot_next;
     end
 
     // The pin uses the contexts as they were when the beat reached the capture input.
@@ -91,7 +132,7 @@ module brq_snap_pin (
             active_delay_reg <= {(ACTIVE_DELAY * NCTX) {1'b0}};
             age_reg          <= 2'd0;
         end else begin
-            pinned_reg       <= |(hit_head & active_then);
+            pinned_reg       <= head_written && |(head_window & active_then);
             active_delay_reg <= {active_delay_reg[0+:(ACTIVE_DELAY-1)*NCTX], ctx_active};
             if (jump) begin
                 age_reg <= 2'd0;

@@ -24,6 +24,7 @@ module brq_snap_sva #(
     input logic [255:0] rd_data,
     input logic         rd_data_last,
     input logic         rd_data_err,
+    input logic         cap_start,
     input logic         cap_running,
     input logic         cap_overflow,
     input logic [ 31:0] cap_dropped,
@@ -35,6 +36,11 @@ module brq_snap_sva #(
     input logic         word_we,
     input logic         ram_rd,
     input logic         run_start,
+    input logic         first_mark,
+    input logic         cmd_start,
+    input logic [  2:0] start_queue,
+    input logic [ 15:0] start_epoch,
+    input logic [ 15:0] arm_epoch,
     input logic         pin_fresh,
     input logic [127:0] stamp_valid,
     input logic [127:0] stamp_written,
@@ -146,6 +152,14 @@ module brq_snap_sva #(
     // CAPTURE
     a_pin_ready :
     assert property (@(posedge clk) disable iff (!rst_n) run_start |-> pin_fresh);
+
+    // A start finds the look-ahead ready unless another start followed it within three cycles.
+    a_start_pin_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) cmd_start && start_queue == '0 |-> pin_fresh);
+    a_first_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n) first_mark |-> start_epoch == arm_epoch);
+    a_start_status :
+    assert property (@(posedge clk) disable iff (!rst_n) cap_start |=> cap_running && !cap_overflow);
     a_valid_written :
     assert property (@(posedge clk) disable iff (!rst_n) (stamp_valid & ~stamp_written) == '0);
     a_state_status :
@@ -186,6 +200,7 @@ bind brq_snap brq_snap_sva u_sva (
     .rd_data        (rd_data),
     .rd_data_last   (rd_data_last),
     .rd_data_err    (rd_data_err),
+    .cap_start      (cap_start),
     .cap_running    (cap_running),
     .cap_overflow   (cap_overflow),
     .cap_dropped    (cap_dropped),
@@ -195,6 +210,11 @@ bind brq_snap brq_snap_sva u_sva (
     .word_we        (word_we),
     .ram_rd         (ram_rd),
     .run_start      (run_start),
+    .first_mark     (first_mark),
+    .cmd_start      (cmd_start),
+    .start_queue    (pipe_start_reg[2:0]),
+    .start_epoch    (start_epoch),
+    .arm_epoch      (cmd_start ? pend_epoch_reg : cur_epoch_reg),
     .pin_fresh      (pin_fresh),
     .stamp_valid    (stamp_valid_reg),
     .stamp_written  (stamp_written_reg),
