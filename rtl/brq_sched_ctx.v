@@ -16,7 +16,7 @@ module brq_sched_ctx #(
     input wire [15:0] rring_tail,
 
     // FETCH
-    output reg                    fetch_want,
+    output wire                   fetch_want,
     output wire                   alloc_job,
     input  wire                   alloc_valid,
     input  wire [ `BRQ_CTX_W-1:0] alloc_ctx,
@@ -158,7 +158,9 @@ module brq_sched_ctx #(
     reg rec_ptr_reg;
     reg fetch_job_reg;
     reg enable_last_reg;
+    reg want_reg;
     reg [16:0] used_reg;
+    reg head_step_reg;  // rring_head advanced, used_reg not yet updated
 
     // PER-JOB CONDITIONS
     wire [1:0] killed = abt_reg | ftg_reg | etg_reg;
@@ -226,22 +228,29 @@ module brq_sched_ctx #(
     wire [`BRQ_NC_W-1:0] word_nc = word_data[`BRQ_D0_NC];
 
     // FETCH ELIGIBILITY
+    // A record write frees its job slot in the cycle that rring_head advances, but used_reg takes
+    // the new head a cycle later. The step bit counts the written record in that cycle.
     wire [1:0] occ_count = {1'b0, occ_reg[0]} + {1'b0, occ_reg[1]};
+    wire [1:0] taken = occ_count + {1'b0, head_step_reg};
     wire [8:0] ring_size = 9'd1 << ((rring_log2 > 4'd8) ? 4'd8 : rring_log2);
-    wire record_free = (used_reg[16:9] == 8'd0) & ({used_reg[8:0]} + {7'd0, occ_count} < ring_size);
+    wire record_free = (used_reg[16:9] == 8'd0) & ({used_reg[8:0]} + {7'd0, taken} < ring_size);
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            fetch_want <= 1'b0;
-            used_reg   <= 17'd0;
+            want_reg      <= 1'b0;
+            used_reg      <= 17'd0;
+            head_step_reg <= 1'b0;
         end else begin
             used_reg <= {1'b0, rring_head - rring_tail};
-            fetch_want <= enable & ~drain & ~error & (dring_head != dring_tail)
-                & ~occ_reg[alloc_ptr_reg] & record_free & ~here_alloc;
+            head_step_reg <= here_rec & ~record_err;
+            want_reg      <= (dring_head != dring_tail) & ~occ_reg[alloc_ptr_reg] & record_free
+                & ~here_alloc;
         end
     end
 
-    assign alloc_job = alloc_ptr_reg;
+    // Enable, drain and error act in the cycle they change, so no fetch starts once they stop it
+    assign fetch_want = want_reg & enable & ~drain & ~error;
+    assign alloc_job  = alloc_ptr_reg;
 
     // JOB STATE
     integer k;

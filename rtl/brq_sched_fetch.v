@@ -129,7 +129,8 @@ module brq_sched_fetch (
                     state_next = ST_ALLOC;
                 end
             end
-            ST_ALLOC: state_next = ST_ADDR;
+            // A pick whose context no longer wants a fetch is dropped
+            ST_ALLOC: state_next = fetch_want[ctx_reg] ? ST_ADDR : ST_IDLE;
             ST_ADDR:  state_next = ST_REQ;
             ST_REQ: begin
                 if (desc_rd_req_ready) begin
@@ -181,7 +182,7 @@ module brq_sched_fetch (
             end
 
             // Slot address, upper half a cycle later with the carry
-            if (state_reg == ST_ALLOC) begin
+            if (alloc_valid) begin
                 job_reg        <= alloc_job[ctx_reg];
                 addr_mid_reg   <= slot_lo[6:0];
                 addr_carry_reg <= slot_lo[7];
@@ -222,7 +223,7 @@ module brq_sched_fetch (
     // OUTPUTS
     wire data_word = (beat_reg >= 6'd2);
 
-    assign alloc_valid       = (state_reg == ST_ALLOC);
+    assign alloc_valid       = (state_reg == ST_ALLOC) & fetch_want[ctx_reg];
     assign fetch_ctx         = ctx_reg;
     assign fetch_job         = (state_reg == ST_ALLOC) ? alloc_job[ctx_reg] : job_reg;
     assign head_valid        = beat & ~data_word;

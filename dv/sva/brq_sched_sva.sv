@@ -170,16 +170,22 @@ endmodule
 
 // Record accounting of one context
 module brq_sched_ctx_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [1:0] occ,
-    input logic [1:0] fin,
-    input logic [1:0] norec,
-    input logic       rec_ptr,
-    input logic       rec_done,
-    input logic       fetch_err,
-    input logic       fetch_job,
-    input logic [1:0] held
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] occ,
+    input logic [ 1:0] fin,
+    input logic [ 1:0] norec,
+    input logic        rec_ptr,
+    input logic        rec_done,
+    input logic        fetch_err,
+    input logic        fetch_job,
+    input logic [ 1:0] held,
+    input logic        enable,
+    input logic        drain,
+    input logic        error,
+    input logic [ 3:0] rring_log2,
+    input logic [15:0] rring_head,
+    input logic [15:0] rring_tail
 );
 
     // A record is written only for the oldest job, once its fields are final
@@ -201,7 +207,39 @@ module brq_sched_ctx_sva (
         // A job slot holding spectrum entries is never freed, so its codes stay in use
         a_held_occupied :
         assert property (@(posedge clk) disable iff (rst_n !== 1'b1) held[j] |-> occ[j]);
+
+        // A job slot is taken only by a fetch that starts while fetching is allowed
+        a_fetch_allowed :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+            occ[j] && !$past(occ[j]) |-> $past(enable && !drain && !error));
     end
+
+    // RECORD RING ROOM
+    // The check holds while the host moves its tail only forward and never past the head. A
+    // tail that breaks this turns it off until the ring is empty again.
+    logic [15:0] tail_last;
+    logic        tail_ok;
+    logic        host_sane;
+    logic [16:0] pending;
+    logic [ 8:0] ring_size;
+    assign host_sane = (rring_tail == rring_head)
+        || (tail_ok && 16'(rring_tail - tail_last) <= 16'(rring_head - tail_last));
+    assign pending = {1'b0, 16'(rring_head - rring_tail)};
+    assign ring_size = 9'd1 << ((rring_log2 > 4'd8) ? 4'd8 : rring_log2);
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            tail_last <= rring_tail;
+            tail_ok   <= 1'b1;
+        end else begin
+            tail_last <= rring_tail;
+            tail_ok   <= host_sane;
+        end
+    end
+
+    // Records written and not taken, plus the slots reserved by fetched jobs, fit in the ring
+    a_record_ring_room :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        host_sane && (occ != 2'b00) |-> pending + 17'(occ[0]) + 17'(occ[1]) <= 17'(ring_size));
 
 endmodule
 
@@ -256,5 +294,11 @@ bind brq_sched_ctx brq_sched_ctx_sva u_sva (
     .rec_done(here_rec),
     .fetch_err(here_ferr),
     .fetch_job(fetch_job_reg),
-    .held(held_reg)
+    .held(held_reg),
+    .enable(enable),
+    .drain(drain),
+    .error(error),
+    .rring_log2(rring_log2),
+    .rring_head(rring_head),
+    .rring_tail(rring_tail)
 );

@@ -44,6 +44,14 @@ def validate(desc, config, capture, codes, cd_build=False):
     return COUNT if not rates_ok(desc) else cause
 
 
+# RECORD RING
+
+def record_room(log2, head, tail, reserved):
+    """Record slots left for new fetches: 2**n less the pending records and the reserved slots."""
+    size = 1 << min(log2, 8)
+    return size - ((head - tail) & 0xFFFF) - reserved
+
+
 # QUOTAS
 
 def quotas(weights):

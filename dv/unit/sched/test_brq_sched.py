@@ -11,7 +11,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3] / "dv" / "mod
 
 from brq_model.engine import ContextConfig
 from brq_model.sched_model import (KIND_BLOCK, KIND_FILL, RATE_MAX, RATE_MIN, block_slots,
-                                   result_bursts, tag_decode, validate)
+                                   record_room, result_bursts, tag_decode, validate)
 from brq_model.words import (ABORTED, CAPTURE, CD, CODE, COUNT, DONE, FAILED, NONE, ORDER,
                              REGION, REJECTED, RESULT, SIGN, SPAN, WINDOW, Cell, Descriptor,
                              Satellite)
@@ -345,6 +345,140 @@ async def test_record_ring_of_two(dut):
     assert [r["index"] for r in seen] == list(range(len(descs)))
     assert [r["status"] for r in seen] == [REJECTED if i % 3 == 1 else DONE for i in range(8)]
     assert env.ev_record[6] == len(descs)
+
+
+def ring_index(env, name, c):
+    return (env.sig(name) >> (16 * c)) & 0xFFFF
+
+
+def fetch_started(env):
+    # The first burst of a descriptor starts at word 0 of its 512-byte slot
+    return (env.sig("desc_rd_req_valid") and env.sig("desc_rd_req_ready")
+            and not env.sig("desc_rd_req_addr") & 0x1FF)
+
+
+async def slow_host(env, c, log2, descs, hold=12000, pace=1500):
+    """Leave the record ring untouched for a while, then take one record per pace cycles.
+    Every cycle the fetches started, less the records taken, must fit in the ring."""
+    causes = [expected_cause(env, c, d) for d in descs]
+    await env.start()
+    env.post(c, [d.words() for d in descs])
+    started, seen, next_take = 0, [], hold
+    for _ in range(hold + 60000):
+        await env.step()
+        started += bool(fetch_started(env))
+        head = ring_index(env, "rring_head", c)
+        tail = env.ctx[c].rring_tail
+        room = record_room(log2, head, tail, started - head)
+        assert room >= 0, (f"cycle {env.cycle}: {started} fetches and {head} records "
+                           f"with {tail} taken from a ring of {1 << log2}")
+        assert ((ring_index(env, "dring_tail", c) - tail) & 0xFFFF) <= 1 << log2
+        if env.cycle >= next_take and head != tail:
+            seen.append(env.record_at(c, tail))
+            env.ctx[c].rring_tail = (tail + 1) & 0xFFFF
+            next_take = env.cycle + pace
+        if len(seen) == len(descs):
+            break
+    await env.step(2000)
+    env.check_clean()
+    assert started == len(descs)
+    got = [(r["jobid"], r["status"], r["cause"], r["index"]) for r in seen]
+    want = [(d.jobid, DONE if cause == NONE else REJECTED, cause, i)
+            for i, (d, cause) in enumerate(zip(descs, causes))]
+    assert got == want, got
+    assert ring_index(env, "rring_head", c) == len(descs)
+    assert ring_index(env, "dring_tail", c) == len(descs)
+    assert not env.sig("ctx_busy") >> c & 1
+
+
+def ring_jobs(base):
+    """Rejects for a code that is not loaded, around two jobs that run."""
+    def missing(jobid):
+        return job(jobid, [(0, 1, 0, 0)], sats=[Satellite(code=30, rate=RATE)], nc=1)
+
+    def real(jobid, cell):
+        return job(jobid, [(0, cell, 0, 0)], nc=2)
+
+    return [missing(base), real(base + 1, 0), missing(base + 2), missing(base + 3),
+            real(base + 4, 2)]
+
+
+@cocotb.test()
+async def test_record_ring_one_slot(dut):
+    """A record ring of one: each fetch waits for the host to take the previous record."""
+    env = SchedEnv(dut, SEED + 11)
+    standard(env)
+    configure(env, 1, first=0, count=4, rring_log2=0)
+    await slow_host(env, 1, 0, ring_jobs(0x100))
+
+
+@cocotb.test()
+async def test_record_ring_two_slots_slow_host(dut):
+    """A record ring of two held full by the host: no third fetch until a record is taken."""
+    env = SchedEnv(dut, SEED + 12)
+    standard(env)
+    configure(env, 1, first=0, count=4, rring_log2=1)
+    await slow_host(env, 1, 1, ring_jobs(0x200))
+
+
+@cocotb.test()
+async def test_record_ring_four_slots(dut):
+    """A record ring of four held full by the host, with both job slots in use at the end."""
+    env = SchedEnv(dut, SEED + 13)
+    standard(env)
+    configure(env, 1, first=0, count=4, rring_log2=2)
+    await slow_host(env, 1, 2, ring_jobs(0x300))
+
+
+@cocotb.test()
+async def test_disable_at_fetch_start(dut):
+    """Enable clears a few cycles after a post. Busy rises only for a fetch that started while
+    the context was enabled, and that descriptor is validated and recorded as usual."""
+    c = 3
+    fetched = []
+    for offset in range(9):
+        env = SchedEnv(dut, SEED + 20 + offset)
+        standard(env)
+        configure(env, c, first=0, count=4)
+        if offset % 2:
+            desc = job(0x400 + offset, [(0, 9, 0, 0)])
+        else:
+            desc = job(0x400 + offset, [(0, offset % 4, 0, 0)], nc=2)
+        cause = expected_cause(env, c, desc)
+        await env.start(clock=offset == 0)
+        await env.step(8)
+        env.post(c, [desc.words()])
+        enabled, busy_was, rises = 1, 0, 0
+        for cycle in range(30000):
+            if cycle == offset:
+                env.ctx[c].enable = 0
+            await env.step()
+            busy = env.sig("ctx_busy") >> c & 1
+            recorded = env.sig("ev_record") >> c & 1
+            if busy and not busy_was:
+                rises += 1
+                assert enabled, f"offset {offset}: busy rose after a fetch start while disabled"
+            if busy_was and not busy:
+                assert recorded, f"offset {offset}: busy fell without a record"
+            if recorded:
+                assert busy_was and not busy, f"offset {offset}: record while not busy"
+            enabled, busy_was = env.ctx[c].enable, busy
+            if cycle > offset + 100 and not busy:
+                break
+        await env.step(20)
+        env.check_clean()
+        tail = ring_index(env, "dring_tail", c)
+        assert rises == tail == ring_index(env, "rring_head", c) == env.ev_record[c] <= 1
+        if tail:
+            status = DONE if cause == NONE else REJECTED
+            record = env.record_at(c, 0)
+            assert (record["jobid"], record["status"], record["cause"], record["index"]) == \
+                (desc.jobid, status, cause, 0), f"offset {offset}: {record}"
+        fetched.append(tail)
+    dut._log.info("descriptors fetched by enable-clear offset: %s", fetched)
+
+    # Both sides of the fetch start are covered
+    assert 0 in fetched and 1 in fetched
 
 
 @cocotb.test()
