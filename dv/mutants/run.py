@@ -1,0 +1,222 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import json
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[1]
+TABLE = HERE / "mutants.tsv"
+TESTS = HERE / "tests.json"
+
+COPY_IGNORED = shutil.ignore_patterns(".git", "build", "sim_build", "__pycache__", "*.vcd",
+                                      "*.fst", "results*.xml")
+
+KILLED = "killed"
+SURVIVED = "survived"
+BUILD_ERROR = "build error"
+TIME_OUT = "time-out"
+LINE_GONE = "line gone"
+PASSED = "passed"
+FAILED = "failed"
+
+
+def load_table(path):
+    with path.open(newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+# APPLY
+
+
+def prepare_copy(source, target):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(source, target, ignore=COPY_IGNORED)
+
+
+def apply_mutant(copy, row):
+    """Replace the drawn line in the copy; False when the line no longer holds the old text."""
+    path = copy / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    ending = "\n" if text.endswith("\n") else ""
+    lines[index] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return True
+
+
+# RUN
+
+
+RUNNER_LINE = re.compile(r"^(PASSED|FAILED|SKIPPED)\s+(\S+)(.*)$")
+
+
+def run_test(folder, copy, command, timeout, log):
+    """Run the test in the copy and judge it from what ran, never from the exit code alone.
+
+    A failed test case is a fail. A run that builds nothing, runs no test case or
+    times out is reported as such, so it never counts as a kill.
+    """
+    environment = dict(os.environ, COCOTB_RESULTS_FILE=str(folder / "results.xml"))
+    started = time.time()
+    with log.open("w") as output:
+        process = subprocess.Popen(command, cwd=copy, env=environment, stdout=output,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return TIME_OUT, f"no result after {timeout:.0f} s"
+    verdict = read_runner_output(log.read_text(errors="replace"))
+    return verdict or read_results(folder, started)
+
+
+def read_runner_output(text):
+    """Verdict from the project runner's lines, or None when it printed none.
+
+    The runner adds failures that the simulator reports (assertions) to the test
+    that was running. A failure of the run itself is filed under (simulator).
+    """
+    passed, failed, broken = [], [], []
+    for line in text.splitlines():
+        match = RUNNER_LINE.match(line)
+        if not match:
+            continue
+        state, test, note = match.groups()
+        if state == "FAILED" and test.endswith("::(simulator)"):
+            broken.append(note.strip(" ()"))
+        elif state == "FAILED":
+            failed.append(test)
+        elif state == "PASSED":
+            passed.append(test)
+    if failed:
+        return FAILED, f"{len(failed)} of {len(failed) + len(passed)} test cases failed: {failed[0]}"
+    if broken:
+        timed_out = any("timed out" in note for note in broken)
+        return (TIME_OUT if timed_out else BUILD_ERROR), broken[0]
+    if passed:
+        return PASSED, f"{len(passed)} test cases passed"
+    return None
+
+
+def read_results(folder, started):
+    """Verdict from cocotb results files written under the folder during the run."""
+    candidates = [path for path in folder.rglob("results*.xml") if path.stat().st_mtime >= started]
+    if not candidates:
+        return BUILD_ERROR, "no results file"
+    cases = failures = 0
+    for path in candidates:
+        try:
+            root = ElementTree.parse(path).getroot()
+        except ElementTree.ParseError as error:
+            return BUILD_ERROR, f"unreadable results: {error}"
+        for case in root.iter("testcase"):
+            if case.find("skipped") is not None:
+                continue
+            cases += 1
+            if case.find("failure") is not None or case.find("error") is not None:
+                failures += 1
+    if cases == 0:
+        return BUILD_ERROR, "no test case ran"
+    if failures:
+        return FAILED, f"{failures} of {cases} test cases failed"
+    return PASSED, f"{cases} test cases passed"
+
+
+def command_for(tests, test, folder):
+    """Runner command for a test named as suite folder::filter on test names."""
+    suite, _, pattern = test.partition("::")
+    fields = dict(python=sys.executable, suite=suite, filter=pattern or ".",
+                  build=folder / "tests")
+    return [part.format(**fields) for part in tests["runner"]]
+
+
+def run_one(row, tests, repo, build, timeout):
+    folder = build / row["id"]
+    copy = folder / "repo"
+    prepare_copy(repo, copy)
+    if not apply_mutant(copy, row):
+        return LINE_GONE, f"{row['file']}:{row['line']} no longer reads as drawn"
+    outcome, detail = run_test(folder, copy, command_for(tests, row["test"], folder), timeout,
+                               folder / "run.log")
+    verdict = {FAILED: KILLED, PASSED: SURVIVED}.get(outcome, outcome)
+    return verdict, detail
+
+
+def run_baseline(test, tests, repo, build, timeout):
+    folder = build / "baseline" / re.sub(r"\W+", "_", test).strip("_")
+    copy = folder / "repo"
+    prepare_copy(repo, copy)
+    return run_test(folder, copy, command_for(tests, test, folder), timeout, folder / "run.log")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run mutants of the RTL against their tests.")
+    parser.add_argument("ids", nargs="*", help="mutant ids (default every row)")
+    parser.add_argument("--repo", type=Path, default=REPO, help="tree to copy (default this one)")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--tests", type=Path, default=TESTS)
+    parser.add_argument("--build", type=Path,
+                        default=Path(os.environ.get("BRQ_MUTANT_BUILD", REPO / "build" / "mutants")))
+    parser.add_argument("--timeout", type=float, default=None)
+    parser.add_argument("-j", "--jobs", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--baseline", action="store_true",
+                        help="run each named test on the unchanged RTL first; it must pass")
+    args = parser.parse_args()
+
+    tests = json.loads(args.tests.read_text())
+    timeout = args.timeout or tests["timeout_s"]
+    if not args.table.exists():
+        sys.exit(f"{args.table} is missing: draw the mutants first")
+    rows = load_table(args.table)
+    if args.ids:
+        known = {row["id"] for row in rows}
+        missing = [i for i in args.ids if i not in known]
+        if missing:
+            sys.exit(f"unknown mutant ids: {' '.join(missing)}")
+        rows = [row for row in rows if row["id"] in args.ids]
+    args.build.mkdir(parents=True, exist_ok=True)
+
+    if args.baseline:
+        for test in sorted({row["test"] for row in rows}):
+            outcome, detail = run_baseline(test, tests, args.repo, args.build, timeout)
+            print(f"baseline\t{test}\t{outcome}\t{detail}", flush=True)
+            if outcome != PASSED:
+                sys.exit(f"test {test} does not pass on the unchanged RTL")
+
+    def judge(row):
+        verdict, detail = run_one(row, tests, args.repo, args.build, timeout)
+        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}", flush=True)
+        return (row["id"], row["unit"], row["test"], verdict, detail)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        verdicts = list(pool.map(judge, rows))
+
+    with (args.build / "verdicts.tsv").open("w") as handle:
+        handle.write("id\tunit\ttest\tverdict\tdetail\n")
+        for line in verdicts:
+            handle.write("\t".join(line) + "\n")
+    killed = sum(1 for v in verdicts if v[3] == KILLED)
+    print(f"{killed} killed, {len(verdicts) - killed} not killed, of {len(verdicts)}")
+    sys.exit(0 if killed == len(verdicts) else 1)
+
+
+if __name__ == "__main__":
+    main()
