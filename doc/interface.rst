@@ -333,7 +333,8 @@ Abort. Writing ``abort`` ends every accepted job of the context that has not rea
 its commit point; see `Abort and drain`_. Fetching continues while the context is
 enabled and not draining.
 
-Drain. While ``drain`` is set the context fetches no descriptor. ``CTX_STATUS.drained``
+Drain. While ``drain`` is set the context starts no descriptor fetch. A fetch already
+under way completes, and its descriptor is validated and gets its record as usual. ``CTX_STATUS.drained``
 is high while drain is set and the context is not busy; its rising edge
 raises ``drained`` in ``IRQ_STATUS``.
 
@@ -735,7 +736,12 @@ Quotas are recomputed when that set changes. A context disabled while its job ru
 keeps its quota until its last accepted job ends, so that job always completes.
 
 Weighted deficit round robin. A context is backlogged while it has a slot that can be
-granted. A job that waits for spectrum cache entries is not backlogged. Each slot,
+granted. Two waits are not backlogged: a job that waits for spectrum cache entries,
+and a job whose only slot left is its last block while detection has no free result
+buffer. Detection has two result buffers for the whole engine, and the last block of a
+job is launched only when a buffer will be free for it, because the final pass cannot
+be stalled. Jobs of a few blocks are therefore limited to about two jobs per chain
+latency (about four slots), whatever their weights. Each slot,
 every backlogged context adds its quota to its deficit; the largest deficit wins
 (ties to the lowest index); the winner's deficit drops by the sum of the quotas of
 the backlogged contexts. A context that is not backlogged has deficit zero. With all

@@ -63,6 +63,7 @@ class Env:
     def _fresh_model(self):
         self.model = Engine(cd_build=self.cd_build)
         self.enabled = [False] * rm.NCTX
+        self.draining = [False] * rm.NCTX
         self.host_head = [0] * rm.NCTX
         self.host_tail = [0] * rm.NCTX
         self.ring_log2 = [(0, 0)] * rm.NCTX
@@ -208,12 +209,24 @@ class Env:
         if enable:
             await self.enable(c)
 
+    def control_word(self, c, enable=None, drain=None):
+        enable = self.enabled[c] if enable is None else enable
+        drain = self.draining[c] if drain is None else drain
+        return (rm.CTL_ENABLE if enable else 0) | (rm.CTL_DRAIN if drain else 0)
+
     async def enable(self, c, on=True, expect=rm.OKAY):
-        resp = await self.write(rm.ctx(c, rm.CTX_CTRL), rm.CTL_ENABLE if on else 0, expect)
+        resp = await self.write(rm.ctx(c, rm.CTX_CTRL), self.control_word(c, enable=on), expect)
         if resp == rm.OKAY:
             self.enabled[c] = on
             self.model.pins[c] = on or bool(self.posted[c])
         return resp
+
+    async def drain(self, c, on=True):
+        await self.write(rm.ctx(c, rm.CTX_CTRL), self.control_word(c, drain=on))
+        self.draining[c] = on
+
+    async def abort(self, c):
+        await self.write(rm.ctx(c, rm.CTX_CTRL), self.control_word(c) | rm.CTL_ABORT)
 
     # DESCRIPTORS AND RECORDS
 
@@ -296,6 +309,18 @@ class Env:
                           f"{got:#018x} {words.decode_peak(seen[position - word:position - word + 2])}"
                           f", expected {want:#018x} "
                           f"{words.decode_peak(expected[position - word:position - word + 2])}")
+
+    async def collect(self, c, count, limit):
+        """Wait for count records of context c and check each; returns their job indices."""
+        await self.wait_records(c, count, limit)
+        pending = ((await self.read(rm.ctx(c, rm.RRING_HEAD))) - self.host_tail[c]) & 0xFFFF
+        return [self.check_record(c, await self.take_record(c)) for _ in range(min(pending, count))]
+
+    def record_cycles(self, c):
+        """Cycles at which record writes to the ring of context c were taken."""
+        low = self.rring_base(c)
+        high = low + 16 * (1 << self.ring_log2[c][1])
+        return [entry[0] for entry in self.mem.writes_to(low, high)]
 
     async def run_jobs(self, c, descs, limit=None):
         """Post descriptors, ring once and check every record against the model."""

@@ -7,7 +7,7 @@ import cocotb
 
 import regmap as rm
 from brq_model import Cell, Descriptor, Satellite, words
-from env import Env, job_cycles
+from env import SLOT, Env, job_cycles
 from scenes import SatelliteSpec, doppler_cells, make_scene
 
 
@@ -55,20 +55,70 @@ async def reload_refused_in_use_then_same_rate(dut):
     env.finish()
 
 
+async def issue_load(env, code, chips):
+    """Place a code image and set CODE_ADDR, leaving go to the caller; returns the image."""
+    image = words.code_image_words(chips)
+    env.mem.write_words(env.code_address(code), image)
+    await env.write(rm.CODE_ADDR, env.code_address(code))
+    return image
+
+
+async def load_outcome(env, code, image):
+    """Wait for the load to end and bring the model in line; returns the outcome."""
+    status = await env.poll(rm.CODE_STATUS, rm.CODEST_BUSY, 0, 4000)
+    events = await env.read(rm.IRQ_STATUS) & (rm.IRQ_CODE_DONE | rm.IRQ_CODE_REFUSED
+                                               | rm.IRQ_CODE_ERROR)
+    await env.write(rm.IRQ_STATUS, events)
+    outcome = {rm.CODEST_DONE: "done", rm.CODEST_REFUSED: "refused"}.get(status & 0xE)
+    expected_event = {"done": rm.IRQ_CODE_DONE, "refused": rm.IRQ_CODE_REFUSED}.get(outcome)
+    if outcome is None:
+        env.fail(f"code {code} load: CODE_STATUS {status:#x}, expected done or refused")
+    elif events != expected_event:
+        env.fail(f"code {code} load {outcome}: IRQ_STATUS code bits {events:#x}, "
+                 f"expected {expected_event:#x}")
+    env.model.codes.load(code, image, in_use=outcome != "done")
+    await env.expect_read(rm.CODE_LOADED, 1 << code, 1 << code, f"after a load {outcome}")
+    return outcome
+
+
 @cocotb.test()
 async def reload_right_after_busy(dut):
     env = Env(dut, "codes/reload right after busy")
     await env.start()
     desc = await job_with_code_six(env, "codes/busy scene")
-    first = desc()
-    env.post(4, first)
-    await env.ring(4)
+    c = 4
 
-    # busy means an accepted job, and an accepted job's code cannot be reloaded
-    await env.poll(rm.ctx(4, rm.CTX_STATUS), rm.CTXST_BUSY, rm.CTXST_BUSY, 4000, interval=1)
-    await env.load_code(6, env.np_rng.integers(0, 2, 1023), outcome="refused")
-    await env.wait_records(4, 1, job_cycles(first))
-    env.check_record(4, await env.take_record(4))
+    # go lands while the descriptor is fetched or validated
+    first = desc()
+    index = env.post(c, first)
+    image = await issue_load(env, 6, env.np_rng.integers(0, 2, 1023))
+    await env.ring(c)
+    await env.poll(rm.ctx(c, rm.CTX_STATUS), rm.CTXST_BUSY, rm.CTXST_BUSY, 4000, interval=1)
+    await env.write(rm.CODE_CMD, rm.CODE_GO | 6)
+    outcome = await load_outcome(env, 6, image)
+    dut._log.info(f"load issued as busy rose: {outcome}")
+
+    # a load that went ahead leaves the job rejected, a refused one leaves it on the old code
+    if outcome == "done":
+        env.posted[c][index] = (first, words.record_words(first.jobid, words.REJECTED, words.CODE,
+                                                          False, first.nsat, 0, index), None, None)
+    await env.wait_records(c, 1, job_cycles(first))
+    env.check_record(c, await env.take_record(c))
+
+    # once the job is accepted and running the load is refused
+    second = desc()
+    env.post(c, second)
+    await env.ring(c)
+    await env.poll(rm.ctx(c, rm.DRING_TAIL), 0xFFFF, 2, 4000, interval=4)
+    await env.cycles(3 * SLOT)
+    if await env.read(rm.ctx(c, rm.RRING_HEAD)) != 1:
+        env.fail("the second job ended before the load was issued, so the case did not run")
+    image = await issue_load(env, 6, env.np_rng.integers(0, 2, 1023))
+    await env.write(rm.CODE_CMD, rm.CODE_GO | 6)
+    if await load_outcome(env, 6, image) != "refused":
+        env.fail("a load of the code of a running job was not refused")
+    await env.wait_records(c, 1, job_cycles(second))
+    env.check_record(c, await env.take_record(c))
     env.finish()
 
 

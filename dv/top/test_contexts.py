@@ -1,0 +1,342 @@
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+import cocotb
+
+import regmap as rm
+from brq_model import Cell, Descriptor, Satellite, words
+from env import SLOT, Env, job_cycles
+from scenes import SatelliteSpec, doppler_cells, make_scene
+
+# Generous bound: the last slot of an aborted job starts within 1,024 cycles of the write,
+# and eight slots cover the chain behind it and the record write.
+ABORT_BOUND = 1024 + 8 * SLOT
+WEIGHT_RATIO_RANGE = (2.0, 4.5)
+
+
+async def captured(env, name, epoch, milliseconds, specs):
+    scene = make_scene(name, milliseconds, specs)
+    await env.capture(epoch, scene.beats, count=milliseconds)
+    for code, chips in scene.chips.items():
+        await env.load_code(code, chips)
+    return scene
+
+
+def wall_time(dut, started):
+    dut._log.info(f"wall time {time.monotonic() - started:.1f} s")
+
+
+def aborted_record(desc, index):
+    return words.record_words(desc.jobid, words.ABORTED, words.NONE, False, desc.nsat, 0, index)
+
+
+def dring_slots_read(env, c, after=None, until=None):
+    """Descriptor slots of context c named by read bursts in a cycle range."""
+    base = env.dring_base(c)
+    size = 1 << env.ring_log2[c][0]
+    return {(address - base) // 512 for cycle, address, _, _ in env.mem.read_log
+            if base <= address < base + 512 * size
+            and (after is None or cycle > after) and (until is None or cycle <= until)}
+
+
+# CONCURRENT CONTEXTS
+
+@cocotb.test()
+async def two_contexts_at_once(dut):
+    started = time.monotonic()
+    env = Env(dut, "contexts/two at once")
+    await env.start()
+    specs = [SatelliteSpec(code=3, delay=410.0, doppler=-750.0, amplitude=0.4),
+             SatelliteSpec(code=17, delay=1633.5, doppler=1250.0, amplitude=0.35)]
+    await captured(env, "contexts/two at once scene", 200, 8, specs)
+    await env.setup_context(0, region=(0, 8), window=(200, 4))
+    await env.setup_context(1, region=(8, 8), window=(204, 4))
+    await env.write(rm.IRQ_ENABLE, 0x3 << rm.IRQ_RECORD)
+
+    jobs = {
+        0: [Descriptor(epoch=200, span=2, nc=2, sats=[Satellite(3)],
+                       cells=doppler_cells(0, 0, -750.0, 3, 250.0), threshold=40),
+            Descriptor(epoch=200, span=1, nc=4, sats=[Satellite(3), Satellite(17)],
+                       cells=doppler_cells(0, 3, -750.0, 2, 500.0)
+                       + doppler_cells(1, 5, 1250.0, 2, 500.0), threshold=40)],
+        1: [Descriptor(epoch=204, span=1, nc=4, sats=[Satellite(17)],
+                       cells=doppler_cells(0, 8, 1250.0, 3, 250.0), threshold=40),
+            Descriptor(epoch=204, span=2, nc=2, sats=[Satellite(17), Satellite(3, 0x7FE00800)],
+                       cells=doppler_cells(0, 11, 1250.0, 1, 250.0)
+                       + doppler_cells(1, 12, -750.0, 1, 250.0), threshold=40)],
+    }
+    indices = {c: [env.post(c, d) for d in descs] for c, descs in jobs.items()}
+    await env.ring(0)
+    await env.ring(1)
+
+    limit = sum(job_cycles(d) for descs in jobs.values() for d in descs)
+    for c, descs in jobs.items():
+        seen = await env.collect(c, len(descs), limit)
+        if seen != indices[c]:
+            env.fail(f"context {c}: records for {seen}, expected {indices[c]}")
+
+    # the records interleave, so the jobs did share the chain
+    first, second = env.record_cycles(0), env.record_cycles(1)
+    if not first or not second or max(first) < min(second) or max(second) < min(first):
+        env.fail(f"records at cycles {first} and {second} do not overlap in time")
+    await env.expect_read(rm.IRQ_STATUS, 0x3 << rm.IRQ_RECORD, 0xFF)
+    wall_time(dut, started)
+    env.finish()
+
+
+# ABORT
+
+@cocotb.test()
+async def abort_beside_running_context(dut):
+    started = time.monotonic()
+    env = Env(dut, "contexts/abort beside running")
+    await env.start()
+    specs = [SatelliteSpec(code=5, delay=880.0, doppler=500.0, amplitude=0.4),
+             SatelliteSpec(code=9, delay=150.25, doppler=-1500.0, amplitude=0.35)]
+    await captured(env, "contexts/abort scene", 300, 8, specs)
+    aborted, other = 2, 3
+    await env.setup_context(aborted, region=(16, 6), window=(300, 4))
+    await env.setup_context(other, region=(24, 4), window=(304, 4))
+
+    # both contexts share the spectrum of code 5
+    doomed = Descriptor(epoch=300, span=1, nc=4, sats=[Satellite(5), Satellite(9)],
+                        cells=doppler_cells(0, 16, 500.0, 2, 500.0)
+                        + doppler_cells(1, 18, -1500.0, 2, 500.0), threshold=40)
+    survivor = Descriptor(epoch=304, span=1, nc=4, sats=[Satellite(5)],
+                          cells=doppler_cells(0, 24, 500.0, 3, 250.0), threshold=40)
+    doomed_index = env.post(aborted, doomed)
+    if words.decode_record(env.posted[aborted][doomed_index][1])["saturated"]:
+        env.fail("the aborted job saturates in the model, so its record flag is not known")
+    env.posted[aborted][doomed_index] = (doomed, aborted_record(doomed, doomed_index), None, None)
+    env.post(other, survivor)
+    await env.ring(other)
+    await env.ring(aborted)
+
+    # abort a few slots into the job, well before its commit point
+    await env.poll(rm.ctx(aborted, rm.DRING_TAIL), 0xFFFF, 1, 4000, interval=4)
+    await env.cycles(7 * SLOT)
+    if await env.read(rm.ctx(aborted, rm.RRING_HEAD)) != 0:
+        env.fail("the job ended before the abort, so the case did not run")
+    issued = env.mem.cycle
+    await env.abort(aborted)
+    await env.wait_records(aborted, 1, ABORT_BOUND + 2 * SLOT)
+    writes = env.record_cycles(aborted)
+    elapsed = writes[0] - issued if writes else None
+    dut._log.info(f"abort write to aborted record: {elapsed} cycles (bound {ABORT_BOUND})")
+    if elapsed is not None and elapsed > ABORT_BOUND:
+        env.fail(f"aborted record {elapsed} cycles after the abort write, bound {ABORT_BOUND}")
+    env.check_record(aborted, await env.take_record(aborted))
+
+    await env.collect(other, 1, job_cycles(survivor))
+    await env.expect_read(rm.ctx(aborted, rm.RRING_HEAD), 1, 0xFFFF, "after one aborted job")
+    await env.expect_read(rm.ctx(aborted, rm.CTX_STATUS), 0,
+                          rm.CTXST_BUSY | rm.CTXST_ABORTING | 0xF0)
+
+    # the aborted job's cells and spectra are free and hold nothing of it
+    again = Descriptor(epoch=302, span=1, nc=2, sats=[Satellite(9), Satellite(5)],
+                       cells=doppler_cells(0, 16, -1500.0, 2, 500.0)
+                       + doppler_cells(1, 18, 500.0, 2, 500.0), threshold=40)
+    await env.run_jobs(aborted, [again])
+    wall_time(dut, started)
+    env.finish()
+
+
+# DRAIN
+
+@cocotb.test()
+async def drain_with_jobs_posted(dut):
+    started = time.monotonic()
+    env = Env(dut, "contexts/drain")
+    await env.start()
+    specs = [SatelliteSpec(code=12, delay=1020.0, doppler=0.0, amplitude=0.4)]
+    await captured(env, "contexts/drain scene", 400, 2, specs)
+    c = 5
+    drained_bit = 1 << (rm.IRQ_DRAINED + c)
+    await env.setup_context(c, region=(0, 8), window=(400, 2))
+    await env.write(rm.IRQ_ENABLE, drained_bit)
+    descs = [Descriptor(epoch=400, span=1, nc=2, sats=[Satellite(12)], cells=[Cell(0, k)],
+                        threshold=40) for k in range(5)]
+    indices = [env.post(c, d) for d in descs]
+    await env.ring(c)
+
+    # Drain is set once the running job and the next one are both fetched, so that the
+    # following fetch would wait for a record and cannot race the register write.
+    await env.poll(rm.ctx(c, rm.DRING_TAIL), 0xFFFF, 2, 4000, interval=4)
+    await env.drain(c)
+    drain_cycle = env.mem.cycle
+    fetched = dring_slots_read(env, c, until=drain_cycle)
+
+    # accepted jobs end with records before drained rises
+    limit = sum(job_cycles(d) for d in descs[:len(fetched)])
+    start = env.mem.cycle
+    while True:
+        irq = dut.irq.value == 1
+        status = await env.read(rm.ctx(c, rm.CTX_STATUS))
+        head = await env.read(rm.ctx(c, rm.RRING_HEAD))
+        if status & rm.CTXST_DRAINED:
+            if status & rm.CTXST_BUSY:
+                env.fail(f"CTX_STATUS {status:#x}: drained and busy together")
+            if head != len(fetched):
+                env.fail(f"drained with {head} records of {len(fetched)} accepted jobs")
+            break
+        if irq:
+            env.fail(f"drained interrupt before drained status (CTX_STATUS {status:#x})")
+        if env.mem.cycle - start > limit:
+            env.fail(f"not drained within {limit} cycles (CTX_STATUS {status:#x})")
+            break
+        await env.cycles(64)
+
+    # nothing further is fetched while drain stays set
+    await env.cycles(4 * SLOT)
+    late = dring_slots_read(env, c, after=drain_cycle) - fetched
+    if late:
+        reads = [(cycle, hex(address)) for cycle, address, _, _ in env.mem.read_log
+                 if cycle > drain_cycle and address >= env.dring_base(c)]
+        env.fail(f"descriptor slots {sorted(late)} fetched after the drain write was answered "
+                 f"at cycle {drain_cycle}: reads {reads[:4]}")
+    await env.expect_read(rm.ctx(c, rm.DRING_TAIL), len(fetched), 0xFFFF, "while draining")
+    await env.expect_read(rm.ctx(c, rm.CTX_STATUS), rm.CTXST_DRAINED,
+                          rm.CTXST_BUSY | rm.CTXST_DRAINED | 0xF0)
+    await env.expect_read(rm.IRQ_STATUS, drained_bit, 0xFF << rm.IRQ_DRAINED)
+    if dut.irq.value != 1:
+        env.fail("irq low with the drained interrupt pending and enabled")
+    seen = await env.collect(c, len(fetched), SLOT)
+    dut._log.info(f"{len(fetched)} of {len(descs)} jobs accepted before the drain")
+
+    # releasing drain lets the rest run
+    await env.write(rm.IRQ_STATUS, drained_bit)
+    await env.drain(c, False)
+    await env.expect_read(rm.ctx(c, rm.CTX_STATUS), 0, rm.CTXST_DRAINED)
+    rest = descs[len(fetched):]
+    seen += await env.collect(c, len(rest), sum(job_cycles(d) for d in rest))
+    if seen != indices:
+        env.fail(f"records for {seen}, expected {indices}")
+    await env.expect_read(rm.IRQ_STATUS, 0, drained_bit)
+    wall_time(dut, started)
+    env.finish()
+
+
+# WEIGHTS
+
+async def weighted_pair(env, name, milliseconds):
+    specs = [SatelliteSpec(code=4, delay=100.0, doppler=0.0, amplitude=0.4)]
+    await captured(env, name, 10, milliseconds, specs)
+    await env.setup_context(0, region=(0, 16), window=(10, milliseconds), dring_log2=5,
+                            rring_log2=5, weight=3)
+    await env.setup_context(1, region=(16, 16), window=(10, milliseconds), dring_log2=5,
+                            rring_log2=5, weight=1)
+
+
+def check_ratio(env, text, heavy, light):
+    ratio = heavy / light if light else float("inf")
+    env.dut._log.info(f"{text}: weight 3 against weight 1 is {heavy}:{light} ({ratio:.2f})")
+    low, high = WEIGHT_RATIO_RANGE
+    if not low <= ratio <= high:
+        env.fail(f"{text}: {heavy}:{light}, expected near 3:1 ({low} to {high})")
+
+
+@cocotb.test()
+async def weights_one_block_jobs(dut):
+    started = time.monotonic()
+    env = Env(dut, "contexts/weights one block")
+    await env.start()
+    await weighted_pair(env, "contexts/weights one block scene", 1)
+    for c, count in ((0, 30), (1, 14)):
+        for k in range(count):
+            env.post(c, Descriptor(epoch=10, span=1, nc=1, sats=[Satellite(4)],
+                                   cells=[Cell(0, 16 * c + k % 16)], threshold=40))
+    await env.ring(0)
+    await env.ring(1)
+
+    # count records after a few dozen slots with both contexts still backlogged
+    await env.cycles(36 * SLOT)
+    heads = [await env.read(rm.ctx(c, rm.RRING_HEAD)) for c in (0, 1)]
+    for c in (0, 1):
+        accepted = (await env.read(rm.ctx(c, rm.CTX_STATUS)) >> 4) & 0xF
+        dut._log.info(f"context {c}: {heads[c]} records, {accepted} accepted jobs")
+    check_ratio(env, "records after 36 slots", heads[0], heads[1])
+    for c in (0, 1):
+        await env.collect(c, heads[c], SLOT)
+    wall_time(dut, started)
+    env.finish()
+
+
+@cocotb.test()
+async def weights_many_block_jobs(dut):
+    started = time.monotonic()
+    env = Env(dut, "contexts/weights many blocks")
+    await env.start()
+    await weighted_pair(env, "contexts/weights many blocks scene", 3)
+
+    # both contexts complete a job every twelve slots when the share is 3:1
+    heavy = [Descriptor(epoch=10, span=1, nc=3, sats=[Satellite(4)],
+                        cells=doppler_cells(0, 3 * (k % 5), 0.0, 3, 250.0), threshold=40)
+             for k in range(5)]
+    light = [Descriptor(epoch=10, span=1, nc=3, sats=[Satellite(4)],
+                        cells=[Cell(0, 16 + k)], threshold=40) for k in range(8)]
+    for desc in heavy:
+        env.post(0, desc)
+    for desc in light:
+        env.post(1, desc)
+    await env.ring(0)
+    await env.ring(1)
+    await env.collect(0, len(heavy), 2 * sum(job_cycles(d) for d in heavy))
+
+    # blocks of each context between the first and last record of the heavy one
+    heavy_at = env.record_cycles(0)
+    light_at = [t for t in env.record_cycles(1) if heavy_at[0] < t <= heavy_at[-1]]
+    blocks = (9 * (len(heavy_at) - 1), 3 * len(light_at))
+    check_ratio(env, "blocks between the weight 3 records", *blocks)
+    if len([t for t in env.record_cycles(1) if t <= heavy_at[-1]]) >= len(light):
+        env.fail("the weight 1 context ran out of jobs, so it was not backlogged throughout")
+    done = (await env.read(rm.ctx(1, rm.RRING_HEAD)) - env.host_tail[1]) & 0xFFFF
+    await env.collect(1, done, SLOT)
+    wall_time(dut, started)
+    env.finish()
+
+
+# REGION OVERLAP
+
+@cocotb.test()
+async def overlap_refused_while_busy(dut):
+    started = time.monotonic()
+    env = Env(dut, "contexts/overlap while busy")
+    await env.start()
+    specs = [SatelliteSpec(code=28, delay=700.0, doppler=-250.0, amplitude=0.4)]
+    await captured(env, "contexts/overlap scene", 500, 4, specs)
+    await env.setup_context(0, region=(4, 8), window=(500, 4), enable=False)
+    await env.setup_context(1, region=(10, 4), window=(500, 4), enable=False)
+
+    # an enabled context blocks the other
+    await env.enable(0)
+    await env.enable(1, expect=rm.SLVERR)
+    await env.expect_read(rm.ctx(1, rm.CTX_CTRL), 0, rm.CTL_ENABLE, "refused enable")
+
+    # a disabled context still blocks while its job runs
+    desc = Descriptor(epoch=500, span=2, nc=2, sats=[Satellite(28)],
+                      cells=doppler_cells(0, 9, -250.0, 3, 250.0), threshold=40)
+    env.post(0, desc)
+    await env.ring(0)
+    await env.poll(rm.ctx(0, rm.DRING_TAIL), 0xFFFF, 1, 4000, interval=4)
+    await env.enable(0, False)
+    await env.enable(1, expect=rm.SLVERR)
+    await env.write(rm.ctx(0, rm.CTX_REGION), rm.region_word(0, 4), expect=rm.SLVERR)
+    status = await env.read(rm.ctx(0, rm.CTX_STATUS))
+    if not status & rm.CTXST_BUSY:
+        env.fail(f"context 0 not busy after the refused enable (CTX_STATUS {status:#x}), "
+                 "so the case did not run")
+    await env.expect_read(rm.ctx(1, rm.CTX_CTRL), 0, rm.CTL_ENABLE, "refused enable while busy")
+    await env.expect_read(rm.ctx(0, rm.CTX_REGION), rm.region_word(4, 8), 0x3F1F,
+                          "refused region write")
+
+    # the job still ends with its record, and then the region is free
+    await env.collect(0, 1, job_cycles(desc))
+    await env.poll(rm.ctx(0, rm.CTX_STATUS), rm.CTXST_BUSY, 0, 2 * SLOT)
+    await env.enable(1)
+    await env.enable(0, expect=rm.SLVERR)
+    await env.expect_read(rm.ctx(0, rm.CTX_CTRL), 0, rm.CTL_ENABLE, "refused enable")
+    wall_time(dut, started)
+    env.finish()
