@@ -31,13 +31,16 @@ SLANG_LINT := slang -q -Wextra -Werror --std 1364-2005 +incdir+rtl
 
 filelist_text = printf '%s\n' +incdir+rtl $(MACROS) $(RTL_$(1))
 
-.PHONY: help lint test elab filelists filelists-check waivers-check lint-header format format-check \
-	versions clean top-incomplete
+.PHONY: help lint test test-model elab filelists filelists-check waivers-check lint-header format format-check \
+	versions clean top-incomplete synth synth-unit
 
 help:
 	@echo "make lint             Verilator and slang on every unit present and on both builds of the top"
-	@echo "make test             cocotb suites of dv/suites.txt on the simulator (TEST_ARGS for the runner)"
+	@echo "make test             model checks, then the cocotb suites of dv/suites.txt on the simulator (TEST_ARGS for the runner)"
+	@echo "make test-model       the model checks against NumPy floating point alone"
 	@echo "make elab             synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make synth            synthesis of the base build at the slow corner, with a timing report in build/synth"
+	@echo "make synth-unit UNIT=brq_fft   the same for one unit"
 	@echo "make filelists        rewrite rtl/brq_base.f and rtl/brq_cd.f from the files in rtl/"
 	@echo "make format           format the RTL with Verible"
 	@echo "make format-check     list RTL files that Verible would change"
@@ -96,8 +99,11 @@ elab-top-%:
 	$(call syn_lint,brq_top,CD_BUILD=$(CD_$*),rtl,$(MACROS),$(RTL_$*))
 
 # TESTS
-test:
+test: test-model
 	$(PYTHON) dv/run_tests.py -j $(TEST_JOBS) $(TEST_ARGS)
+
+test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
 
 # FORMAT
 format:
