@@ -4,14 +4,27 @@ Braemar-ACQ test plan
 The engine is verified against one fixed-point Python model written from
 ``doc/interface.rst`` (``dv/model/brq_model``). Top-level cocotb tests drive the ports
 with bus models, run the same stimulus through the model and compare every record and
-result word bit for bit. Only ``brq_fft``, ``brq_ncacc`` and ``brq_sched`` get
-testbenches of their own. Two independent references stand beside the model: a NumPy
-and SciPy floating-point correlation (``dv/model/brq_float.py``) for the
-implementation loss, and a brute-force collective search for the CD build, which is
-not written yet.
+result word bit for bit. ``brq_fft``, ``brq_ncacc`` and ``brq_sched`` also have
+testbenches of their own. The fft and ncacc benches check every output word against
+the model's arithmetic, and the sched bench surrounds the scheduler with small Python
+models of fold, code and its spectrum cache, the chain, detection and host memory.
+Two independent references stand beside the model: a NumPy and SciPy floating-point
+correlation (``dv/model/brq_float.py``) for the implementation loss, and a brute-force
+collective search for the CD build, which is not written yet.
 
-Every random choice comes from a seed derived from a readable name (a SHA-256 of the
-name), so a failing case is rerun by its name alone. Inputs that the project writes
+The checkers in ``dv/sva`` are bound into the units of every top-level build, and each
+unit bench binds the checker of its own unit. The runner charges a failed assertion to
+the test that was running. The top suite simulates the base build only. The CD build
+is linted and elaborated but not simulated.
+
+``make test`` runs the model tests first (``make test-model`` alone), then every suite
+of ``dv/suites.txt``. A test listed in ``dv/known_failures.txt`` is reported but does
+not fail the run.
+
+In the top-level tests every random choice comes from a seed derived from a readable
+name (a SHA-256 of the name), so a failing case is rerun by its name alone. The unit
+benches draw from the suite seed (``seed`` in ``suite.toml``, 1 unless the runner's
+``--seed`` overrides it) plus a fixed offset per test. Inputs that the project writes
 itself are in ``dv/tests/cases/``.
 
 Synthetic snapshots
@@ -107,35 +120,39 @@ Targets
      - make target
    * - search rate
      - at least 1,000 cell-ms per ms with 1 ms spans, all contexts backlogged
-     - no test yet
-     - ``make test``
+     - no test yet. ``test_back_to_back`` (sched unit) only shows a block in every
+       slot once spectra are cached.
+     - none yet
    * - implementation loss
      - PNR within 0.5 dB of the float reference in at least 95 % of snapshots
      - ``test_implementation_loss`` (model), ``implementation_loss`` (top)
-     - ``make test`` for the top; the model test runs under
-       ``python3 -m pytest dv/model/tests``
+     - ``make test`` (the model test alone under ``make test-model``)
    * - fairness
      - every context within one slot of its weighted share over every 256-slot
        window, all contexts backlogged
-     - no test yet, and the formal share bound for two contexts
-     - ``make test``, ``make formal``
+     - ``test_fairness`` (sched unit). At the top ``weights_many_block_jobs`` checks
+       a ratio of 2.0 to 4.5 between weights 3 and 1. The formal share bound for two
+       contexts has not been run.
+     - ``make test``. Formal has no make target yet.
    * - abort
      - no slot of an aborted job starts more than 1,024 cycles after the abort, and
        other contexts' grids are bit-identical to a run without it
-     - no test yet
+     - ``test_abort`` (sched unit) for the bound, ``abort_beside_running_context``
+       (top) for the other context's result
      - ``make test``
    * - CD scan
      - at least three satellite-candidate evaluations per cycle at K = 2, 5 and 16
      - no test yet
-     - ``make test``
+     - none yet
    * - grids and records
      - bit-identical to the model
-     - every job test in ``dv/top/test_jobs.py`` and ``implementation_loss``
+     - every job test of the top suite, and the output checks of the fft and ncacc
+       benches
      - ``make test``
    * - coverage
      - 90 % of RTL lines and branches, and every cover point below
-     - coverage run of the test suite
-     - ``make coverage``
+     - no coverage run yet
+     - none yet
    * - mutants
      - 30 drawn one-line faults killed, at most two waived with a reason
      - ``dv/mutants/run.py`` over ``dv/mutants/mutants.tsv``
@@ -143,82 +160,135 @@ Targets
    * - timing
      - 600 MHz with no negative setup or hold slack at the slow and fast corners
      - routed design
-     - ``make pnr``
+     - none yet
+
+The model test of the implementation loss holds 40 of 40 snapshots within 0.5 dB
+(``make test-model``).
 
 Features
 --------
 
 Model tests check the rules of the specification on the model alone. They do not
-cover the RTL, and a feature whose only test is a model test is listed as such.
+cover the RTL, and a feature whose only test is a model test is listed as such. Top
+test files are in ``dv/top`` and model test files in ``dv/model/tests``. A unit test
+is marked with its bench: (fft unit) for ``dv/unit/fft/test_brq_fft.py``, (ncacc
+unit) for ``dv/unit/ncacc/test_brq_ncacc.py`` and (sched unit) for
+``dv/unit/sched/test_brq_sched.py``. ``test_fairness`` is in
+``dv/unit/sched/test_brq_sched_fair.py``, which runs the scheduler with 64-cycle
+slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
 
 .. list-table::
    :header-rows: 1
 
    * - feature (specification section)
      - tests
-   * - reset values, SLVERR on unmapped addresses, read-only writes (Registers)
+   * - reset values, outputs in reset, SLVERR on unmapped addresses, read-only
+       writes (Clock and reset, Registers)
      - ``reset_values``, ``unmapped_and_read_only``, ``read_write_fields`` in
-       ``dv/top/test_regs.py``
+       ``test_regs.py``; ``outputs_in_power_up_reset``, ``reset_in_mid_traffic`` in
+       ``test_reset.py``; ``reset_from_random_state`` in ``test_random_start.py``
    * - configuration ranges and the CFG lock (Context registers)
      - ``configuration_ranges``, ``configuration_locked_while_enabled`` in
-       ``dv/top/test_regs.py``
+       ``test_regs.py``; a region write refused while the context is disabled but
+       busy in ``overlap_refused_while_busy`` (``test_contexts.py``)
    * - refusal of an enable on an overlapping region (Enabling)
-     - ``region_overlap_on_enable`` in ``dv/top/test_regs.py``
-   * - W1C against a hardware set, clear against an increment, interrupt line
+     - ``region_overlap_on_enable`` in ``test_regs.py`` for enabled contexts,
+       ``overlap_refused_while_busy`` in ``test_contexts.py`` for a disabled context
+       whose job still runs
+   * - W1C, counter clears and the interrupt line (Registers)
      - ``interrupt_status_and_counters``, ``read_and_write_together`` in
-       ``dv/top/test_regs.py``
+       ``test_regs.py``. A W1C write meeting a hardware set and a clear meeting an
+       increment in the same cycle have no directed test.
    * - mark alignment, stamps, early and late marks (Capture)
-     - ``marks_early_and_late`` in ``dv/top/test_capture.py``; model:
+     - ``marks_early_and_late`` in ``test_capture.py``; model:
        ``test_capture_waits_for_mark_and_stamps``, ``test_early_mark_ends_millisecond``,
-       ``test_late_mark_costs_two_slips`` in ``dv/model/tests/test_engine.py``
+       ``test_late_mark_costs_two_slips`` in ``test_engine.py``
    * - count mode, stop and restart (Capture)
-     - ``count_mode``, ``stop_and_restart`` in ``dv/top/test_capture.py``
+     - ``count_mode``, ``stop_and_restart``, ``stop_at_the_next_beat``,
+       ``start_right_after_stop`` in ``test_capture.py``
    * - pinning and overflow (Capture)
-     - ``overflow_at_pinned_window`` in ``dv/top/test_capture.py``
+     - ``overflow_at_pinned_window``, ``start_right_after_stop`` in
+       ``test_capture.py``, for continuous capture and an enabled context. A pin in
+       count mode and a pin held by a disabled context with a running job have no
+       test yet.
    * - code load, refusal in use, reload at the same rate, bus error, busy
        refusal (Code image)
-     - ``reload_refused_in_use_then_same_rate``, ``load_bus_error_and_busy`` in
-       ``dv/top/test_codes.py``; a descriptor accepted in the two cycles before the
-       in-use check has no test yet
+     - ``reload_refused_in_use_then_same_rate``, ``reload_right_after_busy``,
+       ``load_bus_error_and_busy`` in ``test_codes.py``
+   * - load against validation (Code image)
+     - ``reload_right_after_busy`` in ``test_codes.py`` issues the load as busy rises
+       and checks whichever outcome follows. A descriptor accepted inside the two
+       cycles before the in-use check is not forced.
    * - validation causes and their order (Validation)
      - ``reject_causes``, ``capture_restart_over_named_epoch`` in
-       ``dv/top/test_rejects.py``; model: ``test_validation_causes``,
-       ``test_validation_order_first_failure_wins``, ``test_capture_and_sign_causes``,
-       ``test_window_wraps_epoch_space`` in ``dv/model/tests/test_engine.py``
+       ``test_rejects.py``; ``test_reject_causes``, ``test_rate_bounds`` (sched
+       unit, rate words at and just outside both bounds); model:
+       ``test_validation_causes``, ``test_validation_order_first_failure_wins``,
+       ``test_capture_and_sign_causes``, ``test_window_wraps_epoch_space`` in
+       ``test_engine.py``
    * - wipe-off, fold, transforms, spectrum, normalization (Fixed-point processing)
-     - ``one_job_end_to_end``, ``jobs_back_to_back`` in ``dv/top/test_jobs.py``;
+     - ``one_job_end_to_end``, ``jobs_back_to_back`` in ``test_jobs.py``;
        ``test_random_blocks``, ``test_patterns``, ``test_mixed_slots``,
-       ``test_accuracy`` in ``dv/unit/fft/test_brq_fft.py``; model:
-       ``dv/model/tests/test_arithmetic.py``
+       ``test_accuracy`` (fft unit); model: ``test_arithmetic.py``
    * - sign wipe-off (Fold)
-     - ``sign_wipe_off`` in ``dv/top/test_jobs.py``
+     - ``sign_wipe_off`` in ``test_jobs.py``
    * - rate words shared by cells, several satellites (Jobs)
-     - ``many_satellites_one_rate`` in ``dv/top/test_jobs.py``
-   * - accumulation, slide and saturation (Noncoherent accumulation)
-     - ``span_across_ring_end`` in ``dv/top/test_jobs.py``; model:
-       ``test_slide_rounding_and_wrap``, ``test_accumulate_moves_phase_and_saturates``
+     - ``many_satellites_one_rate`` in ``test_jobs.py``
+   * - accumulation, job exponent, slide and saturation (Noncoherent accumulation)
+     - ``span_across_ring_end`` in ``test_jobs.py``; ``test_accumulate_slides``,
+       ``test_same_cell_back_to_back``, ``test_saturation``,
+       ``test_saturated_entry_next_cycle`` (ncacc unit); model:
+       ``test_job_exponent_and_alignment``, ``test_slide_rounding_and_wrap``,
+       ``test_accumulate_moves_phase_and_saturates`` in ``test_arithmetic.py``
    * - detection and refinement (Detection)
-     - model only: ``dv/model/tests/test_detection.py``; RTL through the job tests
-       above, which compare every result word
+     - model: ``test_detection.py``. In the RTL every result word of the top job
+       tests is compared with the model, and ``test_previous_cell_after_next_job``
+       (ncacc unit) checks the reads of the previous cell. Detection has no bench
+       of its own.
+   * - several contexts sharing the chain (Arbitration)
+     - ``two_contexts_at_once`` in ``test_contexts.py``
+   * - busy from fetch to record (Context registers)
+     - ``test_disable_at_fetch_start`` (sched unit, busy rises only for a fetch
+       started while enabled and falls with the record);
+       ``overlap_refused_while_busy``, ``drain_with_jobs_posted`` in
+       ``test_contexts.py``
    * - records, result blocks, record-slot reservation (Jobs, Records)
      - job tests above for completed records, ``reject_causes`` for rejected ones,
-       ``two_record_slots_slow_host`` in ``dv/top/test_records.py`` for a full record
-       ring, ``result_write_error`` for a failed record (RESULT); a failed record
-       (SPAN) and aborted records have no test yet
-   * - abort and drain (Abort and drain)
-     - no test yet
+       ``result_write_error`` in ``test_bus_errors.py`` for a failed record
+       (RESULT), ``test_failures`` (sched unit) for failed records (SPAN and
+       RESULT), ``abort_beside_running_context`` in ``test_contexts.py`` and
+       ``test_abort`` (sched unit) for aborted records. Full record rings:
+       ``two_record_slots_slow_host`` in ``test_records.py``;
+       ``test_record_ring_one_slot``, ``test_record_ring_of_two``,
+       ``test_record_ring_two_slots_slow_host``, ``test_record_ring_four_slots``
+       (sched unit). A result block split at 4 KB: ``test_one_job`` (sched unit).
+   * - abort (Abort and drain)
+     - ``abort_beside_running_context`` in ``test_contexts.py``; ``test_abort``
+       (sched unit); ``test_kill``, ``test_kill_first_in_flight`` (ncacc unit)
+   * - drain (Abort and drain)
+     - ``drain_with_jobs_posted`` in ``test_contexts.py``; ``test_drain`` (sched
+       unit)
    * - quotas and weighted deficit round robin (Arbitration)
-     - no test yet
+     - ``test_fairness``; ``weights_many_block_jobs`` in ``test_contexts.py``.
+       ``weights_one_block_jobs`` is the known failure below.
+   * - last block held for a detection result buffer (Arbitration)
+     - ``test_result_space`` (sched unit)
    * - spectrum reservation in acceptance order, pending entries, fills (Arbitration)
-     - no test yet
+     - ``test_reservation_order``, ``test_one_job`` (fills before the first block)
+       and ``test_back_to_back`` (spectra kept across jobs) in the sched unit;
+       ``test_mixed_slots`` (fft unit, a fill and then a block on its entry); two
+       contexts on shared spectra in ``two_contexts_at_once`` and
+       ``abort_beside_running_context`` in ``test_contexts.py``
    * - bus errors on each transfer kind (Errors)
      - ``descriptor_fetch_error``, ``result_write_error``, ``record_write_error`` in
-       ``dv/top/test_bus_errors.py``, ``load_bus_error_and_busy`` in
-       ``dv/top/test_codes.py``; geometry fetch has no test yet
+       ``test_bus_errors.py``, ``load_bus_error_and_busy`` in ``test_codes.py``;
+       ``test_bus_errors``, ``test_failures`` (sched unit). A geometry fetch error
+       has no test yet.
    * - backpressure on every AXI channel and the sample stream
-     - ``every_channel_stalled`` in ``dv/top/test_backpressure.py``
+     - ``every_channel_stalled`` in ``test_backpressure.py``
    * - AXI master burst rules (AXI master)
-     - checked on every transfer by the memory model in ``dv/top/axi_memory.py``
+     - checked on every transfer by the memory model in ``dv/top/axi_memory.py`` and
+       by ``dv/sva/brq_axim_chk.sv``
    * - collective detection (CD build)
      - no test yet
 
@@ -231,26 +301,47 @@ Corner cases
    * - case
      - tests
    * - a span crossing the ring end
-     - ``span_across_ring_end`` in ``dv/top/test_jobs.py``
+     - ``span_across_ring_end`` in ``test_jobs.py``
    * - drift sliding the phase index across the 2,047-to-0 wrap
-     - ``span_across_ring_end`` in ``dv/top/test_jobs.py``; model:
-       ``test_drift_slide_moves_peak_across_wrap``
+     - ``span_across_ring_end`` in ``test_jobs.py``; ``test_same_cell_back_to_back``
+       and ``test_accumulate_slides`` (ncacc unit); model:
+       ``test_drift_slide_moves_peak_across_wrap`` in ``test_engine.py``
    * - an abort while a context's blocks are inside the FFT
-     - no test yet
+     - ``test_abort`` (sched unit); ``test_kill`` (the kill cuts a final pass) and
+       ``test_kill_first_in_flight`` (the job's first block is still in the
+       transform) in the ncacc unit
+   * - an abort beside another running context
+     - ``abort_beside_running_context`` in ``test_contexts.py``; ``test_abort``
+       (sched unit)
+   * - enable cleared as a descriptor fetch starts
+     - ``test_disable_at_fetch_start`` (sched unit), over nine offsets on both
+       sides of the fetch start
+   * - drain set with the next descriptor already fetched
+     - ``drain_with_jobs_posted`` in ``test_contexts.py``
+   * - detection reading the previous cell while the next job starts on it
+     - ``test_previous_cell_after_next_job`` (ncacc unit)
+   * - an entry saturated at the last sample of a slot, added to in the next cycle
+     - ``test_saturated_entry_next_cycle`` (ncacc unit)
    * - a CD candidate whose predicted phase wraps modulo the code period
      - no test yet
    * - a reload of a code that is in use
-     - ``reload_refused_in_use_then_same_rate`` in ``dv/top/test_codes.py``
+     - ``reload_refused_in_use_then_same_rate``, ``reload_right_after_busy`` in
+       ``test_codes.py``
    * - reset in mid-traffic, and an access in the first cycle after reset
-     - ``reset_in_mid_traffic``, ``access_in_first_cycle`` in ``dv/top/test_reset.py``;
-       ``test_reset`` in ``dv/unit/fft/test_brq_fft.py``
-   * - a record ring of two entries with a slow host
-     - ``two_record_slots_slow_host`` in ``dv/top/test_records.py``
+     - ``reset_in_mid_traffic``, ``access_in_first_cycle`` in ``test_reset.py``;
+       ``test_reset`` (fft unit)
+   * - record rings of one, two and four entries with a slow host
+     - ``two_record_slots_slow_host`` in ``test_records.py``;
+       ``test_record_ring_one_slot``, ``test_record_ring_two_slots_slow_host``,
+       ``test_record_ring_four_slots`` (sched unit)
+   * - a capture stop on the 512th beat, and a start right after a stop
+     - ``stop_at_the_next_beat``, ``start_right_after_stop`` in ``test_capture.py``
 
 Cover points
 ------------
 
-Each point is counted by the coverage run and must be hit at least once.
+Each point is counted by the coverage run and must be hit at least once. No coverage
+run has been made yet, so none of them is counted.
 
 * every validation cause, and every record status (completed, rejected, aborted,
   failed with SPAN and with RESULT)
@@ -273,18 +364,54 @@ Each point is counted by the coverage run and must be hit at least once.
 * capture overflow, an early mark and a missing mark
 * a descriptor ring index wrapping, and a burst split at a 4 KB boundary
 
+Checkers
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - checks
+   * - ``brq_regs_chk.sv``
+     - register slave channels, outputs in reset, interrupt level, configuration
+       held and in range while a context is enabled or busy, no overlap between the
+       regions of enabled or busy contexts
+   * - ``brq_snap_sva.sv``
+     - span-check and ring-read handshakes, prefetch queue, capture
+   * - ``brq_code_sva.sv``
+     - code loads and their outcome, sign lookups, reservation, cache entry states,
+       spectrum port, fill stream
+   * - ``brq_fold_sva.sv``
+     - commands, head block, slot timing, ring reads and signs, fold buffers
+   * - ``brq_fft_sva.sv``
+     - one block per 512 cycles, fixed latency, tag order, spectrum port runs,
+       scaling ranges
+   * - ``brq_ncacc_sva.sv``
+     - stream timing, final pass, writes of killed jobs, detection reads, banks
+   * - ``brq_det_sva.sv``
+     - final pass, previous-cell reads, result hand-off, result buffers, killed jobs
+   * - ``brq_sched_sva.sv``
+     - slot launch, handshakes, kill generations, result space, bursts, quotas
+       summing to 256, record ring room
+   * - ``brq_axim_chk.sv``, ``brq_axim_slice_chk.sv``
+     - AXI master bursts and client handshakes, register slice order
+   * - ``brq_ram_sp_chk.sv``
+     - addresses of every single-port RAM
+
+The cover properties in these files are not yet collected.
+
 Mutants
 -------
 
 ``dv/mutants/draw.py`` draws 30 one-line faults once, with ``shuf`` over the candidate
 lines of the unit files and a random source expanded from a fixed seed name. The top
-level, constant tables and macro models are left out. Half the faults are in control
-logic (state machines, handshakes, counters, conditions) and half in the datapath.
-Each line's fault comes from a fixed list of operators: invert a condition, swap
-``==`` and ``!=``, change a constant by one, replace ``&&`` with ``||``, swap ``<``
-and ``<=``, drop a term, swap ``+`` and ``-``, and swap ``&`` and ``|``. The table
-``dv/mutants/mutants.tsv`` gives each fault's unit, line, old and new text, class and
-the test expected to catch it.
+level, constant tables, macro models and reset branches are left out. Half the faults
+are in control logic (state machines, handshakes, counters, conditions) and half in
+the datapath. Each line's fault comes from a fixed list of operators: invert a
+condition, swap ``==`` and ``!=``, change a constant by one, replace ``&&`` with
+``||``, swap ``<`` and ``<=``, drop a term, swap ``+`` and ``-``, and swap ``&`` and
+``|``. The table ``dv/mutants/mutants.tsv`` gives each fault's unit, line, class,
+operator, old and new text, and the test expected to catch it.
 
 ``dv/mutants/run.py`` applies one fault to a copy of the tree in the build folder and
 runs its test there through ``dv/run_tests.py``, with no known failures. A test is
@@ -294,12 +421,37 @@ including a failure from the testbench's cycle watchdog or from an assertion tha
 simulator reports. A build error, a run with no test case and a time-out are not kills.
 ``--baseline`` first runs each named test on the unchanged tree, where it must pass.
 
+Not yet tested
+--------------
+
+* collective detection, the CD scan rate and CD candidates that wrap (the unit is
+  not built)
+* the search-rate figure at the top
+* a bus error on a geometry fetch
+* line, branch and cover-point coverage (no coverage run yet)
+* the formal share bound and any other formal proof (no formal run yet)
+* an abort in the cycle of the commit point, with result writes outstanding, during
+  a 20 ms fold or during a CD scan
+* a window pin in count mode, and a pin held by a disabled context with a running job
+
 Known issues
 ------------
 
-* ``test_implementation_loss`` (model) fails: 37 of 40 snapshots are within 0.5 dB
-  (92.5 % against 95 %). The model's PNR is higher than the float PNR in every miss.
-  The alignment ``c = p >> (A - 2E)`` truncates, which lowers the noise mean by about
-  half a unit per block, and the mean is only 6 to 12 units in the cells that miss.
-  The transform arithmetic alone stays within 0.28 dB on the same snapshots.
-* ``implementation_loss`` (top) has not run, because the top level is not complete.
+The model test of the implementation loss passes since the accumulation shift rounds
+to nearest. The only failing test is the one in ``dv/known_failures.txt``:
+
+* ``weights_one_block_jobs`` (``top[contexts]``) fails. With one-block jobs the two
+  detection result buffers hold the chain to about two jobs per chain latency, so
+  both contexts wait on result space most of the time and the 3:1 weights do not show
+  (5:5 records after 36 slots in ``make test``). The specification lists that wait as
+  not backlogged. A result store sized to the chain depth would remove it.
+
+Weaknesses of the RTL:
+
+* One-block jobs are limited by the two detection result buffers (the known failure).
+* The collective detection unit is not built, so the CD build runs CD jobs as
+  ordinary searches.
+* No coverage or formal run has been made yet.
+* The code NCO is exact only for rate words within 8 % of nominal, which validation
+  enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
+  runs only near the nominal rate.
