@@ -54,7 +54,7 @@ A row marked partly names the part of the failing case that still has no test.
      - Disabling a context unpinned its window while its job still read the ring,
        and count-mode capture had no pin at all.
      - serious
-     - A window is pinned while its context is enabled or has accepted jobs, in both
+     - A window is pinned while its context is enabled or busy, in both
        capture modes. A span refused after acceptance ends the job with a failed
        record (cause SPAN).
      - partly: ``overflow_at_pinned_window`` (top) for continuous capture and an
@@ -161,7 +161,7 @@ A row marked partly names the part of the failing case that still has no test.
        cells.
      - serious
      - Setting ``enable`` is refused with SLVERR when the region overlaps that of a
-       context that is enabled or has accepted jobs.
+       context that is enabled or busy (fetching or holding a job with no record yet).
      - ``region_overlap_on_enable`` (top) for enabled contexts,
        ``overlap_refused_while_busy`` (top) for a disabled context whose job runs,
        and the region check of ``brq_regs_chk.sv`` in every top test

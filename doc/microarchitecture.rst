@@ -288,4 +288,9 @@ Memories
 Every memory sits behind ``brq_ram_sp`` (single port, one read or one write per
 cycle, read data one cycle after the read, no write mask), which maps arrays over
 4,096 bits to the PDK's fakeram macros and keeps smaller ones in flip-flops.
-Constant tables sit behind ``brq_rom``.
+Constant tables are generated modules with a registered or combinational lookup,
+committed with their generators in ``rtl/gen/``. They are not placed behind a shared
+ROM wrapper, because fold needs 16 carrier lookups per cycle and every twiddle stage
+of the transforms needs its own table, so each table is built as logic next to its
+users. The twiddle tables are 512 x 32 bits each, and a synthesis flow that counts
+such tables as memories must be told to build them as logic.
