@@ -57,6 +57,7 @@ class Env:
         self.stream.listeners.append(lambda tdata, tuser: self.model.capture.beat(tdata, tuser))
         self.failures = []
         self.cd_build = False
+        self.reset_cycle = 0
         self._fresh_model()
         dut.rst_n.value = 0
 
@@ -84,9 +85,19 @@ class Env:
         self.dut.rst_n.value = 1
         self._fresh_model()
         await RisingEdge(self.dut.clk)
+        self.reset_cycle = self.mem.cycle
 
     async def cycles(self, count):
         await ClockCycles(self.dut.clk, count)
+
+    def slot_phase(self, cycle=None):
+        """Cycles since the last slot boundary, with boundaries every SLOT cycles from reset."""
+        cycle = self.mem.cycle if cycle is None else cycle
+        return (cycle - self.reset_cycle) % SLOT
+
+    async def to_slot_phase(self, phase):
+        """Wait for the next cycle at the given slot phase."""
+        await self.cycles((phase - self.slot_phase() - 1) % SLOT + 1)
 
     def fail(self, text):
         self.dut._log.error(text)
@@ -250,8 +261,25 @@ class Env:
         self.model.pins[c] = True
         return index
 
+    def expect_aborted(self, c, index):
+        """Expect an aborted record and no result for a posted job."""
+        desc, expected, _, _ = self.posted[c][index]
+        if words.decode_record(expected)["saturated"]:
+            self.fail(f"context {c} job {index} saturates in the model, so the flag of its "
+                      "aborted record is not known")
+        record = words.record_words(desc.jobid, words.ABORTED, words.NONE, False, desc.nsat, 0,
+                                    index)
+        self.posted[c][index] = (desc, record, None, None)
+
     async def ring(self, c):
         await self.write(rm.ctx(c, rm.DRING_HEAD), self.host_head[c] & 0xFFFF)
+
+    def fetch_cycles(self, c):
+        """Cycles of the first read burst of each descriptor fetch of context c."""
+        base = self.dring_base(c)
+        size = 1 << self.ring_log2[c][0]
+        return [cycle for cycle, address, _, _ in self.mem.read_log
+                if base <= address < base + 512 * size and (address - base) % 512 == 0]
 
     async def wait_records(self, c, count, limit):
         """Wait until count records are pending for the host; returns RRING_HEAD."""
