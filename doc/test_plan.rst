@@ -278,7 +278,13 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        and ``test_back_to_back`` (spectra kept across jobs) in the sched unit;
        ``test_mixed_slots`` (fft unit, a fill and then a block on its entry); two
        contexts on shared spectra in ``two_contexts_at_once`` and
-       ``abort_beside_running_context`` in ``test_contexts.py``
+       ``abort_beside_running_context`` in ``test_contexts.py``; a new tag shared by
+       two contexts at four posting offsets (``fill_shared_by_two_contexts``), the
+       filling job aborted around its fill (``abort_beside_shared_fill``), spectra
+       reused and retagged across jobs (``spectrum_reused_across_jobs``) and 33 tags
+       against 32 entries (``cache_full_across_contexts``) in ``test_spectra.py``.
+       Which context takes a fill is not visible at the ports, so the order of the
+       grants in these tests follows from the posting times and weights only
    * - bus errors on each transfer kind (Errors)
      - ``descriptor_fetch_error``, ``result_write_error``, ``record_write_error`` in
        ``test_bus_errors.py``, ``load_bus_error_and_busy`` in ``test_codes.py``;
