@@ -38,6 +38,7 @@ help:
 	@echo "make lint             Verilator and slang on every unit present and on both builds of the top"
 	@echo "make test             model checks, then the cocotb suites of dv/suites.txt on the simulator (TEST_ARGS for the runner)"
 	@echo "make test-model       the model checks against NumPy floating point alone"
+	@echo "make mutants          every row of dv/mutants/mutants.tsv, MUTANT_JOBS at once (4), judged by dv/mutants/results.tsv"
 	@echo "make elab             synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make synth            synthesis of the base build at the slow corner, with a timing report in build/synth"
 	@echo "make synth-unit UNIT=brq_fft   the same for one unit"
@@ -104,6 +105,18 @@ test: test-model
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+
+# MUTANTS
+# Each test first runs on the unchanged tree, where it must pass. Then every row runs its test
+# on a mutated copy in MUTANT_BUILD, and passes when it is killed, proved equivalent by the
+# proof that dv/mutants/results.tsv records, or waived there.
+MUTANT_JOBS ?= 4
+MUTANT_BUILD ?= build/mutants
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --build $(MUTANT_BUILD) --baseline \
+		--results dv/mutants/results.tsv
 
 # FORMAT
 format:

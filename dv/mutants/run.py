@@ -17,6 +17,8 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
 TESTS = HERE / "tests.json"
+RESULTS = HERE / "results.tsv"
+MAX_WAIVED = 2
 
 COPY_IGNORED = shutil.ignore_patterns(".git", "build", "sim_build", "__pycache__", "*.vcd",
                                       "*.fst", "results*.xml")
@@ -26,6 +28,8 @@ SURVIVED = "survived"
 BUILD_ERROR = "build error"
 TIME_OUT = "time-out"
 LINE_GONE = "line gone"
+EQUIVALENT = "equivalent"
+WAIVED = "waived"
 PASSED = "passed"
 FAILED = "failed"
 
@@ -167,6 +171,47 @@ def run_baseline(test, tests, repo, build, timeout):
     return run_test(folder, copy, command_for(tests, test, folder), timeout, folder / "run.log")
 
 
+# JUDGEMENT
+# Without a results file every row has to be killed. With one, a row may instead be proved
+# equivalent by the proof recorded for it, or be one of at most two waived rows.
+
+
+def load_results(path, rows):
+    results = {}
+    problems = []
+    for result in load_table(path):
+        if result["id"] not in {row["id"] for row in rows}:
+            problems.append(f"{result['id']} is in {path.name} but not in the table")
+        elif result["verdict"] not in (KILLED, EQUIVALENT, WAIVED):
+            problems.append(f"{result['id']}: unknown verdict '{result['verdict']}'")
+        elif result["verdict"] == WAIVED and not result["reason"].strip():
+            problems.append(f"{result['id']}: a waiver needs a reason")
+        results[result["id"]] = result
+    waived = sorted(i for i, r in results.items() if r["verdict"] == WAIVED)
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED}")
+    return results, problems
+
+
+def judge_row(verdict, detail, result, proof):
+    """Final verdict of one row and whether it passes."""
+    recorded = result["verdict"] if result else KILLED
+    if verdict in (BUILD_ERROR, LINE_GONE):
+        return False, f"{verdict}: {detail}; remove the row from the table and draw one more"
+    if recorded == WAIVED:
+        return True, f"waived ({verdict}): {result['reason']}"
+    if recorded == EQUIVALENT:
+        if verdict == KILLED:
+            return False, f"killed, yet recorded as equivalent ({detail})"
+        if verdict != SURVIVED or proof is None:
+            return False, f"{verdict}: {detail}"
+        passed, note = proof
+        return passed, f"{EQUIVALENT if passed else 'not proved'}: {note}"
+    if verdict == KILLED:
+        return True, f"{KILLED}: {detail}"
+    return False, f"{verdict}: {detail}"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run mutants of the RTL against their tests.")
     parser.add_argument("ids", nargs="*", help="mutant ids (default every row)")
@@ -179,6 +224,11 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=1, help="mutants run at once")
     parser.add_argument("--baseline", action="store_true",
                         help="run each named test on the unchanged RTL first; it must pass")
+    parser.add_argument("--results", type=Path, nargs="?", const=RESULTS,
+                        help="judge the rows against the recorded verdicts and proofs "
+                             f"(default file {RESULTS.name})")
+    parser.add_argument("--proof-threads", type=int, default=None,
+                        help="threads of each proof (default the number of jobs)")
     args = parser.parse_args()
 
     tests = json.loads(args.tests.read_text())
@@ -195,11 +245,16 @@ def main():
     args.build.mkdir(parents=True, exist_ok=True)
 
     if args.baseline:
-        for test in sorted({row["test"] for row in rows}):
+        def baseline(test):
             outcome, detail = run_baseline(test, tests, args.repo, args.build, timeout)
             print(f"baseline\t{test}\t{outcome}\t{detail}", flush=True)
-            if outcome != PASSED:
-                sys.exit(f"test {test} does not pass on the unchanged RTL")
+            return test, outcome
+
+        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            outcomes = list(pool.map(baseline, sorted({row["test"] for row in rows})))
+        broken = [test for test, outcome in outcomes if outcome != PASSED]
+        if broken:
+            sys.exit(f"not passing on the unchanged RTL: {' '.join(broken)}")
 
     def judge(row):
         verdict, detail = run_one(row, tests, args.repo, args.build, timeout)
@@ -215,7 +270,52 @@ def main():
             handle.write("\t".join(line) + "\n")
     killed = sum(1 for v in verdicts if v[3] == KILLED)
     print(f"{killed} killed, {len(verdicts) - killed} not killed, of {len(verdicts)}")
-    sys.exit(0 if killed == len(verdicts) else 1)
+    if args.results is None:
+        sys.exit(0 if killed == len(verdicts) else 1)
+    sys.exit(judge_all(args, rows, verdicts))
+
+
+def judge_all(args, rows, verdicts):
+    """Judge every row against the results file; returns the exit code."""
+    sys.path.insert(0, str(HERE))
+    import prove
+
+    if not args.results.exists():
+        print(f"{args.results} is missing")
+        return 1
+    results, problems = load_results(args.results, load_table(args.table))
+    by_id = {row["id"]: row for row in rows}
+    proofs = {}
+    equivalence = None
+    for mutant_id, _, _, verdict, _ in verdicts:
+        result = results.get(mutant_id)
+        if result and result["verdict"] == EQUIVALENT and verdict == SURVIVED:
+            equivalence = equivalence or prove.load_equivalence()
+            proofs[mutant_id] = prove.prove_row(by_id[mutant_id], result, args.repo,
+                                                args.build / "proofs",
+                                                args.proof_threads or max(1, args.jobs),
+                                                equivalence)
+            print(f"{mutant_id}\tproof\t{'passed' if proofs[mutant_id][0] else 'failed'}\t"
+                  f"{proofs[mutant_id][1]}", flush=True)
+
+    counts = {}
+    failed = []
+    with (args.build / "judged.tsv").open("w") as handle:
+        handle.write("id\tpassed\tverdict\n")
+        for mutant_id, _, _, verdict, detail in verdicts:
+            passed, note = judge_row(verdict, detail, results.get(mutant_id), proofs.get(mutant_id))
+            kind = note.split(":")[0].split(" (")[0]
+            counts[kind if passed else "failed"] = counts.get(kind if passed else "failed", 0) + 1
+            if not passed:
+                failed.append(mutant_id)
+            handle.write(f"{mutant_id}\t{'yes' if passed else 'no'}\t{note}\n")
+            print(f"{mutant_id}\t{'ok' if passed else 'FAILED'}\t{note}")
+    for problem in problems:
+        print(f"results: {problem}")
+    summary = ", ".join(f"{counts.get(k, 0)} {k}" for k in (KILLED, EQUIVALENT, WAIVED, "failed"))
+    print(f"mutants: {summary}, of {len(verdicts)}"
+          + (f"; failed: {' '.join(failed)}" if failed else ""))
+    return 1 if failed or problems else 0
 
 
 if __name__ == "__main__":
