@@ -111,7 +111,7 @@ test-model:
 # on a mutated copy in MUTANT_BUILD, and passes when it is killed, proved equivalent by the
 # proof that dv/mutants/results.tsv records, or waived there.
 MUTANT_JOBS ?= 4
-MUTANT_BUILD ?= build/mutants
+MUTANT_BUILD ?= $(CURDIR)/build/mutants
 
 .PHONY: mutants
 mutants:

@@ -47,10 +47,12 @@ collective detection unit yet: a CD job runs as an ordinary search.
 make lint    # Verilator -Wall and slang on every unit and on both builds of the top
 make test    # model checks, then the cocotb suites on the simulator
 make elab    # synthesis lint: no latch, combinational loop, undriven or multiply driven net
+make mutants # the drawn RTL faults against their tests, and the equivalence proofs
+make synth   # synthesis of the base build with a timing report (not run in CI)
 ```
 
 The test command is `make test`. `.ci/run` installs the Python packages in a virtual
-environment and runs all three. The tools behind each step, with versions, are listed
+environment and runs lint, test, elab and mutants. The tools behind each step, with versions, are listed
 in `tools/README.rst`.
 
 | path | contents |
@@ -73,6 +75,7 @@ in `tools/README.rst`.
 | last slot of an aborted job after the abort | 0 cycles | at most 1,024 cycles | `make test` (`dv/unit/sched`, `test_abort`) |
 | abort write to aborted record, beside a running context | 1,346 cycles, other context bit-identical | other grids bit-identical | `make test` (`abort_beside_running_context`) |
 | synthesis of the base build, ASAP7 slow corner | 438,063 cells, 305 macros, 243,197 um2, worst slack +3 ps by the layout estimate | 600 MHz | `make synth` |
+| mutants, 30 drawn one-line faults | 25 killed by their tests, 5 proved equivalent, none waived | all killed or proved, at most two waived | `make mutants` |
 | search rate, all contexts backlogged | not measured yet | at least 1,000 cell-ms per ms | none yet |
 | collective detection rate | not built | at least 3 evaluations per cycle | none yet |
 
