@@ -486,7 +486,8 @@ so every accepted job's record can be written. The next descriptor is fetched an
 validated while the current job runs.
 
 Commit point. A job reaches its commit point when detection hands its result over.
-From then on it completes normally even if aborted.
+From then on it completes normally even if aborted. An abort that reaches the
+scheduler in the cycle of the hand-over comes first, and the job ends aborted.
 
 Results. After the commit point the engine writes the result block (``NSAT`` times 4
 peaks of two words) to ``RESADDR``, waits for every write response, then writes the

@@ -614,6 +614,8 @@ module brq_sched #(
         .kill_next_ctx(kill_next_ctx),
         .kill_valid   (kill_valid),
         .kill_ctx     (kill_ctx),
+        .ctx_abort    (ctx_abort),
+        .kill_mask    (kill_mask),
         .wr_req_valid (wr_req_valid),
         .wr_req_ready (wr_req_ready),
         .wr_req_addr  (wr_req_addr),

@@ -29,6 +29,10 @@ module brq_sched_write (
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
 
+    // ABORT
+    input wire [  `BRQ_NCTX-1:0] ctx_abort,
+    input wire [2*`BRQ_NCTX-1:0] kill_mask,
+
     // WRITE CLIENT
     output wire                   wr_req_valid,
     input  wire                   wr_req_ready,
@@ -107,8 +111,11 @@ module brq_sched_write (
 
     // SUMMARY ACCEPTANCE
     wire [JW-1:0] res_jid = {res_ctx, res_job};
+    // An abort wins over a summary offered in its own cycle or while its kill waits, so the
+    // commit point always follows the abort. The kill then drops the result in detection.
     wire kill_here = (kill_next & (kill_next_ctx == res_ctx)) | (kill_valid & (kill_ctx == res_ctx));
-    wire take_summary = (state_reg == W_IDLE) & ~pick_any & res_valid & ~kill_here;
+    wire abort_here = ctx_abort[res_ctx] | kill_mask[res_jid];
+    wire take_summary = (state_reg == W_IDLE) & ~pick_any & res_valid & ~kill_here & ~abort_here;
 
     // BURST LENGTH
     wire [9:0] to_page = 10'd512 - {1'b0, addr_lo_reg[11:3]};
