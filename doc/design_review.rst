@@ -139,9 +139,14 @@ A row marked partly names the part of the failing case that still has no test.
      - Fill writes lagged the multiply's reads by the pipeline offset, so a fill
        followed by a block met on the single-port spectrum cache.
      - minor
-     - Fill writes and multiply reads use the same pipeline phase.
-     - ``test_mixed_slots`` (fft unit, a fill and then a block on its entry) and the
-       cache port checks of ``brq_fft_sva.sv``
+     - Fill writes and multiply reads use the same pipeline phase, and a block on a new
+       entry is ready once its fill has been granted, so it can take the slot right
+       after the fill.
+     - ``test_mixed_slots`` (fft unit, a fill and then a block on its entry),
+       ``fill_then_block_on_its_entry`` (top, a job's first block in the slot after
+       its fill), the cache port checks of ``brq_fft_sva.sv`` and the spectrum port
+       checks of ``brq_code_sva.sv`` (a block reads only bins that its entry's fill
+       has written, or a valid entry) in every top test
    * - R14
      - A 20 ms block holds the fold for five slot times but is charged one slot.
      - minor

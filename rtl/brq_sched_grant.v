@@ -67,6 +67,7 @@ module brq_sched_grant (
     localparam CW = `BRQ_CTX_W;
     localparam JW = CW + 1;
     localparam EW = `BRQ_ENTRY_W;
+    localparam NENTRY = `BRQ_NENTRY;
     localparam AW = 23;  // slide accumulator, modulo 2^23
 
     localparam [3:0] G_IDLE = 4'd0;
@@ -111,15 +112,29 @@ module brq_sched_grant (
     reg     [   NCTX-1:0] fill_avail;
     reg     [   NCTX-1:0] blk_avail;
     reg     [   NCTX-1:0] stale_own;
+    reg     [ NENTRY-1:0] granting;
+    reg     [ NENTRY-1:0] fillable;
+    reg     [ NENTRY-1:0] held;
+    reg     [ NENTRY-1:0] readable;
     integer               c;
     always @(*) begin
+        // The cache marks a fill granted one cycle after fill_grant_valid. In that cycle the
+        // entry is taken as granted here, both for its blocks and against a second fill grant.
+        granting                   = {NENTRY{1'b0}};
+        granting[fill_grant_entry] = fill_grant_valid;
+        fillable                   = entry_fillable & ~granting;
+
+        // A running job's entries are pending, granted or valid, so a held entry that is not
+        // fillable has had its fill granted. Blocks on it queue behind that fill and read each
+        // bin at least one slot after the fill wrote it, because reads and writes share a phase.
         for (c = 0; c < NCTX; c = c + 1) begin
+            held = job_entry_mask[(2*c+gnt_job[c])*NENTRY+:NENTRY];
+            readable = entry_valid | (held & ~fillable);
             stale_own[c] = gnt_active[c] & (cur_own_reg[c] != gnt_job[c]);
             need_load[c] = gnt_active[c] & ~stale_own[c] & ~cur_valid_reg[c];
-            fill_avail[c] = gnt_active[c] & ~stale_own[c]
-                & |(job_entry_mask[(2*c+gnt_job[c])*`BRQ_NENTRY+:`BRQ_NENTRY] & entry_fillable);
-            blk_avail[c]  = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
-                & entry_valid[cur_entry_reg[c*EW+:EW]];
+            fill_avail[c] = gnt_active[c] & ~stale_own[c] & |(held & fillable);
+            blk_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
+                & readable[cur_entry_reg[c*EW+:EW]];
         end
     end
 
@@ -197,7 +212,7 @@ module brq_sched_grant (
     wire w_clast = (w_blk == w_nc - 8'd1);
     wire w_jlast = w_clast & ({1'b0, w_ord} == w_ncell - 6'd1);
     wire [`BRQ_NSAT*EW-1:0] w_entries = job_entries[w_jid*`BRQ_NSAT*EW+:`BRQ_NSAT*EW];
-    wire [ `BRQ_NENTRY-1:0] w_fillable = job_entry_mask[w_jid*`BRQ_NENTRY+:`BRQ_NENTRY] & entry_fillable;
+    wire [`BRQ_NENTRY-1:0] w_fillable = job_entry_mask[w_jid*`BRQ_NENTRY+:`BRQ_NENTRY] & fillable;
 
     reg [EW-1:0] fill_pick;
     reg [3:0] sat_pick;

@@ -103,6 +103,10 @@ module brq_code_sva (
         return state == PEND || state == GRANT || state == VALID;
     endfunction
 
+    function automatic logic [9:0] written_of(input logic [319:0] counts, input logic [4:0] entry);
+        return counts[10*entry+:10];
+    endfunction
+
     function automatic logic [95:0] spread(input logic [31:0] flags);
         logic [95:0] wide;
         for (int e = 0; e < NENTRY; e++) begin
@@ -216,6 +220,25 @@ module brq_code_sva (
         end
     end
 
+    // FILL PROGRESS
+    // A fill writes its bins in address order, so a count per entry is enough. The count
+    // holds while the entry stays granted and clears in every other state.
+    logic [319:0] written;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            written <= '0;
+        end else begin
+            for (int e = 0; e < NENTRY; e++) begin
+                if (spec_en && spec_we && spec_addr[13:9] == 5'(e)) begin
+                    written[10*e+:10] <= {1'b0, spec_addr[8:0]} + 10'd1;
+                end else if (state_of(entry_state, 5'(e)) != GRANT) begin
+                    written[10*e+:10] <= 10'd0;
+                end
+            end
+        end
+    end
+
     // LOAD CLIENT
     a_load_go_idle: assert property (code_load_go |-> !code_busy);
     a_load_req_hold: assert property (rd_req_valid && !rd_req_ready |=>
@@ -275,11 +298,18 @@ module brq_code_sva (
 
     // SPECTRUM PORT
     // A slot either fills or multiplies, so reads and writes never mix within one entry pass.
+    // A block may follow its entry's fill in the next slot, so it reads a granted entry whose
+    // valid bit rises only after the block's first read. Each bin it reads must be written.
     a_spec_write_granted: assert property (spec_en && spec_we |->
         state_of(entry_state, spec_addr[13:9]) inside {GRANT, DEAD});
-    a_spec_read_valid: assert property (spec_en && !spec_we |->
-        state_of(entry_state, spec_addr[13:9]) == VALID && referenced[spec_addr[13:9]]
-        && !stale[spec_addr[13:9]]);
+    a_spec_write_order: assert property (spec_en && spec_we
+        && state_of(entry_state, spec_addr[13:9]) == GRANT |->
+        {1'b0, spec_addr[8:0]} == written_of(written, spec_addr[13:9]));
+    a_spec_read_filled: assert property (spec_en && !spec_we |->
+        (state_of(entry_state, spec_addr[13:9]) == VALID
+         || (state_of(entry_state, spec_addr[13:9]) == GRANT
+             && {1'b0, spec_addr[8:0]} < written_of(written, spec_addr[13:9])))
+        && referenced[spec_addr[13:9]] && !stale[spec_addr[13:9]]);
     a_spec_no_mix: assert property (spec_en && $past(spec_en) && spec_addr[8:0] != 9'd0 |->
         spec_we == $past(spec_we) && spec_addr[13:9] == $past(spec_addr[13:9]));
 

@@ -51,6 +51,7 @@ class SpectrumCacheModel:
         self.state = [self.FREE] * NENTRY
         self.tag = [None] * NENTRY
         self.refs = [set() for _ in range(NENTRY)]
+        self.launched = [False] * NENTRY  # fill slot of the current tag launched
         self.usable = entries
         self.order = list(range(NENTRY))
 
@@ -72,6 +73,7 @@ class SpectrumCacheModel:
             if e in taken:
                 self.tag[e] = tag
                 self.state[e] = self.PEND
+                self.launched[e] = False
             self.refs[e].add(holder)
         return chosen
 
@@ -84,6 +86,12 @@ class SpectrumCacheModel:
                     self.order.append(e)
                     if self.state[e] == self.PEND:
                         self.state[e] = self.FREE
+
+    def readable(self, e, holder):
+        """A block may read an entry it holds once the entry is valid or its fill has gone
+        into the chain in an earlier slot, because fills write in the phase of block reads."""
+        ready = self.state[e] == self.VALID or (self.state[e] == self.GRANT and self.launched[e])
+        return ready and holder in self.refs[e]
 
     def valid_mask(self):
         return sum(1 << e for e in range(NENTRY) if self.state[e] == self.VALID)
@@ -435,6 +443,10 @@ class SchedEnv:
                 holder = (fields["ctx"], fields["job"])
                 if fields["gen"] != self.gen[holder]:
                     self.errors.append(f"launched block {tag:#x} carries an old generation")
+                e = fields["entry"]
+                if not self.cache.readable(e, holder):
+                    self.errors.append(f"launched block {tag:#x} on entry {e} in state "
+                                       f"{self.cache.state[e]}, not held or not yet filled")
                 self.timers.append((self.cycle + self.done_latency, "done", tag))
                 if fields["jlast"]:
                     self.timers.append((self.cycle + self.mul_latency, "release", holder))
@@ -447,6 +459,7 @@ class SchedEnv:
                                            f"space {space} and {out} last blocks in flight")
                     self.last_out += 1
             elif fields["kind"] == KIND_FILL:
+                self.cache.launched[fields["entry"]] = True
                 self.timers.append((self.cycle + self.fill_latency, "fill", fields["entry"]))
 
         # Timers: fill completion, release by the multiply, block completion

@@ -33,10 +33,6 @@ async def run_weights(dut, weights, seed, first):
     env.done_latency = 200
     env.mul_latency = 150
     env.fold_latency = 20
-
-    # The one fill completes only after every context holds a reserved job, so all of them
-    # become backlogged in the same cycle with zero deficits.
-    env.fill_latency = 6000
     for c in range(8):
         ctx = env.ctx[c]
         ctx.enable, ctx.weight = 1, weights[c]
@@ -44,20 +40,30 @@ async def run_weights(dut, weights, seed, first):
         ctx.win_start, ctx.win_len = 0, 128
         ctx.dring_base, ctx.dring_log2 = 0x100000 + 0x10000 * c, 4
         ctx.rring_base, ctx.rring_log2 = 0x200000 + 0x1000 * c, 4
-    # Context 0 takes the fill alone, then the others join while it is in flight
+    # Context 0 takes the fill alone and then its first block, whose command fold holds back.
+    # Grants stop until every context has a reserved job and a loaded cell, so all of them are
+    # backlogged at the next decision with zero deficits. Alone, context 0 kept a deficit of
+    # zero.
     for c in range(1, 8):
         env.ctx[c].enable = 0
+    env.hold_fold = True
     await env.start(clock=first)
     for c in range(8):
         env.post(c, [d.words() for d in context_jobs(c, 8)])
     await env.run_until(lambda: env.fill_grants, 3000, "fill grant")
+    await env.run_until(lambda: env.sig("fold_cmd_valid"), 3 * env.slot_cycles, "first block")
     for c in range(1, 8):
         env.ctx[c].enable = 1
     await env.run_until(lambda: len(env.reservations) >= 8, 6000, "reservations")
-    await env.run_until(lambda: len(env.fold_cmds) >= GRANTS, GRANTS * 200, "grants")
+    await env.run_until(lambda: int(dut.u_grant.cur_valid_reg.value) == 0xFF, 1000, "cursors")
+    assert not env.fold_cmds and env.sig("fold_cmd_valid"), "first block not held at fold"
+    env.hold_fold = False
+    await env.run_until(lambda: len(env.fold_cmds) > GRANTS, GRANTS * 200, "grants")
     env.check_clean()
     assert len(env.fill_grants) == 1
-    return [tag_decode(cmd["tag"])["ctx"] for _, cmd in env.fold_cmds[:GRANTS]]
+    held = tag_decode(env.fold_cmds[0][1]["tag"])
+    assert (held["ctx"], held["jfirst"]) == (0, 1), f"first block command {held}"
+    return [tag_decode(cmd["tag"])["ctx"] for _, cmd in env.fold_cmds[1:GRANTS + 1]]
 
 
 @cocotb.test()
