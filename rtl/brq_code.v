@@ -203,26 +203,78 @@ module brq_code (
     );
 
     // SPECTRUM CACHE
-    // The macro output is registered once more to give the two-cycle read latency.
-    wire [`BRQ_SPEC_WORD_W-1:0] spec_ram_rdata;
-    reg  [`BRQ_SPEC_WORD_W-1:0] spec_rdata_reg;
+    // The port is registered ahead of the macros instead of behind them, which keeps the
+    // two-cycle read latency and the order of fill writes and multiply reads. Each group of
+    // 16 macros has its own copy of the port registers so that no register drives more
+    // than 16 macro pins. The copies are marked keep so that synthesis does not merge them.
+    localparam SPEC_GROUPS = 4;
+    localparam GROUP_W = $clog2(SPEC_GROUPS);
+    localparam GROUP_DEPTH = SPEC_DEPTH / SPEC_GROUPS;
+    localparam GROUP_AW = `BRQ_SPEC_AW - GROUP_W;
+    localparam WORD_W = `BRQ_SPEC_WORD_W;
 
-    brq_ram_sp #(
-        .DEPTH(SPEC_DEPTH),
-        .WIDTH(`BRQ_SPEC_WORD_W)
-    ) u_spec_ram (
-        .clk  (clk),
-        .en   (spec_en),
-        .we   (spec_we),
-        .addr (spec_addr),
-        .wdata(spec_wdata),
-        .rdata(spec_ram_rdata)
-    );
+    wire [           GROUP_W-1:0] spec_group = spec_addr[`BRQ_SPEC_AW-1:GROUP_AW];
+    wire [SPEC_GROUPS*WORD_W-1:0] group_rdata;
+    reg                           read_reg;  // registered port holds a read
+    reg  [           GROUP_W-1:0] read_group_reg;
+    reg  [           GROUP_W-1:0] rdata_group_reg;
 
+    genvar group;
+    generate
+        for (group = 0; group < SPEC_GROUPS; group = group + 1) begin : g_spec_group
+            localparam [GROUP_W-1:0] GROUP_ID = group;
+
+            reg                en_reg;
+            reg                we_reg;
+            reg [GROUP_AW-1:0] addr_reg;
+            reg [  WORD_W-1:0] wdata_reg;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    en_reg <= 1'b0;
+                end else begin
+                    en_reg <= spec_en && spec_group == GROUP_ID;
+                end
+            end
+
+            (* keep *)
+            always @(posedge clk) begin
+                we_reg    <= spec_we;
+                addr_reg  <= spec_addr[GROUP_AW-1:0];
+                wdata_reg <= spec_wdata;
+            end
+
+            brq_ram_sp #(
+                .DEPTH(GROUP_DEPTH),
+                .WIDTH(WORD_W)
+            ) u_spec_ram (
+                .clk  (clk),
+                .en   (en_reg),
+                .we   (we_reg),
+                .addr (addr_reg),
+                .wdata(wdata_reg),
+                .rdata(group_rdata[group*WORD_W+:WORD_W])
+            );
+        end
+    endgenerate
+
+    // READ GROUP SELECT
     always @(posedge clk) begin
-        spec_rdata_reg <= spec_ram_rdata;
+        if (!rst_n) begin
+            read_reg        <= 1'b0;
+            read_group_reg  <= {GROUP_W{1'b0}};
+            rdata_group_reg <= {GROUP_W{1'b0}};
+        end else begin
+            read_reg <= spec_en && !spec_we;
+            if (spec_en && !spec_we) begin
+                read_group_reg <= spec_group;
+            end
+            if (read_reg) begin
+                rdata_group_reg <= read_group_reg;
+            end
+        end
     end
 
-    assign spec_rdata = spec_rdata_reg;
+    assign spec_rdata = group_rdata[rdata_group_reg*WORD_W+:WORD_W];
 
 endmodule

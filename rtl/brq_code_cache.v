@@ -62,6 +62,7 @@ module brq_code_cache (
     localparam [2:0] RES_ALLOC = 3'd3;
     localparam [2:0] RES_WRITE = 3'd4;
     localparam [2:0] RES_DONE = 3'd5;
+    localparam [2:0] RES_FLUSH = 3'd6;  // last victim write lands
 
     reg     [      3*NENTRY-1:0] state_reg;
     reg     [      3*NENTRY-1:0] state_next;
@@ -84,6 +85,7 @@ module brq_code_cache (
     reg     [        NENTRY-1:0] look1_high_reg;
     reg     [          NSAT-1:0] hit_reg;
     reg     [          NSAT-1:0] hit_next;
+    reg                          sat_hit_reg;  // hit_reg[sat_reg], held beside them
     reg     [       NSAT*EW-1:0] entries_reg;
     reg     [       NSAT*EW-1:0] entries_next;
     reg     [        NENTRY-1:0] claimed_reg;
@@ -99,10 +101,23 @@ module brq_code_cache (
     wire    [      HOLDER_W-1:0] res_holder = {res_req_ctx, res_req_job};
     wire                         commit = (res_state_reg == RES_DONE) & ~fail_reg;
 
-    // REFERENCES
-    reg     [        NENTRY-1:0] referenced;
-    reg     [        NENTRY-1:0] referenced_next;
+    // The holder is decoded when the sequence starts, which keeps the request ports out of
+    // the commit. The request holds until it is ready, so the decode is still current then.
+    reg     [       NHOLDER-1:0] holder_reg;
     integer                      h;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            holder_reg <= {NHOLDER{1'b0}};
+        end else if (res_state_reg == RES_IDLE && res_req_valid) begin
+            for (h = 0; h < NHOLDER; h = h + 1) begin
+                holder_reg[h] <= res_holder == h[HOLDER_W-1:0];
+            end
+        end
+    end
+
+    // REFERENCES
+    reg [NENTRY-1:0] referenced;
+    reg [NENTRY-1:0] referenced_next;
     always @(*) begin
         mask_next       = mask_reg;
         referenced      = {NENTRY{1'b0}};
@@ -112,7 +127,7 @@ module brq_code_cache (
                 || (rel_mul_valid && rel_mul_holder == h[HOLDER_W-1:0])) begin
                 mask_next[h*NENTRY+:NENTRY] = {NENTRY{1'b0}};
             end
-            if (commit && res_holder == h[HOLDER_W-1:0]) begin
+            if (commit && holder_reg[h]) begin
                 mask_next[h*NENTRY+:NENTRY] = claimed_reg;
             end
             referenced      = referenced | mask_reg[h*NENTRY+:NENTRY];
@@ -158,19 +173,37 @@ module brq_code_cache (
     end
 
     // VICTIM WRITE
+    // A victim is looked up in one cycle and written in the next, so that the state and tag
+    // writes start from a decoded entry. Victims are unreferenced and claimed, so no other
+    // event acts on them in between.
     wire [    EW-1:0] sat_entry = entries_reg[EW*sat_reg+:EW];
     wire [    CW-1:0] sat_code = res_req_codes[CW*sat_reg+:CW];
     wire [    RW-1:0] sat_rate = res_req_rates[RW*sat_reg+:RW];
-    wire              victim_write = (res_state_reg == RES_WRITE) & ~hit_reg[sat_reg];
+    reg               victim_write_reg;
+    reg  [NENTRY-1:0] victim_onehot_reg;
+    reg  [    CW-1:0] victim_code_reg;
+    reg  [    RW-1:0] victim_rate_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            victim_write_reg <= 1'b0;
+        end else begin
+            victim_write_reg <= (res_state_reg == RES_WRITE) & ~sat_hit_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        for (e = 0; e < NENTRY; e = e + 1) begin
+            victim_onehot_reg[e] <= sat_entry == e[EW-1:0];
+        end
+        victim_code_reg <= sat_code;
+        victim_rate_reg <= sat_rate;
+    end
 
     // ENTRY STATE UPDATE
-    reg  [NENTRY-1:0] make_oldest;
-    reg  [NENTRY-1:0] make_youngest;
-    reg  [       2:0] entry_state;
+    reg [2:0] entry_state;
     always @(*) begin
-        state_next    = state_reg;
-        make_oldest   = {NENTRY{1'b0}};
-        make_youngest = {NENTRY{1'b0}};
+        state_next = state_reg;
         for (e = 0; e < NENTRY; e = e + 1) begin
             entry_state = state_reg[3*e+:3];
 
@@ -207,39 +240,44 @@ module brq_code_cache (
                 entry_state = ENTRY_PEND;
             end
 
-            if (victim_write && sat_entry == e[EW-1:0]) begin
+            if (victim_write_reg && victim_onehot_reg[e]) begin
                 entry_state = ENTRY_PEND;
             end
 
             state_next[3*e+:3] = entry_state;
-            make_oldest[e]     = (entry_state == ENTRY_FREE) && !is_free[e];
-            make_youngest[e]   = released[e] && (entry_state != ENTRY_FREE);
         end
     end
 
     // TAGS
     always @(posedge clk) begin
-        if (victim_write) begin
-            tag_code_reg[CW*sat_entry+:CW] <= sat_code;
-            tag_rate_reg[RW*sat_entry+:RW] <= sat_rate;
+        for (e = 0; e < NENTRY; e = e + 1) begin
+            if (victim_write_reg && victim_onehot_reg[e]) begin
+                tag_code_reg[CW*e+:CW] <= victim_code_reg;
+                tag_rate_reg[RW*e+:RW] <= victim_rate_reg;
+            end
         end
     end
 
     // AGE ORDER
-    // Age moves are applied one cycle late to keep the release decode out of
-    // the age update. A pick in that cycle may take a slightly younger entry.
-    reg [NENTRY-1:0] make_oldest_reg;
-    reg [NENTRY-1:0] make_youngest_reg;
+    // Age moves are applied one cycle late to keep the release decode out of the age update.
+    // A move is found by comparing the state and references with those of the cycle before,
+    // not by registering the update's decisions, so the release ports reach no age input.
+    // A pick in that cycle may take a slightly younger entry.
+    reg [NENTRY-1:0] busy_before_reg;  // not free in the cycle before
+    reg [NENTRY-1:0] referenced_before_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            make_oldest_reg   <= {NENTRY{1'b0}};
-            make_youngest_reg <= {NENTRY{1'b0}};
+            busy_before_reg       <= {NENTRY{1'b0}};
+            referenced_before_reg <= {NENTRY{1'b0}};
         end else begin
-            make_oldest_reg   <= make_oldest;
-            make_youngest_reg <= make_youngest;
+            busy_before_reg       <= ~is_free;
+            referenced_before_reg <= referenced;
         end
     end
+
+    wire [NENTRY-1:0] make_oldest = is_free & busy_before_reg;
+    wire [NENTRY-1:0] make_youngest = referenced_before_reg & ~referenced & ~is_free;
 
     wire              oldest_valid;
     wire [NENTRY-1:0] oldest_onehot;
@@ -248,8 +286,8 @@ module brq_code_cache (
     brq_code_lru u_lru (
         .clk          (clk),
         .rst_n        (rst_n),
-        .make_oldest  (make_oldest_reg),
-        .make_youngest(make_youngest_reg),
+        .make_oldest  (make_oldest),
+        .make_youngest(make_youngest),
         .candidates   (eligible & ~claimed_reg),
         .oldest_valid (oldest_valid),
         .oldest_onehot(oldest_onehot),
@@ -328,7 +366,7 @@ module brq_code_cache (
             // One miss per cycle takes the oldest free or unreferenced entry
             RES_ALLOC: begin
                 sat_next = sat_reg + {{(SW - 1) {1'b0}}, 1'b1};
-                if (!hit_reg[sat_reg]) begin
+                if (!sat_hit_reg) begin
                     if (oldest_valid) begin
                         entries_next[EW*sat_reg+:EW] = oldest_entry;
                         claimed_next                 = claimed_reg | oldest_onehot;
@@ -336,7 +374,7 @@ module brq_code_cache (
                         fail_next = 1'b1;
                     end
                 end
-                if (!hit_reg[sat_reg] && !oldest_valid) begin
+                if (!sat_hit_reg && !oldest_valid) begin
                     res_state_next = RES_DONE;
                 end else if (sat_reg == last_sat) begin
                     sat_next       = {SW{1'b0}};
@@ -347,8 +385,12 @@ module brq_code_cache (
             RES_WRITE: begin
                 sat_next = sat_reg + {{(SW - 1) {1'b0}}, 1'b1};
                 if (sat_reg == last_sat) begin
-                    res_state_next = RES_DONE;
+                    res_state_next = RES_FLUSH;
                 end
+            end
+
+            RES_FLUSH: begin
+                res_state_next = RES_DONE;
             end
 
             RES_DONE: begin
@@ -372,6 +414,7 @@ module brq_code_cache (
             look1_valid_reg <= 1'b0;
             look1_sat_reg   <= {SW{1'b0}};
             hit_reg         <= {NSAT{1'b0}};
+            sat_hit_reg     <= 1'b0;
             entries_reg     <= {NSAT * EW{1'b0}};
             claimed_reg     <= {NENTRY{1'b0}};
             fail_reg        <= 1'b0;
@@ -387,6 +430,7 @@ module brq_code_cache (
             look1_valid_reg <= look0_valid_reg;
             look1_sat_reg   <= look0_sat_reg;
             hit_reg         <= hit_next;
+            sat_hit_reg     <= hit_next[sat_next];
             entries_reg     <= entries_next;
             claimed_reg     <= claimed_next;
             fail_reg        <= fail_next;

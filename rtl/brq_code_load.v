@@ -289,6 +289,25 @@ module brq_code_load (
         chip_data_reg <= chip_data_next;
     end
 
+    // TABLE WRITES
+    // The sign table words are written a cycle after their beat, so that the read channel
+    // drives only registers and not the enables of the whole table. The load goes on for
+    // many cycles after the last table word.
+    reg [            2:0] table_we_reg;  // base, low signs, high signs
+    reg [`BRQ_AXI_DW-1:0] table_data_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            table_we_reg <= 3'b000;
+        end else begin
+            table_we_reg <= {3{beat_good}} & {word_reg == 5'd2, word_reg == 5'd1, word_reg == 5'd0};
+        end
+    end
+
+    always @(posedge clk) begin
+        table_data_reg <= rd_data;
+    end
+
     // OUTPUTS
     assign code_busy        = (state_reg != LOAD_IDLE);
     assign code_status      = status_reg;
@@ -305,11 +324,11 @@ module brq_code_load (
     assign inval_valid      = inval_reg;
     assign inval_code       = code_reg;
 
-    assign table_base_we    = beat_good & (word_reg == 5'd0);
-    assign table_sign_lo_we = beat_good & (word_reg == 5'd1);
-    assign table_sign_hi_we = beat_good & (word_reg == 5'd2);
+    assign table_base_we    = table_we_reg[0];
+    assign table_sign_lo_we = table_we_reg[1];
+    assign table_sign_hi_we = table_we_reg[2];
     assign table_code       = code_reg;
-    assign table_data       = rd_data;
+    assign table_data       = table_data_reg;
 
     assign chip_wr_valid    = chip_valid_reg;
     assign chip_wr_code     = code_reg;

@@ -133,13 +133,31 @@ module brq_code_nco (
     wire [DW*LANES-1:0] bank_rdata;
     reg  [   LANES-1:0] lane_wait_reg;
     reg  [ 2*LANES-1:0] lane_bank_reg;
-    wire                start_read = start1_reg | start2_reg | start3_reg;
 
     genvar lane;
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
             localparam [1:0] OWN_BANK = lane;
-            wire [1:0] data_bank = start_read ? OWN_BANK : lane_bank_reg[2*lane+:2];
+
+            // Each lane takes its start read select and its chip start from registers of its
+            // own, a cycle ahead of start1_reg to start3_reg, so that no register drives the
+            // word registers of more than one lane. The block is marked keep so that
+            // synthesis does not merge the copies.
+            reg start_read_reg;  // start read data arrives in this cycle
+            reg start_chip_reg;  // start2_reg
+
+            (* keep *)
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    start_read_reg <= 1'b0;
+                    start_chip_reg <= 1'b0;
+                end else begin
+                    start_read_reg <= fill_launch | start1_reg | start2_reg;
+                    start_chip_reg <= start1_reg;
+                end
+            end
+
+            wire [1:0] data_bank = start_read_reg ? OWN_BANK : lane_bank_reg[2*lane+:2];
 
             assign lane_data_valid[lane]  = lane_wait_reg[lane];
             assign lane_data[DW*lane+:DW] = bank_rdata[DW*data_bank+:DW];
@@ -153,7 +171,7 @@ module brq_code_nco (
                 .init_low        (init_low[16*lane+:16]),
                 .init_high_valid (start1_reg),
                 .init_high       (init_high[16*lane+:16]),
-                .init_chip_valid (start2_reg),
+                .init_chip_valid (start_chip_reg),
                 .init_chip       (init_chip[10*lane+:10]),
                 .start_valid     (start3_reg),
                 .rate_low        (rate_reg[15:0]),
@@ -206,7 +224,7 @@ module brq_code_nco (
         bank_addr = {BANK_AW * LANES{1'b0}};
         for (b = 0; b < LANES; b = b + 1) begin
             bank_taken = 1'b0;
-            if (fill_launch || start1_reg || start2_reg) begin
+            if (start1_reg || start2_reg) begin
                 bank_taken = 1'b1;
                 bank_addr[BANK_AW*b+:BANK_AW] = {start_code, start_row};
             end
@@ -222,6 +240,14 @@ module brq_code_nco (
                 load_grant[b] = 1'b1;
                 bank_we[b] = 1'b1;
                 bank_addr[BANK_AW*b+:BANK_AW] = {chip_wr_code, load_slot[1:0]};
+            end
+            // The launch arrives late in the cycle, so its start read overrides the rest last
+            if (fill_launch) begin
+                bank_taken                    = 1'b1;
+                grant_matrix[LANES*b+:LANES]  = {LANES{1'b0}};
+                load_grant[b]                 = 1'b0;
+                bank_we[b]                    = 1'b0;
+                bank_addr[BANK_AW*b+:BANK_AW] = {start_code, start_row};
             end
             bank_en[b] = bank_taken;
         end

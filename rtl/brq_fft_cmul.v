@@ -3,11 +3,13 @@ module brq_fft_cmul #(
     parameter CONJ = 0  // 1 multiplies by conj(w)
 ) (
     input  wire        clk,
-    input  wire [31:0] z,          // {Q, I}
-    input  wire [ 8:0] w_re_high,  // signed, w_re[15:8], or 128 for the unit factor
+    input  wire [31:0] z,            // {Q, I}
+    input  wire [ 8:0] w_re_high,    // signed, w_re[15:8], or 128 for the unit factor
     input  wire [ 7:0] w_re_low,
     input  wire [ 8:0] w_im_high,
     input  wire [ 7:0] w_im_low,
+    input  wire [50:0] w_re_copies,  // w_re again, for z_re high, z_im low and z_im high
+    input  wire [50:0] w_im_copies,  // w_im again, for z_im high, z_re low and z_re high
     output wire [31:0] y
 );
 
@@ -17,10 +19,14 @@ module brq_fft_cmul #(
 
     // STAGE 1: SLICED PRODUCTS
     // The 17-bit factor {high, low} is cut into a signed top nibble of 5 bits and three
-    // unsigned nibbles, so a stage holds a 16x5 product at most. The unit factor arrives as
-    // high 128, low 0, which gives z exactly.
-    wire signed [15:0] z_re = z[15:0];
-    wire signed [15:0] z_im = z[31:16];
+    // unsigned nibbles, and z into an unsigned low byte and a signed high byte, so a stage
+    // holds an 8x5 product at most and no carry runs past 13 bits. The unit factor arrives
+    // as high 128, low 0, which gives z exactly. Each byte of each product takes the factor
+    // from registers of its own, so that no factor bit drives more than one 8x5 product.
+    wire signed [ 8:0] z_re_low = {1'b0, z[7:0]};
+    wire signed [ 7:0] z_re_high = z[15:8];
+    wire signed [ 8:0] z_im_low = {1'b0, z[23:16]};
+    wire signed [ 7:0] z_im_high = z[31:24];
     wire        [16:0] w_re = {w_re_high, w_re_low};
     wire        [16:0] w_im = {w_im_high, w_im_low};
 
@@ -37,59 +43,91 @@ module brq_fft_cmul #(
         end
     endfunction
 
-    reg signed [20:0] rr_reg[0:3];  // z_re w_re, by slice
-    reg signed [20:0] ii_reg[0:3];  // z_im w_im
-    reg signed [20:0] ri_reg[0:3];  // z_re w_im
-    reg signed [20:0] ir_reg[0:3];  // z_im w_re
+    // product p of slice s and byte b of z is entry 2 s + b, worth p 2^(4 s + 8 b)
+    reg signed [12:0] rr_reg[0:7];  // z_re w_re
+    reg signed [12:0] ii_reg[0:7];  // z_im w_im
+    reg signed [12:0] ri_reg[0:7];  // z_re w_im
+    reg signed [12:0] ir_reg[0:7];  // z_im w_re
     integer           index;
 
     always @(posedge clk) begin
         for (index = 0; index < 4; index = index + 1) begin
-            rr_reg[index] <= z_re * slice(w_re, index);
-            ii_reg[index] <= z_im * slice(w_im, index);
-            ri_reg[index] <= z_re * slice(w_im, index);
-            ir_reg[index] <= z_im * slice(w_re, index);
+            rr_reg[2*index]   <= z_re_low * slice(w_re, index);
+            rr_reg[2*index+1] <= z_re_high * slice(w_re_copies[0+:17], index);
+            ii_reg[2*index]   <= z_im_low * slice(w_im, index);
+            ii_reg[2*index+1] <= z_im_high * slice(w_im_copies[0+:17], index);
+            ri_reg[2*index]   <= z_re_low * slice(w_im_copies[17+:17], index);
+            ri_reg[2*index+1] <= z_re_high * slice(w_im_copies[34+:17], index);
+            ir_reg[2*index]   <= z_im_low * slice(w_re_copies[17+:17], index);
+            ir_reg[2*index+1] <= z_im_high * slice(w_re_copies[34+:17], index);
         end
     end
 
     // TERMS
-    // A subtracted term enters inverted, and its +1 joins the rounding constant.
-    function [SUM_W-1:0] term;
-        input [20:0] product;
-        input integer shift;
-        input integer negate;
-        reg [SUM_W-1:0] extended;
+    // A product p enters as p with its sign bit flipped, which is p + 2^12, and a subtracted
+    // one as ~p with its sign bit flipped, which is 2^12 - 1 - p. The constant takes back the
+    // 2^12 of every term and the +1 of every subtracted one, so no term needs sign bits.
+    localparam TERMS = 16;
+
+    function integer term_shift;
+        input integer entry;
         begin
-            extended = {{(SUM_W - 21) {product[20]}}, product} << shift;
-            term = (negate != 0) ? ~extended : extended;
+            term_shift = 4 * (entry >> 1) + 8 * (entry & 1);
+        end
+    endfunction
+
+    function [SUM_W-1:0] term;
+        input [12:0] value;
+        input integer entry;
+        input integer negate;
+        reg [12:0] flipped;
+        begin
+            flipped = ((negate != 0) ? ~value : value) ^ 13'h1000;
+            term    = {{(SUM_W - 13) {1'b0}}, flipped} << term_shift(entry);
+        end
+    endfunction
+
+    // what the eight terms of one product add beyond their value
+    function [SUM_W-1:0] term_offset;
+        input integer negate;
+        integer entry;
+        reg [SUM_W-1:0] excess;
+        begin
+            term_offset = {SUM_W{1'b0}};
+            for (entry = 0; entry < 8; entry = entry + 1) begin
+                excess      = (negate != 0) ? 33'h0fff : 33'h1000;
+                term_offset = term_offset + (excess << term_shift(entry));
+            end
         end
     endfunction
 
     localparam NEG_IM_RE = CONJ ? 0 : 1;  // sign of z_im w_im in the real part
     localparam NEG_RE_IM = CONJ ? 1 : 0;  // sign of z_re w_im in the imaginary part
-    localparam [SUM_W-1:0] RE_CONST = ROUND + 4 * NEG_IM_RE;
-    localparam [SUM_W-1:0] IM_CONST = ROUND + 4 * NEG_RE_IM;
+    localparam [SUM_W-1:0] RE_CONST = ROUND - term_offset(0) - term_offset(NEG_IM_RE);
+    localparam [SUM_W-1:0] IM_CONST = ROUND - term_offset(0) - term_offset(NEG_RE_IM);
 
-    reg [SUM_W-1:0] re_term[0:7];
-    reg [SUM_W-1:0] im_term[0:7];
+    reg [TERMS*SUM_W-1:0] re_terms;
+    reg [TERMS*SUM_W-1:0] im_terms;
 
     always @(*) begin
-        for (index = 0; index < 4; index = index + 1) begin
-            re_term[index]   = term(rr_reg[index], 4 * index, 0);
-            re_term[index+4] = term(ii_reg[index], 4 * index, NEG_IM_RE);
-            im_term[index]   = term(ir_reg[index], 4 * index, 0);
-            im_term[index+4] = term(ri_reg[index], 4 * index, NEG_RE_IM);
+        for (index = 0; index < 8; index = index + 1) begin
+            re_terms[SUM_W*index+:SUM_W]     = term(rr_reg[index], index, 0);
+            re_terms[SUM_W*(index+8)+:SUM_W] = term(ii_reg[index], index, NEG_IM_RE);
+            im_terms[SUM_W*index+:SUM_W]     = term(ir_reg[index], index, 0);
+            im_terms[SUM_W*(index+8)+:SUM_W] = term(ri_reg[index], index, NEG_RE_IM);
         end
     end
 
     // STAGE 2: LOW HALF AND HIGH CARRY-SAVE
+    // The low halves of the terms and the constant stay below 11 * 2^16, so four carry bits
+    // hold their sum.
     function [19:0] low_sum;
-        input [8*SUM_W-1:0] terms;
+        input [TERMS*SUM_W-1:0] terms;
         input [15:0] constant;
         integer count;
         begin
             low_sum = {4'd0, constant};
-            for (count = 0; count < 8; count = count + 1) begin
+            for (count = 0; count < TERMS; count = count + 1) begin
                 low_sum = low_sum + {4'd0, terms[SUM_W*count+:16]};
             end
         end
@@ -107,38 +145,32 @@ module brq_fft_cmul #(
         end
     endfunction
 
-    // eight high halves to two in four levels
+    // The high halves of the terms and of the constant are taken three at a time, oldest
+    // first, and each sum and carry join the end of the queue until two words are left.
+    localparam WORDS = 3 * TERMS - 1;  // the constant and one sum and carry per compressor
+
     function [2*HIGH_W-1:0] compress;
-        input [8*SUM_W-1:0] terms;
-        reg [HIGH_W-1:0] t[0:7];
-        reg [2*HIGH_W-1:0] l1a;
-        reg [2*HIGH_W-1:0] l1b;
-        reg [2*HIGH_W-1:0] l2a;
-        reg [2*HIGH_W-1:0] l2b;
-        reg [2*HIGH_W-1:0] l3;
-        integer count;
+        input [TERMS*SUM_W-1:0] terms;
+        input [HIGH_W-1:0] constant;
+        reg [HIGH_W-1:0] queue[0:WORDS-1];
+        reg [2*HIGH_W-1:0] pair;
+        integer head;
+        integer tail;
         begin
-            for (count = 0; count < 8; count = count + 1) begin
-                t[count] = terms[SUM_W*count+16+:HIGH_W];
+            for (tail = 0; tail < TERMS; tail = tail + 1) begin
+                queue[tail] = terms[SUM_W*tail+16+:HIGH_W];
             end
-            l1a      = csa(t[0], t[1], t[2]);
-            l1b      = csa(t[3], t[4], t[5]);
-            l2a      = csa(l1a[HIGH_W-1:0], l1a[2*HIGH_W-1:HIGH_W], l1b[HIGH_W-1:0]);
-            l2b      = csa(l1b[2*HIGH_W-1:HIGH_W], t[6], t[7]);
-            l3       = csa(l2a[HIGH_W-1:0], l2a[2*HIGH_W-1:HIGH_W], l2b[HIGH_W-1:0]);
-            compress = csa(l3[HIGH_W-1:0], l3[2*HIGH_W-1:HIGH_W], l2b[2*HIGH_W-1:HIGH_W]);
+            queue[TERMS] = constant;
+            head = 0;
+            for (tail = TERMS + 1; tail < WORDS; tail = tail + 2) begin
+                pair          = csa(queue[head], queue[head+1], queue[head+2]);
+                queue[tail]   = pair[HIGH_W-1:0];
+                queue[tail+1] = pair[2*HIGH_W-1:HIGH_W];
+                head          = head + 3;
+            end
+            compress = {queue[WORDS-1], queue[WORDS-2]};
         end
     endfunction
-
-    reg [8*SUM_W-1:0] re_terms;
-    reg [8*SUM_W-1:0] im_terms;
-
-    always @(*) begin
-        for (index = 0; index < 8; index = index + 1) begin
-            re_terms[SUM_W*index+:SUM_W] = re_term[index];
-            im_terms[SUM_W*index+:SUM_W] = im_term[index];
-        end
-    end
 
     wire [        19:0] re_low_sum = low_sum(re_terms, RE_CONST[15:0]);
     wire [        19:0] im_low_sum = low_sum(im_terms, IM_CONST[15:0]);
@@ -153,15 +185,15 @@ module brq_fft_cmul #(
     always @(posedge clk) begin
         re_carry_reg <= re_low_sum[19:16];
         re_bit15_reg <= re_low_sum[15];
-        re_save_reg  <= compress(re_terms);
+        re_save_reg  <= compress(re_terms, RE_CONST[SUM_W-1:16]);
         im_carry_reg <= im_low_sum[19:16];
         im_bit15_reg <= im_low_sum[15];
-        im_save_reg  <= compress(im_terms);
+        im_save_reg  <= compress(im_terms, IM_CONST[SUM_W-1:16]);
     end
 
     // STAGE 3: HIGH HALF
-    // The constants have no bits above 15, so the high half is the carry-save pair plus
-    // the low carry. Bits 32 to 30 of the sum stay equal on every in-range input.
+    // The high half is the carry-save pair plus the low carry. Bits 32 to 30 of the sum
+    // stay equal on every in-range input.
     wire [HIGH_W-1:0] re_high_sum = re_save_reg[HIGH_W-1:0] + re_save_reg[2*HIGH_W-1:HIGH_W] +
         {{(HIGH_W - 4) {1'b0}}, re_carry_reg};
     wire [HIGH_W-1:0] im_high_sum = im_save_reg[HIGH_W-1:0] + im_save_reg[2*HIGH_W-1:HIGH_W] +

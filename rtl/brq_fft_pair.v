@@ -256,6 +256,8 @@ module brq_fft_pair #(
         reg  [ 7:0] w_re_low_reg;
         reg  [ 8:0] w_im_high_reg;
         reg  [ 7:0] w_im_low_reg;
+        reg  [50:0] w_re_copies_reg;
+        reg  [50:0] w_im_copies_reg;
 
         brq_fft_twiddle #(
             .LOG2L(LOG2L),
@@ -267,23 +269,35 @@ module brq_fft_pair #(
         );
 
         // m = 0 bypasses the rounding multiply, which a factor of 2^15 reproduces exactly.
+        wire [16:0] w_re = unity ? 17'h08000 : {rom_re[15], rom_re};
+        wire [16:0] w_im = unity ? 17'h00000 : {rom_im[15], rom_im};
+
         always @(posedge clk) begin
-            w_re_high_reg <= unity ? 9'd128 : {rom_re[15], rom_re[15:8]};
-            w_re_low_reg  <= unity ? 8'd0 : rom_re[7:0];
-            w_im_high_reg <= unity ? 9'd0 : {rom_im[15], rom_im[15:8]};
-            w_im_low_reg  <= unity ? 8'd0 : rom_im[7:0];
+            {w_re_high_reg, w_re_low_reg} <= w_re;
+            {w_im_high_reg, w_im_low_reg} <= w_im;
+        end
+
+        // Each factor feeds four 8x5 products, and copies serve three of them, so that no
+        // register drives more than one product. The block is marked keep so that synthesis
+        // does not merge the copies again.
+        (* keep *)
+        always @(posedge clk) begin
+            w_re_copies_reg <= {3{w_re}};
+            w_im_copies_reg <= {3{w_im}};
         end
 
         brq_fft_cmul #(
             .CONJ(INVERSE)
         ) u_cmul (
-            .clk      (clk),
-            .z        (mul_in[32*lane+:32]),
-            .w_re_high(w_re_high_reg),
-            .w_re_low (w_re_low_reg),
-            .w_im_high(w_im_high_reg),
-            .w_im_low (w_im_low_reg),
-            .y        (mul_out[32*lane+:32])
+            .clk        (clk),
+            .z          (mul_in[32*lane+:32]),
+            .w_re_high  (w_re_high_reg),
+            .w_re_low   (w_re_low_reg),
+            .w_im_high  (w_im_high_reg),
+            .w_im_low   (w_im_low_reg),
+            .w_re_copies(w_re_copies_reg),
+            .w_im_copies(w_im_copies_reg),
+            .y          (mul_out[32*lane+:32])
         );
     end
 

@@ -151,8 +151,9 @@ module brq_fft_spec (
 
     // ALIGN Y WITH THE READ DATA
     // Slots other than block slots multiply by zero, so the inverse sees a zero block.
-    reg     [`BRQ_LANE_DATA_W-1:0] y_delay_reg  [1:Y_DELAY];
-    reg     [`BRQ_SPEC_WORD_W-1:0] spectrum_reg;
+    reg     [`BRQ_LANE_DATA_W-1:0] y_delay_reg                                      [1:Y_DELAY];
+    reg     [`BRQ_SPEC_WORD_W-1:0] spectrum_reg;  // for the products with y_re
+    reg     [`BRQ_SPEC_WORD_W-1:0] spectrum_copy_reg;  // for the products with y_im
     integer                        step;
 
     always @(posedge clk) begin
@@ -163,70 +164,184 @@ module brq_fft_spec (
         spectrum_reg <= read_pipe_reg[4] ? spec_rdata : {`BRQ_SPEC_WORD_W{1'b0}};
     end
 
+    // The copy halves the load of each bit of C. Its block is marked keep so that synthesis
+    // does not merge it with spectrum_reg.
+    (* keep *)
+    always @(posedge clk) begin
+        spectrum_copy_reg <= read_pipe_reg[4] ? spec_rdata : {`BRQ_SPEC_WORD_W{1'b0}};
+    end
+
     // PRODUCT Y conj(C) IN THREE STAGES
-    // C is cut into a signed high nibble and an unsigned low one, so a stage holds a 16x4
-    // product. PI = y_re c_re + y_im c_im and PQ = y_im c_re - y_re c_im. Fills clamp C to
+    // C is cut into a signed high nibble and an unsigned low one, and y into an unsigned low
+    // byte and a signed high one, so a stage holds an 8x5 product and no carry runs past 13
+    // bits. PI = y_re c_re + y_im c_im and PQ = y_im c_re - y_re c_im. Fills clamp C to
     // +-127, so |P| < 2 * 32767 * 127 < 2^23 and 24 bits hold every product.
+    localparam SUM_W = 24;
+    localparam HALF_W = 12;
+    localparam TERMS = 8;
+    localparam WORDS = 3 * (TERMS + 1) - 4;  // the constant and one sum and carry per compressor
+
+    // product p of nibble n and byte b is entry 2 n + b, worth p 2^(4 n + 8 b)
+    function integer term_shift;
+        input integer entry;
+        begin
+            term_shift = 4 * (entry >> 1) + 8 * (entry & 1);
+        end
+    endfunction
+
+    function signed [8:0] y_byte;
+        input [15:0] value;
+        input integer entry;
+        begin
+            y_byte = ((entry & 1) != 0) ? {value[15], value[15:8]} : {1'b0, value[7:0]};
+        end
+    endfunction
+
+    function signed [4:0] c_nibble;
+        input [7:0] value;
+        input integer entry;
+        begin
+            c_nibble = (entry >= 2) ? {value[7], value[7:4]} : {1'b0, value[3:0]};
+        end
+    endfunction
+
+    // A product p enters as p with its sign bit flipped, which is p + 2^12, and a subtracted
+    // one as ~p with its sign bit flipped, which is 2^12 - 1 - p. The constant takes back the
+    // 2^12 of every term and the +1 of every subtracted one.
+    function [SUM_W-1:0] term;
+        input [12:0] value;
+        input integer entry;
+        input integer negate;
+        reg [12:0] flipped;
+        begin
+            flipped = ((negate != 0) ? ~value : value) ^ 13'h1000;
+            term    = {{(SUM_W - 13) {1'b0}}, flipped} << term_shift(entry);
+        end
+    endfunction
+
+    // what the four terms of one product add beyond their value
+    function [SUM_W-1:0] term_offset;
+        input integer negate;
+        integer entry;
+        reg [SUM_W-1:0] excess;
+        begin
+            term_offset = {SUM_W{1'b0}};
+            for (entry = 0; entry < 4; entry = entry + 1) begin
+                excess      = (negate != 0) ? 24'h0fff : 24'h1000;
+                term_offset = term_offset + (excess << term_shift(entry));
+            end
+        end
+    endfunction
+
+    localparam [SUM_W-1:0] PI_CONST = {SUM_W{1'b0}} - term_offset(0) - term_offset(0);
+    localparam [SUM_W-1:0] PQ_CONST = {SUM_W{1'b0}} - term_offset(0) - term_offset(1);
+
+    // The low halves of the terms and the constant stay below 7 * 2^12, so three carry bits
+    // hold their sum.
+    function [14:0] low_sum;
+        input [TERMS*SUM_W-1:0] terms;
+        input [HALF_W-1:0] constant;
+        integer count;
+        begin
+            low_sum = {3'd0, constant};
+            for (count = 0; count < TERMS; count = count + 1) begin
+                low_sum = low_sum + {3'd0, terms[SUM_W*count+:HALF_W]};
+            end
+        end
+    endfunction
+
+    // 3:2 compressor on the high halves
+    function [2*HALF_W-1:0] csa;
+        input [HALF_W-1:0] a;
+        input [HALF_W-1:0] b;
+        input [HALF_W-1:0] c;
+        reg [HALF_W-1:0] carry;
+        begin
+            carry = ((a & b) | (a & c) | (b & c)) << 1;
+            csa   = {carry, a ^ b ^ c};
+        end
+    endfunction
+
+    // The high halves are taken three at a time, oldest first, and each sum and carry join
+    // the end of the queue until two words are left.
+    function [2*HALF_W-1:0] compress;
+        input [TERMS*SUM_W-1:0] terms;
+        input [HALF_W-1:0] constant;
+        reg [HALF_W-1:0] queue[0:WORDS-1];
+        reg [2*HALF_W-1:0] pair;
+        integer head;
+        integer tail;
+        begin
+            for (tail = 0; tail < TERMS; tail = tail + 1) begin
+                queue[tail] = terms[SUM_W*tail+HALF_W+:HALF_W];
+            end
+            queue[TERMS] = constant;
+            head = 0;
+            for (tail = TERMS + 1; tail < WORDS; tail = tail + 2) begin
+                pair          = csa(queue[head], queue[head+1], queue[head+2]);
+                queue[tail]   = pair[HALF_W-1:0];
+                queue[tail+1] = pair[2*HALF_W-1:HALF_W];
+                head          = head + 3;
+            end
+            compress = {queue[WORDS-1], queue[WORDS-2]};
+        end
+    endfunction
+
     generate
         for (g = 0; g < LANES; g = g + 1) begin : g_lane
-            wire signed [15:0] y_re = y_delay_reg[Y_DELAY][32*g+:16];
-            wire signed [15:0] y_im = y_delay_reg[Y_DELAY][32*g+16+:16];
-            wire signed [ 4:0] c_re_high = {spectrum_reg[16*g+7], spectrum_reg[16*g+4+:4]};
-            wire signed [ 4:0] c_re_low = {1'b0, spectrum_reg[16*g+:4]};
-            wire signed [ 4:0] c_im_high = {spectrum_reg[16*g+15], spectrum_reg[16*g+12+:4]};
-            wire signed [ 4:0] c_im_low = {1'b0, spectrum_reg[16*g+8+:4]};
+            wire       [15:0] y_re = y_delay_reg[Y_DELAY][32*g+:16];
+            wire       [15:0] y_im = y_delay_reg[Y_DELAY][32*g+16+:16];
+            wire       [ 7:0] c_re = spectrum_reg[16*g+:8];
+            wire       [ 7:0] c_im = spectrum_reg[16*g+8+:8];
+            wire       [ 7:0] c_re_copy = spectrum_copy_reg[16*g+:8];
+            wire       [ 7:0] c_im_copy = spectrum_copy_reg[16*g+8+:8];
 
             // sliced products
-            reg signed  [19:0] re_re_high_reg;
-            reg signed  [19:0] re_re_low_reg;
-            reg signed  [19:0] im_im_high_reg;
-            reg signed  [19:0] im_im_low_reg;
-            reg signed  [19:0] im_re_high_reg;
-            reg signed  [19:0] im_re_low_reg;
-            reg signed  [19:0] re_im_high_reg;
-            reg signed  [19:0] re_im_low_reg;
+            reg signed [12:0] re_re_reg                                [0:3];  // y_re c_re
+            reg signed [12:0] im_im_reg                                [0:3];  // y_im c_im
+            reg signed [12:0] im_re_reg                                [0:3];  // y_im c_re
+            reg signed [12:0] re_im_reg                                [0:3];  // y_re c_im
+            integer           entry;
 
             always @(posedge clk) begin
-                re_re_high_reg <= y_re * c_re_high;
-                re_re_low_reg  <= y_re * c_re_low;
-                im_im_high_reg <= y_im * c_im_high;
-                im_im_low_reg  <= y_im * c_im_low;
-                im_re_high_reg <= y_im * c_re_high;
-                im_re_low_reg  <= y_im * c_re_low;
-                re_im_high_reg <= y_re * c_im_high;
-                re_im_low_reg  <= y_re * c_im_low;
+                for (entry = 0; entry < 4; entry = entry + 1) begin
+                    re_re_reg[entry] <= y_byte(y_re, entry) * c_nibble(c_re, entry);
+                    im_im_reg[entry] <= y_byte(y_im, entry) * c_nibble(c_im_copy, entry);
+                    im_re_reg[entry] <= y_byte(y_im, entry) * c_nibble(c_re_copy, entry);
+                    re_im_reg[entry] <= y_byte(y_re, entry) * c_nibble(c_im, entry);
+                end
             end
 
-            // terms on 24 bits; the subtracted ones enter inverted with +1 each
-            wire [23:0] pi_t0 = {re_re_high_reg, 4'd0};
-            wire [23:0] pi_t1 = {{4{re_re_low_reg[19]}}, re_re_low_reg};
-            wire [23:0] pi_t2 = {im_im_high_reg, 4'd0};
-            wire [23:0] pi_t3 = {{4{im_im_low_reg[19]}}, im_im_low_reg};
-            wire [23:0] pq_t0 = {im_re_high_reg, 4'd0};
-            wire [23:0] pq_t1 = {{4{im_re_low_reg[19]}}, im_re_low_reg};
-            wire [23:0] pq_t2 = ~{re_im_high_reg, 4'd0};
-            wire [23:0] pq_t3 = ~{{4{re_im_low_reg[19]}}, re_im_low_reg};
+            reg [TERMS*SUM_W-1:0] pi_terms;
+            reg [TERMS*SUM_W-1:0] pq_terms;
 
-            // low halves
-            wire [13:0] pi_low = {2'd0, pi_t0[11:0]} + {2'd0, pi_t1[11:0]} + {2'd0, pi_t2[11:0]} +
-                {2'd0, pi_t3[11:0]};
-            wire [13:0] pq_low = {2'd0, pq_t0[11:0]} + {2'd0, pq_t1[11:0]} + {2'd0, pq_t2[11:0]} +
-                {2'd0, pq_t3[11:0]} + 14'd2;
+            always @(*) begin
+                for (entry = 0; entry < 4; entry = entry + 1) begin
+                    pi_terms[SUM_W*entry+:SUM_W]     = term(re_re_reg[entry], entry, 0);
+                    pi_terms[SUM_W*(entry+4)+:SUM_W] = term(im_im_reg[entry], entry, 0);
+                    pq_terms[SUM_W*entry+:SUM_W]     = term(im_re_reg[entry], entry, 0);
+                    pq_terms[SUM_W*(entry+4)+:SUM_W] = term(re_im_reg[entry], entry, 1);
+                end
+            end
 
-            reg [11:0] pi_low_reg;
-            reg [1:0] pi_carry_reg;
-            reg [47:0] pi_high_reg;  // four high halves
-            reg [11:0] pq_low_reg;
-            reg [1:0] pq_carry_reg;
-            reg [47:0] pq_high_reg;
+            // low halves and high carry-save
+            wire [        14:0] pi_low = low_sum(pi_terms, PI_CONST[HALF_W-1:0]);
+            wire [        14:0] pq_low = low_sum(pq_terms, PQ_CONST[HALF_W-1:0]);
+
+            reg  [  HALF_W-1:0] pi_low_reg;
+            reg  [         2:0] pi_carry_reg;
+            reg  [2*HALF_W-1:0] pi_save_reg;
+            reg  [  HALF_W-1:0] pq_low_reg;
+            reg  [         2:0] pq_carry_reg;
+            reg  [2*HALF_W-1:0] pq_save_reg;
 
             always @(posedge clk) begin
-                pi_low_reg   <= pi_low[11:0];
-                pi_carry_reg <= pi_low[13:12];
-                pi_high_reg  <= {pi_t3[23:12], pi_t2[23:12], pi_t1[23:12], pi_t0[23:12]};
-                pq_low_reg   <= pq_low[11:0];
-                pq_carry_reg <= pq_low[13:12];
-                pq_high_reg  <= {pq_t3[23:12], pq_t2[23:12], pq_t1[23:12], pq_t0[23:12]};
+                pi_low_reg   <= pi_low[HALF_W-1:0];
+                pi_carry_reg <= pi_low[14:12];
+                pi_save_reg  <= compress(pi_terms, PI_CONST[SUM_W-1:HALF_W]);
+                pq_low_reg   <= pq_low[HALF_W-1:0];
+                pq_carry_reg <= pq_low[14:12];
+                pq_save_reg  <= compress(pq_terms, PQ_CONST[SUM_W-1:HALF_W]);
             end
 
             // high halves
@@ -235,13 +350,11 @@ module brq_fft_spec (
 
             always @(posedge clk) begin
                 pi_reg <= {
-                    pi_high_reg[11:0] + pi_high_reg[23:12] + pi_high_reg[35:24] +
-                           pi_high_reg[47:36] + {10'd0, pi_carry_reg},
+                    pi_save_reg[HALF_W-1:0] + pi_save_reg[2*HALF_W-1:HALF_W] + {9'd0, pi_carry_reg},
                     pi_low_reg
                 };
                 pq_reg <= {
-                    pq_high_reg[11:0] + pq_high_reg[23:12] + pq_high_reg[35:24] +
-                           pq_high_reg[47:36] + {10'd0, pq_carry_reg},
+                    pq_save_reg[HALF_W-1:0] + pq_save_reg[2*HALF_W-1:HALF_W] + {9'd0, pq_carry_reg},
                     pq_low_reg
                 };
             end

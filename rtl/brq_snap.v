@@ -162,7 +162,18 @@ module brq_snap (
     reg mode_reg;
     reg stopping_reg;  // stop waiting for the next beat
     reg [15:0] left_reg;  // milliseconds left in count mode
-    reg [WORD_W-BEAT_W-1:0] word_reg;
+    reg [WORD_W-1:0] word_reg;
+
+    // The compares on the counts are kept as flags beside them, which keeps the beat
+    // decisions short ahead of their wide fan-out.
+    reg ms_full_reg;  // beat_count_reg == MS_BEATS
+    reg count_last_reg;  // beat_count_reg == MS_LAST_BEAT
+    reg left_last_reg;  // left_reg[15:1] == 0
+
+    // The state that a beat of this cycle sees is found a cycle ahead from the commands in
+    // the input delay. Every use of armed and running is qualified by a beat.
+    reg beat_armed_reg;
+    reg beat_running_reg;
 
     // STAMPS
     reg [RING_MS-1:0] stamp_valid_reg;
@@ -179,18 +190,17 @@ module brq_snap (
     wire stop_pending = (stopping_reg || cmd_stop) && !cmd_start;
     wire stop_now = stop_pending && beat_valid;
     wire [1:0] state_cmd = cmd_start ? CAP_ARMED : (stop_now ? CAP_IDLE : state_reg);
-    wire armed = state_cmd == CAP_ARMED;
-    wire running = state_cmd == CAP_RUN;
+    wire armed = beat_armed_reg;
+    wire running = beat_running_reg;
     wire overflowed = state_cmd == CAP_OVERFLOW;
 
     // BEAT DECISIONS
-    wire ms_full = beat_count_reg == MS_BEATS;
+    wire ms_full = ms_full_reg;
     wire early = beat_valid && running && beat_user && !ms_full;
     wire unmarked_start = beat_valid && running && ms_full && !beat_user;
-    wire last_beat = beat_valid && running && !ms_full && !beat_user
-        && beat_count_reg == MS_LAST_BEAT;
+    wire last_beat = beat_valid && running && !ms_full && !beat_user && count_last_reg;
     wire ms_end = early || last_beat;
-    wire count_done = ms_end && mode_reg && left_reg[15:1] == 15'd0;
+    wire count_done = ms_end && mode_reg && left_last_reg;
 
     // The look-ahead holds the start epoch by the time the start arrives. Two starts within
     // three cycles leave it refilling, and a first mark then waits until it is fresh.
@@ -209,7 +219,10 @@ module brq_snap (
     wire [BEAT_IDX_W-1:0] beat_index = begin_ms ? {BEAT_IDX_W{1'b0}}
                                                 : beat_count_reg[BEAT_IDX_W-1:0];
     wire [LANE_W-1:0] beat_lane = beat_index[LANE_W-1:0];
-    wire word_we = write_beat && beat_lane == WORD_LAST_LANE;
+    // The last beat of a word never starts a millisecond, so the write decision leaves the
+    // start decision out and stays short ahead of the ring read sequencer.
+    wire word_we = beat_valid && running && !ms_full && !beat_user
+        && beat_count_reg[LANE_W-1:0] == WORD_LAST_LANE;
 
     // STATE
     reg [1:0] state_next;
@@ -241,6 +254,19 @@ module brq_snap (
         end
     end
 
+    wire stopping_next = stop_pending && !beat_valid && state_reg != CAP_IDLE;
+    wire hold_next = !stopping_next && !pipe_stop_reg[DELAY-2];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            beat_armed_reg   <= 1'b0;
+            beat_running_reg <= 1'b0;
+        end else begin
+            beat_armed_reg   <= pipe_start_reg[DELAY-2] || (hold_next && state_next == CAP_ARMED);
+            beat_running_reg <= !pipe_start_reg[DELAY-2] && hold_next && state_next == CAP_RUN;
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg      <= CAP_IDLE;
@@ -251,10 +277,13 @@ module brq_snap (
             mode_reg       <= 1'b0;
             left_reg       <= 16'd0;
             stopping_reg   <= 1'b0;
+            ms_full_reg    <= 1'b0;
+            count_last_reg <= 1'b0;
+            left_last_reg  <= 1'b1;
         end else begin
             state_reg      <= state_next;
             look_epoch_reg <= look_next;
-            stopping_reg   <= stop_pending && !beat_valid && state_reg != CAP_IDLE;
+            stopping_reg   <= stopping_next;
 
             if (cmd_start) begin
                 cur_epoch_reg  <= pend_epoch_reg;
@@ -262,25 +291,33 @@ module brq_snap (
                 marked_reg     <= 1'b0;
                 mode_reg       <= pend_mode_reg;
                 left_reg       <= pend_count_reg;
+                ms_full_reg    <= 1'b0;
+                count_last_reg <= 1'b0;
+                left_last_reg  <= pend_count_reg[15:1] == 15'd0;
             end
 
             if (begin_ms) begin
                 cur_epoch_reg  <= start_epoch;
                 beat_count_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
                 marked_reg     <= beat_user;
+                ms_full_reg    <= 1'b0;
+                count_last_reg <= 1'b0;
             end else if (write_beat) begin
                 beat_count_reg <= beat_count_reg + 1'b1;
+                ms_full_reg    <= count_last_reg;
+                count_last_reg <= beat_count_reg == MS_LAST_BEAT - 1'b1;
             end
 
             if (ms_end && !count_done) begin
-                left_reg <= left_reg - 1'b1;
+                left_reg      <= left_reg - 1'b1;
+                left_last_reg <= left_reg == 16'd1 || left_reg == 16'd2;
             end
         end
     end
 
     // WORD ASSEMBLY
     always @(posedge clk) begin
-        if (write_beat && !word_we) begin
+        if (write_beat) begin
             word_reg[beat_lane*BEAT_W+:BEAT_W] <= beat_data;
         end
     end
@@ -317,13 +354,35 @@ module brq_snap (
     end
 
     // PIN LOOK-AHEAD
+    // The pin reads four stamps from the start slot while a start waits in the input delay,
+    // and else from the slot of the next epoch. Each read slot is a register of its own,
+    // because it selects among all the stamps.
+    wire [DELAY-2:0] start_queue_next = {pipe_start_reg[DELAY-3:0], cap_start};
+    wire [RING_W-1:0] start_slot_next = cap_start ? cap_epoch[RING_W-1:0]
+                                                  : pend_epoch_reg[RING_W-1:0];
+    wire [RING_W-1:0] read_slot_next = |start_queue_next ? start_slot_next : look_next[RING_W-1:0];
+    reg [4*RING_W-1:0] pin_slot_reg;
+
+    genvar read_index;
+    generate
+        for (read_index = 0; read_index < 4; read_index = read_index + 1) begin : g_pin_slot
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    pin_slot_reg[read_index*RING_W+:RING_W] <= read_index[RING_W-1:0];
+                end else begin
+                    pin_slot_reg[read_index*RING_W+:RING_W] <= read_slot_next
+                        + read_index[RING_W-1:0];
+                end
+            end
+        end
+    endgenerate
+
     brq_snap_pin u_pin (
         .clk          (clk),
         .rst_n        (rst_n),
-        .look_slot    (look_epoch_reg[RING_W-1:0]),
+        .read_slots   (pin_slot_reg),
         .shift        (begin_ms),
         .jump         (start_jump),
-        .start_slot   (pend_epoch_reg[RING_W-1:0]),
         .start_queue  (pipe_start_reg[DELAY-2:0]),
         .write_valid  (begin_ms || last_beat),
         .write_slot   (begin_ms ? start_slot : cur_slot),
@@ -471,18 +530,35 @@ module brq_snap (
     );
 
     // SNAPSHOT RING
-    // Capture writes win the single port; a word is written with its sixteenth beat.
-    wire [AW-1:0] ring_addr = word_we ? {cur_slot, beat_index[BEAT_IDX_W-1:LANE_W]} : rd_addr;
+    // Capture writes win the single port. The port is registered, so that only registers
+    // drive the macro pins, and a word is written in the cycle after its sixteenth beat.
+    // The next beat changes only lane 0 of word_reg, at the edge that writes the word.
+    reg          ring_en_reg;
+    reg          ring_we_reg;
+    reg [AW-1:0] ring_addr_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ring_en_reg <= 1'b0;
+        end else begin
+            ring_en_reg <= word_we || ram_rd;
+        end
+    end
+
+    always @(posedge clk) begin
+        ring_we_reg   <= word_we;
+        ring_addr_reg <= word_we ? {cur_slot, beat_index[BEAT_IDX_W-1:LANE_W]} : rd_addr;
+    end
 
     brq_ram_sp #(
         .DEPTH(1 << AW),
         .WIDTH(WORD_W)
     ) u_ring (
         .clk  (clk),
-        .en   (word_we || ram_rd),
-        .we   (word_we),
-        .addr (ring_addr),
-        .wdata({beat_data, word_reg}),
+        .en   (ring_en_reg),
+        .we   (ring_we_reg),
+        .addr (ring_addr_reg),
+        .wdata(word_reg),
         .rdata(ram_rdata)
     );
 

@@ -5,13 +5,10 @@ module brq_snap_pin (
     input wire clk,
     input wire rst_n,
 
-    // RING SLOT OF THE NEXT EPOCH
-    input wire [`BRQ_RING_MS_W-1:0] look_slot,
+    // STAMP READ SLOT AND STAGE TURNOVER
+    input wire [4*`BRQ_RING_MS_W-1:0] read_slots,  // entry k: first read slot plus k
     input wire shift,  // the next epoch steps by one at this edge
     input wire jump,  // the stages no longer match the next epoch after this edge
-
-    // PENDING START
-    input wire [`BRQ_RING_MS_W-1:0] start_slot,
     input wire [2:0] start_queue,  // bit k: the start reaches the capture in 3 - k cycles
 
     // STAMP WRITE OF THE CAPTURE
@@ -61,7 +58,6 @@ module brq_snap_pin (
     wire                         shift_stamp = shift && !read_start;
     wire                         shift_window = shift && !(|start_queue[2:1]);
     wire                         shift_pinned = shift && !start_queue[2];
-    wire [           RING_W-1:0] read_slot = read_start ? start_slot : look_slot;
 
     // STAMP READS
     // A stamp that the capture writes at this edge is taken from the write, here and in the
@@ -71,7 +67,7 @@ module brq_snap_pin (
     genvar ahead_index;
     generate
         for (ahead_index = 0; ahead_index <= AHEAD; ahead_index = ahead_index + 1) begin : g_read
-            wire [RING_W-1:0] slot = read_slot + ahead_index[RING_W-1:0];
+            wire [RING_W-1:0] slot = read_slots[ahead_index*RING_W+:RING_W];
             wire              rewrite = write_valid && write_slot == slot;
             assign stamp_read[ahead_index*STAMP_W+:STAMP_W] = {
                 rewrite ? write_written : stamp_written[slot], stamp_epoch[slot*EPOCH_W+:EPOCH_W]
@@ -81,7 +77,8 @@ module brq_snap_pin (
 
     wire [AHEAD*STAMP_W-1:0] stamp_next = shift_stamp ? stamp_read[STAMP_W+:AHEAD*STAMP_W]
                                                       : stamp_read[0+:AHEAD*STAMP_W];
-    wire [RING_W-1:0] stamp_slot_next = shift_stamp ? read_slot + ONE_SLOT : read_slot;
+    wire [RING_W-1:0] stamp_slot_next = shift_stamp ? read_slots[RING_W+:RING_W]
+                                                    : read_slots[0+:RING_W];
 
     // WINDOW COMPARES
     wire [AHEAD*NCTX-1:0] in_window;

@@ -52,15 +52,19 @@ module brq_snap_read #(
     reg [PTR_W-1:0] wr_ptr_reg;
     reg [PTR_W-1:0] rd_ptr_reg;
     reg [COUNT_W-1:0] count_reg;
+    reg issued_reg;  // ring read at the macro in this cycle
+    reg issued_last_reg;
     reg pending_reg;  // ring read whose word arrives in this cycle
     reg pending_last_reg;
 
     wire job_last = job_left_reg == {{(LEFT_W - 1) {1'b0}}, 1'b1};
-    wire [COUNT_W-1:0] used = count_reg + {{(COUNT_W - 1) {1'b0}}, pending_reg};
-    wire room = used < DEPTH_COUNT;
+    // The ring port is registered, so a word arrives two cycles after its read.
+    wire [COUNT_W:0] used = {1'b0, count_reg} + {{COUNT_W{1'b0}}, pending_reg}
+        + {{COUNT_W{1'b0}}, issued_reg};
+    wire room = used < {1'b0, DEPTH_COUNT};
 
-    // An error beat waits for the ring word ahead of it, so the two never meet on the FIFO.
-    wire send_err = job_valid_reg && job_err_reg && room && !pending_reg;
+    // An error beat waits for the ring words ahead of it, so the two never meet on the FIFO.
+    wire send_err = job_valid_reg && job_err_reg && room && !pending_reg && !issued_reg;
     wire send_read = job_valid_reg && !job_err_reg && room && !port_busy;
     wire push = pending_reg || send_err;
     wire pop = m_valid && m_ready;
@@ -75,6 +79,8 @@ module brq_snap_read #(
             job_err_reg      <= 1'b0;
             job_addr_reg     <= {AW{1'b0}};
             job_left_reg     <= {LEFT_W{1'b0}};
+            issued_reg       <= 1'b0;
+            issued_last_reg  <= 1'b0;
             pending_reg      <= 1'b0;
             pending_last_reg <= 1'b0;
         end else begin
@@ -89,8 +95,10 @@ module brq_snap_read #(
                 job_addr_reg <= job_addr_reg + 1'b1;
                 job_left_reg <= job_left_reg - 1'b1;
             end
-            pending_reg      <= send_read;
-            pending_last_reg <= send_read && job_last;
+            issued_reg       <= send_read;
+            issued_last_reg  <= send_read && job_last;
+            pending_reg      <= issued_reg;
+            pending_last_reg <= issued_last_reg;
         end
     end
 
