@@ -739,10 +739,13 @@ keeps its quota until its last accepted job ends, so that job always completes.
 Weighted deficit round robin. A context is backlogged while it has a slot that can be
 granted. Two waits are not backlogged: a job that waits for spectrum cache entries,
 and a job whose only slot left is its last block while detection has no free result
-buffer. Detection has two result buffers for the whole engine, and the last block of a
-job is launched only when a buffer will be free for it, because the final pass cannot
-be stalled. Jobs of a few blocks are therefore limited to about two jobs per chain
-latency (about four slots), whatever their weights. Each slot,
+buffer. The last block of a job is launched only when a result buffer will be free
+for it, because the final pass cannot be stalled. Detection has enough result buffers
+for the whole chain with 1 ms spans, even with a last block in every slot, so this
+wait binds only while result writes fall behind the chain. A context holds at most
+two jobs from descriptor fetch to record, and a one-block job lasts about five slots,
+so a context with one-block jobs fills about two slots in five, whatever its weight.
+Each slot,
 every backlogged context adds its quota to its deficit; the largest deficit wins
 (ties to the lowest index); the winner's deficit drops by the sum of the quotas of
 the backlogged contexts. A context that is not backlogged has deficit zero. With all

@@ -158,17 +158,24 @@ code
   entry is referenced by the job: an entry already tagged with that code and rate
   (valid or pending) is shared, and a missing one is taken from the unreferenced
   entries, least recently released first, tagged and made pending.
-* ``entry_valid`` and ``entry_fillable`` (pending and no fill granted) per entry.
-  ``fill_grant_valid`` with an entry marks the fill granted; it is sent when sched
-  grants the fill slot.
+* ``entry_valid`` and ``entry_fillable`` (pending, referenced and no fill granted)
+  per entry. ``fill_grant_valid`` with an entry marks the fill granted from the next
+  cycle on. Sched sends it when it grants the fill slot. A granted fill always
+  completes, because neither a release nor a code load stops it. An entry invalidated
+  while its fill runs is freed when the fill ends.
 * Fill: on a launch of kind fill, code streams the chips of ``launch_code`` at
   ``launch_rate`` on ``m_fill_chips`` (bit 1 is chip value -1), four per cycle in
   lane order, from ``BRQ_SRC_LAT`` cycles after launch for 512 cycles.
 * Spectrum port: ``spec_en``, ``spec_we``, ``spec_addr`` (entry times 512 plus cycle)
   and ``spec_wdata``; ``spec_rdata`` is valid ``BRQ_SPEC_RD_LAT`` (2) cycles after a
   read. Each 64-bit word is four bins of ``{Q[7:0], I[7:0]}``, lane ``l`` in bits
-  ``[16 l +: 16]``.
-* ``fill_done_valid`` (from fft) makes the entry valid. ``rel_mul_valid`` (from fft,
+  ``[16 l +: 16]``. A fill writes each word in the same cycle of its slot as a block
+  reads it, so a block in the slot after the fill reads every word 512 cycles after
+  it was written.
+* ``fill_done_valid`` (from fft) makes the entry valid. It follows the fill's last
+  write by one cycle, so the entry turns valid during the reads of a block that
+  takes the next slot. Until then that block reads a granted entry whose words are
+  already written. ``rel_mul_valid`` (from fft,
   when a block with ``JLAST`` has passed the multiply) and ``rel_sched_valid`` (from
   sched, for jobs that end any other way) release every entry the job references.
   A release of a job that holds no entry does nothing, so a second release is
@@ -243,17 +250,21 @@ det
   word 0 (``NSAT``, saturation flag, ``A``), then ``NSAT`` times four peaks of two words
   in result-block order, ``last`` on the final word, with context and job bit. The
   acceptance of the summary word is the job's commit point.
-* ``res_space`` is the number of free job result buffers (0 to 2). Det takes a
-  buffer at the first cycle of the final pass of a job's last cell and frees it when
-  the last result word is accepted. Sched does not launch the last block of a job
-  while ``res_space`` is less than or equal to the number of jobs whose last block
-  has been launched and has not yet been reported by ``blk_done``.
+* ``res_space`` is the number of free job result buffers (0 to 8, see Result
+  buffers below). Det takes a buffer at the first cycle of the final pass of a
+  job's last cell. It frees the buffer when the last result word is accepted, when
+  the job is killed before it reaches the result queue, or when a killed job leaves
+  the head of the queue. Sched does not launch the last block of a job while
+  ``res_space`` is less than or equal to the number of jobs whose last block has
+  been launched and has not yet been reported by ``blk_done``.
 * Previous-cell reads. Det issues at most four reads of cell ``d - 1`` between 14
   and 17 cycles after the last cycle of cell ``d``'s final pass. ncacc answers each in
   three cycles and writes none of a slot's rows to the banks earlier than 41 cycles
   after the slot's first sample, so the reads see cell ``d - 1`` as it was even when
   the next job starts on that cell in the following slot.
-* ``kill`` drops the job's state and any result not yet handed off.
+* ``kill`` drops the job's state and any result not yet handed off. A finished job
+  of the pair stays in the result queue, marked dead, until it reaches the head,
+  where it is dropped unless its summary has already been accepted.
 
 sched
 ~~~~~
@@ -266,10 +277,18 @@ sched
   sends a fold command; a grant of a fill slot sends ``fill_grant``. Grants wait in a
   launch queue in grant order; the head is launched at the next slot boundary when
   it is a fill, or a block with ``blk_ready``; otherwise an idle slot is launched.
+* A job with a fillable entry that wins a slot takes the fill. Any job that holds
+  the entry can take it. A block is ready when its entry is valid, or when its job
+  holds the entry and the entry is no longer fillable, which means that the fill has
+  been granted. The cache marks the grant one cycle after ``fill_grant_valid``, so
+  sched itself counts the entry as granted in that cycle. The fill's grant is ahead
+  of the block's in the launch queue, so the block is launched at the earliest in
+  the slot after the fill.
 * Kill: an abort pulses ``kill_valid`` with the context and the job bits of its
-  accepted jobs, removes their grants from the launch queue, and waits until
+  accepted jobs, removes their block grants from the launch queue, and waits until
   ``blk_done`` has been seen for every launched slot of those jobs before it writes
-  the aborted records and releases cells and entries.
+  the aborted records and releases cells and entries. Fill grants stay in the queue
+  and are launched, so the entry is filled for every other job that holds it.
 
 axim
 ~~~~
@@ -281,6 +300,57 @@ crosses 4 KB; the data return on the client's ``rd`` stream with ``last`` and an
 sends the beats on ``wr_data``, and one ``wr_done_valid`` pulse with ``err`` follows
 the write response. Read requests are served round robin among clients, one burst
 outstanding at a time; writes one burst at a time.
+
+Result buffers
+--------------
+
+Det keeps every finished job in a result queue until sched has accepted its last
+result word. A queue entry holds the summary fields and the number of the job's
+result area, and jobs leave the queue in the order in which they finished. The
+areas hold the ranked peaks, 64 entries of 91 bits each (16 satellites times four
+ranks), in one memory of 16 areas (1,024 x 91 bits behind ``brq_ram_sp``). A context
+uses one area for the job whose cells are being decided, and each queue entry keeps
+its job's area until it leaves, so the memory needs one area per context and one
+per queue entry. The queue has eight entries of 24 bits in flip-flops.
+
+The depth follows from the chain timing of a job's last block. We measured these
+times in the top testbench with one-block jobs of one satellite, counted from the
+launch pulse:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycles after launch
+   * - final pass of the last cell reaches det, buffer taken
+     - 1,625
+   * - ``blk_done`` of the last block
+     - 2,135
+   * - job enters the result queue
+     - 2,201
+   * - last result word accepted by sched
+     - 2,219
+
+The first three are fixed by the pipeline. The last one depends on the write client
+and host memory.
+
+At the slot decision for a last block, sched counts the last blocks still in flight.
+With a last block in every slot these are the blocks launched one to four slots
+earlier, because 2,135 cycles is less than five slots. The one launched four slots
+earlier has also taken its buffer, so it is counted twice for about 510 cycles.
+Older jobs hold a buffer only until their hand-off ends. The wait therefore never
+binds when the buffers outnumber these five counts plus the jobs launched five or
+more slots earlier that have not been handed off. With the measured hand-off no
+such job is left, and six buffers would be enough. We use eight. The wait then binds
+only when a hand-off ends more than 3,584 cycles after its launch decision (about
+1,450 cycles after ``blk_done``), which leaves room for the record writes of other
+contexts and for slow host memory. Eight buffers also make 16 areas, which fills the
+4-bit area number.
+
+Jobs with more blocks or more satellites launch fewer last blocks per slot, so
+one-block jobs of one satellite are the worst case for the buffers. Such jobs are
+limited by the two jobs that a context holds instead (Arbitration in the interface
+specification).
 
 Memories
 --------

@@ -34,13 +34,14 @@ module brq_det (
     output wire                   m_res_last,
     output wire [ `BRQ_CTX_W-1:0] m_res_ctx,
     output wire                   m_res_job,
-    output wire [            1:0] res_space
+    output wire [            3:0] res_space
 );
 
     localparam ACC_W = `BRQ_ACC_W;
     localparam PHASE_W = `BRQ_PHASE_W;
     localparam KEY_W = 1 + ACC_W + PHASE_W;
     localparam PAIRS = 2 * `BRQ_NCTX;
+    localparam RESULTS = 8;  // job result buffers
 
     integer index;
 
@@ -223,10 +224,12 @@ module brq_det (
     wire [            9:0] area_rd_addr;
     wire                   area_rd_grant;
     wire [           79:0] area_rd_data;
-    wire [            1:0] free_valid;
-    wire [            7:0] free_area;
+    wire                   free_valid;
+    wire [            3:0] free_area;
 
-    brq_det_back u_back (
+    brq_det_back #(
+        .RESULTS(RESULTS)
+    ) u_back (
         .clk(clk),
         .rst_n(rst_n),
         .ev_valid(kept_valid && !end_cut_reg && !hits(
@@ -268,7 +271,9 @@ module brq_det (
     );
 
     // HAND-OFF
-    brq_det_out u_out (
+    brq_det_out #(
+        .RESULTS(RESULTS)
+    ) u_out (
         .clk          (clk),
         .rst_n        (rst_n),
         .job_valid    (job_valid),

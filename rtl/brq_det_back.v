@@ -1,7 +1,9 @@
 // Per-cell decisions of detection: Doppler neighbours, candidates, refinement and ranking.
 `include "brq_defs.vh"
 
-module brq_det_back (
+module brq_det_back #(
+    parameter RESULTS = 8
+) (
     input wire clk,
     input wire rst_n,
 
@@ -50,8 +52,8 @@ module brq_det_back (
     input  wire [ 9:0] area_rd_addr,
     output wire        area_rd_grant,
     output wire [79:0] area_rd_data,
-    input  wire [ 1:0] free_valid,
-    input  wire [ 7:0] free_area
+    input  wire        free_valid,
+    input  wire [ 3:0] free_area
 );
 
     localparam ACC_W = `BRQ_ACC_W;
@@ -61,7 +63,7 @@ module brq_det_back (
     localparam KEY_W = 1 + ACC_W + PHASE_W;
     localparam ENTRY_W = 91;
     localparam SORT_W = 41;
-    localparam AREAS = 10;
+    localparam AREAS = NCTX + RESULTS;
     localparam PEND_W = 294;
     localparam PEAK_W = 66;
 
@@ -261,11 +263,8 @@ module brq_det_back (
                 area_valid_reg[ctx_reg] <= 1'b0;
             end
 
-            if (free_valid[0]) begin
-                free_reg[free_area[3:0]] <= 1'b1;
-            end
-            if (free_valid[1]) begin
-                free_reg[free_area[7:4]] <= 1'b1;
+            if (free_valid) begin
+                free_reg[free_area] <= 1'b1;
             end
 
             if (kill_valid) begin

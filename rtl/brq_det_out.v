@@ -1,7 +1,9 @@
 // Hand-off of finished job results to the scheduler.
 `include "brq_defs.vh"
 
-module brq_det_out (
+module brq_det_out #(
+    parameter RESULTS = 8
+) (
     input wire clk,
     input wire rst_n,
 
@@ -25,8 +27,8 @@ module brq_det_out (
     output wire [ 9:0] area_rd_addr,
     input  wire        area_rd_grant,
     input  wire [79:0] area_rd_data,
-    output wire [ 1:0] free_valid,     // head and tail may both be released in one cycle
-    output wire [ 7:0] free_area,
+    output wire        free_valid,
+    output wire [ 3:0] free_area,
 
     // JOB KILL
     input wire                   kill_valid,
@@ -41,10 +43,13 @@ module brq_det_out (
     output wire                   m_res_last,
     output wire [ `BRQ_CTX_W-1:0] m_res_ctx,
     output wire                   m_res_job,
-    output wire [            1:0] res_space
+    output wire [            3:0] res_space
 );
 
     localparam JOB_W = 4 + `BRQ_CTX_W + 2 + `BRQ_SAT_W + 1 + 1 + `BRQ_AEXP_W;
+    localparam PTR_W = $clog2(RESULTS);
+    localparam SPACE_W = $clog2(RESULTS + 1);
+    localparam PAIR_W = `BRQ_CTX_W + 1;
 
     localparam [2:0] O_IDLE = 3'd0;
     localparam [2:0] O_SUMMARY = 3'd1;
@@ -52,6 +57,8 @@ module brq_det_out (
     localparam [2:0] O_DATA = 3'd3;
     localparam [2:0] O_WORD0 = 3'd4;
     localparam [2:0] O_WORD1 = 3'd5;
+
+    integer index;
 
     function hits;
         input [`BRQ_CTX_W-1:0] ctx;
@@ -65,24 +72,26 @@ module brq_det_out (
 
     wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
-    // QUEUE OF TWO
-    // Fields: {area, ctx, job, gen, nsat, sat, aexp}.
-    reg [1:0] queue_valid_reg;
-    reg [JOB_W-1:0] queue_reg[0:1];
+    // RESULT QUEUE
+    // Fields: {area, ctx, job, gen, nsat, sat, aexp}. Jobs leave in the order they finished.
+    reg [JOB_W-1:0] queue_reg[0:RESULTS-1];
+    reg [RESULTS-1:0] live_reg;
+    reg [PTR_W-1:0] head_reg;
+    reg [PTR_W-1:0] tail_reg;
+    reg [SPACE_W-1:0] count_reg;
+    reg [JOB_W-1:0] head_entry_reg;  // copy of the head entry
     reg committed_reg;
 
     wire [JOB_W-1:0] incoming = {job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp};
-    wire [3:0] head_area = queue_reg[0][JOB_W-1-:4];
-    wire [`BRQ_CTX_W-1:0] head_ctx = queue_reg[0][JOB_W-5-:`BRQ_CTX_W];
-    wire head_job = queue_reg[0][JOB_W-5-`BRQ_CTX_W];
-    wire head_gen = queue_reg[0][JOB_W-6-`BRQ_CTX_W];
-    wire [`BRQ_SAT_W:0] head_nsat = queue_reg[0][`BRQ_AEXP_W+1+:`BRQ_SAT_W+1];
-    wire head_sat = queue_reg[0][`BRQ_AEXP_W];
-    wire [`BRQ_AEXP_W-1:0] head_aexp = queue_reg[0][`BRQ_AEXP_W-1:0];
-    wire [3:0] tail_area = queue_reg[1][JOB_W-1-:4];
-    wire [`BRQ_CTX_W-1:0] tail_ctx = queue_reg[1][JOB_W-5-:`BRQ_CTX_W];
-    wire tail_job = queue_reg[1][JOB_W-5-`BRQ_CTX_W];
-    wire tail_gen = queue_reg[1][JOB_W-6-`BRQ_CTX_W];
+    wire [JOB_W-1:0] head_entry = head_entry_reg;
+    wire [3:0] head_area = head_entry[JOB_W-1-:4];
+    wire [`BRQ_CTX_W-1:0] head_ctx = head_entry[JOB_W-5-:`BRQ_CTX_W];
+    wire head_job = head_entry[JOB_W-5-`BRQ_CTX_W];
+    wire head_gen = head_entry[JOB_W-6-`BRQ_CTX_W];
+    wire [`BRQ_SAT_W:0] head_nsat = head_entry[`BRQ_AEXP_W+1+:`BRQ_SAT_W+1];
+    wire head_sat = head_entry[`BRQ_AEXP_W];
+    wire [`BRQ_AEXP_W-1:0] head_aexp = head_entry[`BRQ_AEXP_W-1:0];
+    wire head_valid = count_reg != {SPACE_W{1'b0}};
 
     reg [2:0] state_reg;
     reg [5:0] entry_reg;
@@ -93,38 +102,65 @@ module brq_det_out (
     wire [5:0] entry_last = {sat_last, 2'b11};
     wire done = state_reg == O_WORD1 && accept && entry_reg == entry_last;
 
-    // A kill drops a queued job unless its summary has been taken, which is its commit point. A
-    // job that finished in the cycle of its kill joins the queue and is dropped there by its
-    // generation, before its summary can be offered.
-    wire head_stale = hits(head_ctx, head_job, kill) || head_gen != pair_gen[{head_ctx, head_job}];
-    wire tail_stale = hits(tail_ctx, tail_job, kill) || tail_gen != pair_gen[{tail_ctx, tail_job}];
-    wire drop_head = queue_valid_reg[0] && !committed_reg && head_stale && !accept;
-    wire drop_tail = queue_valid_reg[1] && tail_stale;
-    wire pop = done || drop_head;
+    // A kill marks every queued job of the pair dead, and a dead job is dropped once it reaches
+    // the head unless its summary has been taken, which is its commit point. A job that finished
+    // in the cycle of its kill joins the queue and is marked there by its generation, before its
+    // summary can be offered. The mark is kept, so a later kill of the same pair cannot revive it.
+    reg [RESULTS-1:0] stale;
 
-    // Survivors move up, then a finished job joins at the end.
-    wire rest0 = queue_valid_reg[0] && !pop;
-    wire rest1 = queue_valid_reg[1] && !drop_tail;
-    wire near_valid = rest0 || rest1;
-    wire [JOB_W-1:0] near = rest0 ? queue_reg[0] : queue_reg[1];
-    wire far_valid = rest0 && rest1;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            queue_valid_reg <= 2'b00;
-        end else begin
-            queue_valid_reg <= {far_valid || (near_valid && job_valid), near_valid || job_valid};
+    always @(*) begin
+        for (index = 0; index < RESULTS; index = index + 1) begin
+            stale[index] = hits(queue_reg[index][JOB_W-5-:`BRQ_CTX_W],
+                                queue_reg[index][JOB_W-5-`BRQ_CTX_W], kill) ||
+                queue_reg[index][JOB_W-6-`BRQ_CTX_W] != pair_gen[queue_reg[index][JOB_W-5-:PAIR_W]];
         end
     end
 
+    wire head_stale = hits(head_ctx, head_job, kill) || head_gen != pair_gen[{head_ctx, head_job}];
+    wire head_live = live_reg[head_reg] && !head_stale;
+    wire drop_head = head_valid && !committed_reg && !head_live && !accept;
+    wire pop = done || drop_head;
+
     always @(posedge clk) begin
-        queue_reg[0] <= near_valid ? near : incoming;
-        queue_reg[1] <= far_valid ? queue_reg[1] : incoming;
+        if (!rst_n) begin
+            live_reg  <= {RESULTS{1'b0}};
+            head_reg  <= {PTR_W{1'b0}};
+            tail_reg  <= {PTR_W{1'b0}};
+            count_reg <= {SPACE_W{1'b0}};
+        end else begin
+            live_reg <= live_reg & ~stale;
+            if (job_valid) begin
+                live_reg[tail_reg] <= 1'b1;
+                tail_reg           <= tail_reg + 1'b1;
+            end
+            if (pop) begin
+                head_reg <= head_reg + 1'b1;
+            end
+            count_reg <= count_reg + {{(SPACE_W - 1) {1'b0}}, job_valid} -
+                {{(SPACE_W - 1) {1'b0}}, pop};
+        end
+    end
+
+    // The head is kept in its own register to keep the queue's read mux off the result and kill
+    // paths. On a pop it takes the next entry, or the job finishing in that cycle when no other
+    // entry waits.
+    wire [PTR_W-1:0] head_after = head_reg + 1'b1;
+    wire last_one = count_reg == {{(SPACE_W - 1) {1'b0}}, 1'b1};
+
+    always @(posedge clk) begin
+        if (job_valid) begin
+            queue_reg[tail_reg] <= incoming;
+        end
+        if (pop) begin
+            head_entry_reg <= last_one ? incoming : queue_reg[head_after];
+        end else if (!head_valid) begin
+            head_entry_reg <= incoming;
+        end
     end
 
     // AREA RELEASE
-    assign free_valid = {drop_tail, pop};
-    assign free_area  = {tail_area, head_area};
+    assign free_valid = pop;
+    assign free_area  = head_area;
 
     // STREAMING
     always @(posedge clk) begin
@@ -139,7 +175,7 @@ module brq_det_out (
             case (state_reg)
                 O_IDLE: begin
                     entry_reg <= 6'd0;
-                    if (queue_valid_reg[0]) begin
+                    if (head_valid) begin
                         state_reg <= O_SUMMARY;
                     end
                 end
@@ -195,10 +231,9 @@ module brq_det_out (
     assign m_res_job = head_job;
 
     // SPACE
-    // Space counts the two buffers less the queued jobs and the jobs whose last final pass has
-    // begun but which have not reached the queue.
-    localparam PAIR_W = `BRQ_CTX_W + 1;
-
+    // Space counts the buffers less the queued jobs, dead ones included until they are dropped,
+    // and the jobs whose last final pass has begun but which have not reached the queue. No
+    // more than two can be on their way, because a cell is decided before the next pass ends.
     reg [1:0] coming_reg;
     reg [PAIR_W-1:0] coming_pair_reg[0:1];
 
@@ -226,9 +261,10 @@ module brq_det_out (
         coming_pair_reg[1] <= (stay0 && stay1) ? coming_pair_reg[1] : new_pair;
     end
 
-    wire [2:0] used = {2'b00, queue_valid_reg[0]} + {2'b00, queue_valid_reg[1]} +
-        {2'b00, coming_reg[0]} + {2'b00, coming_reg[1]};
+    wire [SPACE_W:0] used = {1'b0, count_reg} + {{SPACE_W{1'b0}}, coming_reg[0]} +
+        {{SPACE_W{1'b0}}, coming_reg[1]};
+    wire [SPACE_W:0] total = RESULTS;
 
-    assign res_space = used >= 3'd2 ? 2'd0 : 2'd2 - used[1:0];
+    assign res_space = used >= total ? {SPACE_W{1'b0}} : total[SPACE_W-1:0] - used[SPACE_W-1:0];
 
 endmodule

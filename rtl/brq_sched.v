@@ -108,7 +108,7 @@ module brq_sched #(
     input  wire                   res_last,
     input  wire [ `BRQ_CTX_W-1:0] res_ctx,
     input  wire                   res_job,
-    input  wire [            1:0] res_space,
+    input  wire [            3:0] res_space,
 
     // DESCRIPTOR READS
     output wire                   desc_rd_req_valid,
@@ -573,6 +573,7 @@ module brq_sched #(
         .kill_next       (kill_next),
         .kill_valid      (kill_valid),
         .kill_ctx        (kill_ctx),
+        .kill_req        (kill_req),
         .kill_block      (kill_block),
         .job_dead        (job_dead),
         .done_last       (blk_done_last),

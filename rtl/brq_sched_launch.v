@@ -19,12 +19,13 @@ module brq_sched_launch #(
     input  wire                  kill_next,
     input  wire                  kill_valid,
     input  wire [`BRQ_CTX_W-1:0] kill_ctx,
+    input  wire [ `BRQ_NCTX-1:0] kill_req,
     output wire                  kill_block,
 
     // JOB STATE
     input wire [2*`BRQ_NCTX-1:0] job_dead,
     input wire                   done_last,
-    input wire [            1:0] res_space,
+    input wire [            3:0] res_space,
 
     // FOLD
     input  wire fold_blk_ready,
@@ -76,12 +77,16 @@ module brq_sched_launch #(
 
     // Fold still shows its old head in the cycle after a launch or a discard
     wire fold_settled = ~launch_valid & ~fold_blk_discard;
-    wire room_for_last = ({3'd0, res_space} > last_out_reg);
+    wire room_for_last = ({1'b0, res_space} > last_out_reg);
     wire launch_fill = decide & head_fill;
     wire launch_block = decide & head_block & ~head_dead & fold_settled & fold_blk_ready
         & (~head_last | room_for_last);
     wire discard_ok = ~decide & fold_settled & ~kill_valid & ~kill_next;
-    wire discard = discard_ok & head_block & (fold_blk_err | (head_dead & fold_blk_ready));
+    // Only a failed job's ready block is discarded, because its kill waits for the queue to
+    // empty. An aborted job's block is left to its kill, which drops it from fold as well.
+    wire head_kill_req = kill_req[head_tag[`BRQ_TAG_CTX]];
+    wire discard = discard_ok & head_block
+        & (fold_blk_err | (head_dead & ~head_kill_req & fold_blk_ready));
     wire pop = launch_fill | launch_block | discard;
 
     // QUEUE UPDATE

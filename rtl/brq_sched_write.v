@@ -124,7 +124,9 @@ module brq_sched_write (
 
     // RESULT STREAM
     wire in_burst = (state_reg == W_BDATA);
-    wire draining = (state_reg == W_DRAIN);
+    // The drain takes words only until the job's last one, so the next job's summary is left
+    // waiting in detection
+    wire draining = (state_reg == W_DRAIN) & ~last_seen_reg;
     wire beat_out = in_burst & res_valid & wr_data_ready;
     wire res_take = take_summary | beat_out | (draining & res_valid);
     wire [16:0] step_lo = {1'b0, addr_lo_reg} + {9'd0, len_reg, 3'd0};

@@ -256,7 +256,7 @@ module brq_top #(
     wire                              res_last;
     wire [`BRQ_CTX_W-1:0]             res_ctx;
     wire                              res_job;
-    wire [1:0]                        res_space;
+    wire [3:0]                        res_space;
 
     // MEMORY CLIENTS
     wire                              desc_rd_req_valid;

@@ -25,7 +25,7 @@ module brq_det_sva (
     input logic        m_res_last,
     input logic [ 2:0] m_res_ctx,
     input logic        m_res_job,
-    input logic [ 1:0] res_space,
+    input logic [ 3:0] res_space,
 
     // INTERNALS
     input logic        event_valid,
@@ -37,7 +37,11 @@ module brq_det_sva (
     input logic        job_valid,
     input logic [ 2:0] job_ctx,
     input logic        job_job,
-    input logic [ 1:0] queue_valid,
+    input logic [ 3:0] queue_count,
+    input logic        dropped,
+    input logic [ 1:0] coming_stay,
+    input logic [22:0] head_copy,
+    input logic [22:0] head_stored,
     input logic        reserve_valid,
     input logic [63:0] reserve_tag,
     input logic        head_gen,
@@ -50,6 +54,7 @@ module brq_det_sva (
     localparam int READ_WINDOW = 27;
     localparam int READS = 4;
     localparam int TAG_GEN = 62;
+    localparam int RESULTS = 8;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -143,23 +148,30 @@ module brq_det_sva (
     else $error("result word changed or withdrawn before it was taken");
 
     a_res_space :
-    assert property (res_space <= 2'd2);
+    assert property (res_space + queue_count <= RESULTS)
+    else $error("%0d free result buffers with %0d jobs queued", res_space, queue_count);
 
-    // A buffer comes free only through the acceptance of a last result word or through a kill,
-    // which may take two cycles to reach a job that finished in the cycle of the kill.
-    logic [1:0] last_space;
+    // A buffer comes free through the acceptance of a last result word, the drop of a killed job
+    // at the head of the queue, or a kill of a job whose last pass has begun.
+    logic [3:0] last_space;
     logic       handed_off;
-    logic [1:0] killed_before;
+    logic       dropped_before;
+    logic       killed_before;
 
     always_ff @(posedge clk) begin
-        last_space    <= res_space;
-        handed_off    <= m_res_valid && m_res_ready && m_res_last;
-        killed_before <= {killed_before[0], kill_valid};
+        last_space     <= res_space;
+        handed_off     <= m_res_valid && m_res_ready && m_res_last;
+        dropped_before <= dropped;
+        killed_before  <= kill_valid;
     end
 
     a_space_free :
-    assert property (res_space > last_space |-> handed_off || |killed_before)
+    assert property (res_space > last_space |-> handed_off || dropped_before || killed_before)
     else $error("result buffer freed without a hand-off or a kill");
+
+    a_drop_uncommitted :
+    assert property (dropped |-> !committed && !(m_res_valid && m_res_ready))
+    else $error("a job was dropped past its commit point");
 
     a_res_known :
     assert property (m_res_valid |-> !$isunknown({m_res_data, m_res_last}));
@@ -186,15 +198,25 @@ module brq_det_sva (
     assert property (event_start && new_job |-> area_free)
     else $error("no free result area for a new job");
 
+    a_coming_room :
+    assert property (reserve_valid |-> !(&coming_stay))
+    else $error("a third job began its last pass before the second reached the queue");
+
+    a_head_copy :
+    assert property (queue_count != 0 |-> head_copy == head_stored)
+    else $error("the head register differs from the queue entry it copies");
+
     a_queue_room :
-    assert property (job_valid |-> !(&queue_valid))
-    else $error("a finished job found both result buffers taken");
+    assert property (job_valid |-> queue_count < RESULTS)
+    else $error("a finished job found every result buffer taken");
 
     // COVERAGE
     c_backpressure :
     cover property (m_res_valid && !m_res_ready);
-    c_two_queued :
-    cover property (&queue_valid);
+    c_three_queued :
+    cover property (queue_count > 2);
+    c_drop :
+    cover property (dropped);
     c_kill_in_pass :
     cover property (s_valid && kill_valid);
     c_stale_pass :
@@ -232,7 +254,11 @@ bind brq_det brq_det_sva u_sva (
     .job_valid    (u_out.job_valid),
     .job_ctx      (u_out.job_ctx),
     .job_job      (u_out.job_job),
-    .queue_valid  (u_out.queue_valid_reg),
+    .queue_count  (u_out.count_reg),
+    .dropped      (u_out.drop_head),
+    .coming_stay  ({u_out.stay1, u_out.stay0}),
+    .head_copy    (u_out.head_entry_reg),
+    .head_stored  (u_out.queue_reg[u_out.head_reg]),
     .reserve_valid(u_out.reserve_valid),
     .reserve_tag  (in_tag_reg),
     .head_gen     (u_out.head_gen),

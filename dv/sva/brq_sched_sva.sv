@@ -14,7 +14,7 @@ module brq_sched_sva #(
     input logic        fold_blk_discard,
     input logic        blk_done_valid,
     input logic [63:0] blk_done_tag,
-    input logic [ 1:0] res_space,
+    input logic [ 3:0] res_space,
 
     // HANDSHAKES
     input logic        chk_req_valid,
