@@ -35,7 +35,7 @@ filelist_text = printf '%s\n' +incdir+rtl $(MACROS) $(RTL_$(1))
 	versions clean top-incomplete synth synth-unit
 
 help:
-	@echo "make lint             Verilator and slang on every unit present and on both builds of the top"
+	@echo "make lint             Verible format check, Verilator and slang on every unit present and on both builds of the top"
 	@echo "make test             model checks, then the cocotb suites of dv/suites.txt on the simulator (TEST_ARGS for the runner)"
 	@echo "make test-model       the model checks against NumPy floating point alone"
 	@echo "make mutants          every row of dv/mutants/mutants.tsv, MUTANT_JOBS at once (4), judged by dv/mutants/results.tsv"
@@ -65,7 +65,7 @@ waivers-check:
 		{ previous = $$0 } END { exit bad }' lint/waivers.vlt
 	@! grep -n 'lint_off' $(RTL_ALL) $(MACROS) /dev/null | sed 's/$$/  (move this waiver to lint\/waivers.vlt)/' | grep .
 
-lint: filelists-check waivers-check lint-header $(addprefix lint-,$(PRESENT)) \
+lint: filelists-check waivers-check format-check lint-header $(addprefix lint-,$(PRESENT)) \
 	$(if $(MISSING),top-incomplete,$(addprefix lint-top-,$(BUILDS)))
 	@echo "lint passed: $(PRESENT) $(if $(MISSING),(top not linted),top-base top-cd)"
 
@@ -109,7 +109,8 @@ test-model:
 # MUTANTS
 # Each test first runs on the unchanged tree, where it must pass. Then every row runs its test
 # on a mutated copy in MUTANT_BUILD, and passes when it is killed, proved equivalent by the
-# proof that dv/mutants/results.tsv records, or waived there.
+# proof that dv/mutants/results.tsv records, or waived there. A row recorded as killed runs
+# its recorded test case alone first and its whole test only if that case passes.
 MUTANT_JOBS ?= 4
 MUTANT_BUILD ?= $(CURDIR)/build/mutants
 
