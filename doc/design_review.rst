@@ -46,10 +46,12 @@ A row marked partly names the part of the failing case that still has no test.
      - Commit point at the hand-off of the result. An abort before it cancels
        fold, det, the scan and pending result writes and waits for each, then writes
        one aborted record. A job past it completes normally.
-     - partly: ``abort_beside_running_context`` (top), ``test_abort`` (sched unit),
-       ``test_kill``, ``test_kill_first_in_flight`` (ncacc unit). An abort in the
-       cycle of the commit point, with result writes outstanding or during a CD scan
-       is not yet covered.
+     - partly: ``abort_around_commit_point`` (top, the abort at every cycle from 20
+       before to 20 after the first result write), ``abort_with_results_outstanding``
+       and ``random_soak`` (top), ``abort_beside_running_context`` (top),
+       ``test_abort`` and ``test_abort_around_commit`` (sched unit), ``test_kill``,
+       ``test_kill_first_in_flight`` (ncacc unit). An abort during a CD scan is not
+       covered, because the unit is not built.
    * - R4
      - Disabling a context unpinned its window while its job still read the ring,
        and count-mode capture had no pin at all.
@@ -57,9 +59,10 @@ A row marked partly names the part of the failing case that still has no test.
      - A window is pinned while its context is enabled or busy, in both
        capture modes. A span refused after acceptance ends the job with a failed
        record (cause SPAN).
-     - partly: ``overflow_at_pinned_window`` (top) for continuous capture and an
-       enabled context, ``test_failures`` (sched unit) for the SPAN record. Count
-       mode and a disabled context with a running job not yet covered.
+     - ``overflow_at_pinned_window`` (top) for continuous capture and an enabled
+       context, ``count_mode_stops_at_pinned_window`` and
+       ``pin_held_by_disabled_context`` (top) for count mode and a disabled context
+       with a running job, ``test_failures`` (sched unit) for the SPAN record
    * - R5
      - A code reloaded while unused kept its cached spectra, so the next job at the
        same rate correlated against the old chips.
@@ -74,19 +77,21 @@ A row marked partly names the part of the failing case that still has no test.
        releases them when its last block has passed the multiply.
      - partly: ``test_reservation_order`` (sched unit, a job waits all or nothing
        with the cache model cut to 16 entries), and the reservation checks of
-       ``brq_code_sva.sv`` in every top test. All 32 entries in use at a job start
-       not yet covered.
+       ``brq_code_sva.sv`` in every top test, ``job_waits_for_a_free_entry`` (top, all
+       32 entries held when a job needs one more)
    * - R7
      - Two contexts sharing a new code and rate could have the second one's block
        granted before the first one's fill, and an abort before the fill left the
        entry unfilled.
      - serious
-     - Entries are pending until filled, no block on a pending entry is ready, any
-       job using the entry can take the fill, and a granted fill always completes.
-     - partly: the cache checks of ``brq_code_sva.sv`` (a block reads only a valid
-       entry) in every top test, with contexts sharing spectra in
-       ``two_contexts_at_once`` and ``abort_beside_running_context`` (top). The
-       second context granted first and an abort before the fill not yet covered.
+     - Entries are pending until their fill is granted, no block on an entry whose
+       fill is not granted is ready, any job using the entry can take the fill, and a
+       granted fill always completes.
+     - ``blocks_before_shared_fill`` (top, the second context granted first) and
+       ``abort_before_shared_fill`` (top, the context that would take the fill
+       aborted before it), with the cache checks of ``brq_code_sva.sv`` (a block reads
+       only bins that its entry's fill has written, or a valid entry) in every top
+       test
    * - R8
      - Per-cell exponents let det compare words on different scales. True values
        60, 100, 60 with one cell a step lower read 120, 100, 60 and moved the peak.
@@ -103,9 +108,9 @@ A row marked partly names the part of the failing case that still has no test.
      - Spans up to 3 ms keep the chain full and longer spans leave idle slots. An
        abort cancels a fold in progress and every granted slot not yet started, so
        no slot starts more than 1,024 cycles after the abort.
-     - partly: ``test_abort`` (sched unit) measures the 1,024-cycle bound with
-       blocks in flight. An abort during a 20 ms fold and a mix of 20 ms and 1 ms
-       contexts not yet covered.
+     - ``test_abort`` (sched unit) measures the 1,024-cycle bound with blocks in
+       flight. ``abort_in_long_fold`` and ``long_and_short_contexts`` (top) abort a
+       20 ms fold and mix a 20 ms context with 1 ms contexts.
    * - R10
      - With one read per lane per cycle, five satellites put two on one bank and
        the CD scan reached 2.5 evaluations per cycle.
@@ -120,9 +125,10 @@ A row marked partly names the part of the failing case that still has no test.
      - serious
      - One rate word per satellite shared by its cells, and spectra kept across jobs
        with least-recently-released replacement. A new tag still costs one fill slot.
-     - partly: ``many_satellites_one_rate`` (top) for a rate word shared by cells,
-       ``test_back_to_back`` (sched unit) for spectra kept across jobs. The search
-       rate is not measured.
+     - ``many_satellites_one_rate`` (top) for a rate word shared by cells,
+       ``test_back_to_back`` (sched unit) for spectra kept across jobs, and
+       ``search_rate_one_ms`` (top, 1,151 cell-ms per ms with about 1.4 % of the
+       slots taken by fills)
    * - R12
      - A det hold on cells reused by the next job took a context out of arbitration
        for about four slots. With weights 8,1,1,1,1,1,1,1 context 0 got 127 slots
@@ -133,8 +139,9 @@ A row marked partly names the part of the failing case that still has no test.
        waiting for spectrum entries are not backlogged.
      - partly: ``test_fairness`` (sched unit, jobs reusing their own cells with
        det modelled by the bench), ``test_previous_cell_after_next_job`` (ncacc
-       unit), ``weights_many_block_jobs`` (top). ``weights_one_block_jobs`` fails,
-       because the two result buffers still hold one-block jobs back.
+       unit), ``weights_many_block_jobs`` and ``fairness_windows`` (top).
+       ``weights_one_block_jobs`` fails, because a context holds at most two jobs
+       and so one-block jobs cannot keep it backlogged.
    * - R13
      - Fill writes lagged the multiply's reads by the pipeline offset, so a fill
        followed by a block met on the single-port spectrum cache.
@@ -194,9 +201,9 @@ A row marked partly names the part of the failing case that still has no test.
        words arrive with OKAY. The in-use check is made two cycles after the drop,
        so a job accepted in between refuses the load, and a later one is rejected
        with cause CODE.
-     - partly: ``reload_right_after_busy`` (top) issues a load as busy rises and
-       checks whichever outcome follows, then a load under a running job. A
-       descriptor accepted inside the two cycles is not forced.
+     - ``load_against_validation`` (top) sweeps the reload cycle by cycle across the
+       descriptor's validation and sees each outcome switch once,
+       ``reload_right_after_busy`` (top) a load under a running job
    * - R20
      - A minimum quota of one slot broke the fairness target when uneven weights made
        a share smaller than one slot.

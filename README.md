@@ -44,7 +44,7 @@ collective detection unit yet: a CD job runs as an ordinary search.
 ## Building and testing
 
 ```
-make lint    # Verilator -Wall and slang on every unit and on both builds of the top
+make lint    # Verible format check, then Verilator -Wall and slang on every unit and both builds
 make test    # model checks, then the cocotb suites on the simulator
 make elab    # synthesis lint: no latch, combinational loop, undriven or multiply driven net
 make mutants # the drawn RTL faults against their tests, and the equivalence proofs
@@ -71,30 +71,43 @@ in `tools/README.rst`.
 | grids and records against the fixed-point model | bit-identical in every job test | bit-identical | `make test` (`dv/top`) |
 | implementation loss, model against floating point | 40 of 40 snapshots within 0.5 dB | at least 95 % | `make test-model` |
 | implementation loss, RTL against floating point | 40 of 40 snapshots within 0.5 dB | at least 95 % | `make test` (`implementation_loss`) |
-| grants per 256-slot window, 8 contexts, random weights | every window holds exactly each quota | within one slot of the weighted share | `make test` (`dv/unit/sched`, `test_fairness`) |
-| last slot of an aborted job after the abort | 0 cycles | at most 1,024 cycles | `make test` (`dv/unit/sched`, `test_abort`) |
-| abort write to aborted record, beside a running context | 1,346 cycles, other context bit-identical | other grids bit-identical | `make test` (`abort_beside_running_context`) |
-| synthesis of the base build, ASAP7 slow corner | 438,063 cells, 305 macros, 243,197 um2, worst slack +3 ps by the layout estimate | 600 MHz | `make synth` |
+| search rate, 8 contexts backlogged, 1 ms spans, mixed searches | 1,151 cell-ms per ms (98 % of the slot limit) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_ms`) |
+| search rate, one-block jobs of one satellite | 1,171.9 cell-ms per ms (every slot) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_block_jobs`) |
+| grants per 256-slot window, 8 contexts, random weights, sched unit | every window holds exactly each quota | within one slot of the weighted share | `make test` (`dv/unit/sched`, `test_fairness`) |
+| 256-slot windows at the top, 8 contexts, random weights | 363 windows, none surely outside the share by more than one slot, worst 0.53 slots in the 24 windows counted exactly | within one slot of the weighted share | `make test` (`fairness_windows`) |
+| last slot of an aborted job after the abort | 0 cycles (sched unit); at the top the last slot starts at least 266 cycles before the abort | at most 1,024 cycles | `make test` (`test_abort`, `abort_in_long_fold`) |
+| other contexts' grids after an abort | bit-identical, also beside a 20 ms fold | bit-identical | `make test` (`abort_beside_running_context`, `long_and_short_contexts`) |
+| records per accepted job, random soak of 8 contexts with aborts and bus errors | exactly one each, worst 46 % of the derived bound | exactly one, within a bound | `make test` (`random_soak`) |
+| synthesis of the base build, ASAP7 slow corner | 475,445 cells, 308 macros, 248,797 um2, worst slack +18.5 ps by the layout estimate, -213 ps in netlist timing before buffering | 600 MHz | `make synth` |
+| netlist timing of brq_code, brq_snap and brq_fft alone | +113, +115 and +4 ps | 600 MHz | `make synth-unit UNIT=...` |
 | mutants, 30 drawn one-line faults | 25 killed by their tests, 5 proved equivalent, none waived | all killed or proved, at most two waived | `make mutants` |
-| search rate, all contexts backlogged | not measured yet | at least 1,000 cell-ms per ms | none yet |
 | collective detection rate | not built | at least 3 evaluations per cycle | none yet |
 
 ## Known issues
 
-- With one-block jobs the two detection result buffers allow only about two jobs per
-  chain latency (about four slots), so such jobs leave most slots idle and their
-  weights do not show. `weights_one_block_jobs` in `dv/top/test_contexts.py` fails
-  for this reason and is listed in `dv/known_failures.txt`. Jobs of many blocks are
-  not affected (`weights_many_block_jobs` measures exactly 3:1).
+- `weights_one_block_jobs` in `dv/top/test_contexts.py` fails and is listed in
+  `dv/known_failures.txt`. A context holds at most two jobs from descriptor fetch to
+  record, and a one-block job takes about five slots from fetch to record, so two
+  contexts of one-block jobs are seldom backlogged and weights 3:1 give 12:11 records.
+  Eight such contexts still fill every slot (`search_rate_one_block_jobs`).
+- A job whose only slot left is its last block is granted even while detection has
+  no free result buffer, and then holds the launch queue. With eight buffers this
+  happens only when a result hand-off ends more than about 3,600 cycles after the
+  launch decision, which needs a slow host.
+- A failed job's folded blocks are discarded without a fold error, which the fold
+  checker forbids. No test reaches this path yet.
+- In the cycle after a release the spectrum cache does not yet see the released
+  entries as oldest, so a cached spectrum can be evicted ahead of them.
 - The collective detection unit is not built. The CD build elaborates and lints, and
   runs a CD job as an ordinary search.
-- Netlist timing without layout buffering misses 600 MHz in several units, mostly on
-  high-fanout nets into RAM macro address pins (worst -742 ps on the spectrum cache
-  address). The layout estimate of `make synth` meets the clock; place and route has
-  not been run.
+- Netlist timing before layout buffering still misses 600 MHz in the full build
+  (-213 ps, the fold buffer select fanning out to its RAM macros) and in brq_ncacc,
+  brq_fold, brq_det and brq_sched alone (-172, -157, -36 and -35 ps). The layout
+  estimate meets the clock, and place and route has not been run.
 - The stock open flow counts the 16 kbit twiddle tables as memories and refuses them,
   so layout must start from the synthesized netlist.
-- The code NCO is exact only for rate words within 8 % of nominal; validation rejects
-  others with cause COUNT.
+- The code NCO is exact only for rate words within 8 % of nominal, and validation
+  rejects others with cause COUNT.
+- Some shared widths are written as numbers rather than names from `rtl/brq_defs.vh`,
+  and `rtl/brq_det_back.v` is past the split size of about 600 lines of logic.
 - Line and branch coverage, the formal proofs and place and route are not run yet.
-
