@@ -120,9 +120,14 @@ Targets
      - make target
    * - search rate
      - at least 1,000 cell-ms per ms with 1 ms spans, all contexts backlogged
-     - no test yet. ``test_back_to_back`` (sched unit) only shows a block in every
-       slot once spectra are cached.
-     - none yet
+     - ``search_rate_one_ms`` (top): eight contexts at weight 1 kept backlogged with
+       1 ms searches of 2 to 4 satellites on 2 to 4 cells and 2 to 5 blocks, one job in
+       six of a single block and one in five on a new rate word. One cell-ms is one
+       block slot with a 1 ms span, and 1 ms of signal is 600,000 cycles or 1,171.875
+       slots. The rate is summed from each context's records and must reach 1,000.
+       ``search_rate_one_block_jobs`` runs one-block jobs of one satellite only, and
+       ``search_rate_two_contexts_three_to_one`` two contexts at weights 3 and 1.
+     - ``make test``
    * - implementation loss
      - PNR within 0.5 dB of the float reference in at least 95 % of snapshots
      - ``test_implementation_loss`` (model), ``implementation_loss`` (top)
@@ -131,14 +136,19 @@ Targets
      - every context within one slot of its weighted share over every 256-slot
        window, all contexts backlogged
      - ``test_fairness`` (sched unit). At the top ``weights_many_block_jobs`` checks
-       a ratio of 2.0 to 4.5 between weights 3 and 1. The formal share bound for two
-       contexts has not been run.
+       a ratio of 2.0 to 4.5 between weights 3 and 1, and ``fairness_windows`` runs
+       random weights. Grants are not visible at the ports, so it places job ends in
+       slots from the record writes, which land at a fixed phase of the slot. Windows
+       that start and end on job ends are counted exactly, and every other window
+       fails only when it is surely outside the share by more than one slot. The
+       formal share bound for two contexts has not been run.
      - ``make test``. Formal has no make target yet.
    * - abort
      - no slot of an aborted job starts more than 1,024 cycles after the abort, and
        other contexts' grids are bit-identical to a run without it
-     - ``test_abort`` (sched unit) for the bound, ``abort_beside_running_context``
-       (top) for the other context's result
+     - ``test_abort`` (sched unit) for the bound, ``abort_beside_running_context``,
+       ``abort_in_long_fold`` and ``long_and_short_contexts`` (top) for the other
+       contexts' results
      - ``make test``
    * - CD scan
      - at least three satellite-candidate evaluations per cycle at K = 2, 5 and 16
@@ -342,6 +352,39 @@ Corner cases
        ``test_record_ring_four_slots`` (sched unit)
    * - a capture stop on the 512th beat, and a start right after a stop
      - ``stop_at_the_next_beat``, ``start_right_after_stop`` in ``test_capture.py``
+   * - an abort at every cycle from 20 before to 20 after the first result write
+     - ``abort_around_commit_point`` in ``test_aborts.py`` (41 runs from reset, the
+       outcome switches once from aborted to completed, and the next job matches);
+       ``test_abort_around_commit`` (sched unit)
+   * - an abort while result writes wait on a slow host
+     - ``abort_with_results_outstanding`` in ``test_aborts.py``, at the first and at
+       the last result write, with a second job accepted behind
+   * - an abort in a 20 ms fold, and 20 ms and 1 ms contexts side by side
+     - ``abort_in_long_fold``, ``long_and_short_contexts`` in ``test_aborts.py``
+   * - eight contexts with random weights, job sizes, aborts, disables and slow or
+       failing host memory
+     - ``random_soak`` in ``test_aborts.py`` (seeds 1 to 3): one record per accepted
+       job, in ring order, each within a bound summed from the slots, folds and write
+       bursts of the jobs live at the same time
+   * - a second context's block granted before the first context's fill of a shared
+       tag, and an abort of the context that would take the fill
+     - ``blocks_before_shared_fill``, ``abort_before_shared_fill`` in
+       ``test_cache_races.py``
+   * - a job's first block in the slot right after its own fill
+     - ``fill_then_block_on_its_entry``, ``fill_then_block_on_a_cached_entry`` in
+       ``test_cache_races.py``
+   * - all 32 spectrum entries held when a job needs one more
+     - ``job_waits_for_a_free_entry`` in ``test_cache_races.py``
+   * - a code reload placed at every cycle across a job's validation
+     - ``load_against_validation`` in ``test_cache_races.py``. Validation is not
+       visible at the ports, so the reload is placed relative to the descriptor's
+       last read beat.
+   * - a pinned window in count mode, and a pin held by a disabled context
+     - ``count_mode_stops_at_pinned_window``, ``pin_held_by_disabled_context`` in
+       ``test_pins.py``
+   * - the next job's result summary offered in the cycle after the last result word
+     - ``test_brq_sched_drain`` (sched unit), after a normal last burst and after a
+       write error, with slow and fast write data
 
 Cover points
 ------------
@@ -417,7 +460,15 @@ the datapath. Each line's fault comes from a fixed list of operators: invert a
 condition, swap ``==`` and ``!=``, change a constant by one, replace ``&&`` with
 ``||``, swap ``<`` and ``<=``, drop a term, swap ``+`` and ``-``, and swap ``&`` and
 ``|``. The table ``dv/mutants/mutants.tsv`` gives each fault's unit, line, class,
-operator, old and new text, and the test expected to catch it.
+operator, old and new text, and the test expected to catch it. A row leaves the table
+only when it does not build or its line is gone, and later draws only add rows
+(``draw.py --add``).
+
+An RTL edit moves lines, so after one we run ``dv/mutants/follow.py``. It maps the line
+of every row through ``git diff -U0`` from a revision (``HEAD`` unless ``--rev`` names
+another) to the tree and rewrites the line column only. A row whose own line was changed
+or deleted is reported and left as it is, and the script then exits with 1, because the
+row either needs its line restored or leaves the table.
 
 ``dv/mutants/run.py`` applies one fault to a copy of the tree in the build folder and
 runs its test there through ``dv/run_tests.py``, with no known failures. A test is
@@ -427,18 +478,327 @@ including a failure from the testbench's cycle watchdog or from an assertion tha
 simulator reports. A build error, a run with no test case and a time-out are not kills.
 ``--baseline`` first runs each named test on the unchanged tree, where it must pass.
 
+Results and the make target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The outcome of every row is kept in ``dv/mutants/results.tsv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - contents
+   * - ``verdict``
+     - killed, equivalent or waived
+   * - ``method``
+     - ``test``, ``checker`` (the equivalence checker of ``tools/``), ``eqy`` or ``miter``
+   * - ``evidence``
+     - the test case that failed, or the module and parameters that the proof covers
+   * - ``command``
+     - the command that repeats the verdict
+   * - ``reason``
+     - why the fault is equivalent, or why it is waived
+
+``make mutants`` runs the baseline and then every row, ``MUTANT_JOBS`` at a time (4 by
+default), with its output in ``MUTANT_BUILD``. The target passes only when each row is
+killed, proved equivalent by its recorded proof, or waived, and no more than two rows
+are waived. A row that does not build fails the target until it is removed from the
+table. A time-out, a proof that fails or cannot run, and a row that is killed although
+it is recorded as equivalent fail it as well.
+
+To save time, a row recorded as killed first runs only the test case named in its
+evidence (the runner's ``-k`` filter). If that case fails, the row is killed. Otherwise
+its whole test runs as before, and a time-out, a build error or a run with no test case
+is still not a kill. The baseline runs each such case alone on the unchanged tree as
+well, and a case that does not pass there is not used. ``run.py --full`` runs the whole
+test of every row.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/prove.py`` applies the fault to a copy of ``rtl/`` and compares that copy
+with the tree for the recorded module. The checker of ``tools/`` takes RTL only as the
+reference, so ``tools/equivalence.py`` synthesizes the mutant and runs two checks from
+reset: the original RTL against that netlist, then the mutant RTL against the same
+netlist. Together they show that the two versions behave alike after reset. Registers
+without a reset may hold any value after it, and the memory macros are compared at
+their pins.
+
+Where the checker gives no answer, eqy compares the two RTL trees directly, with the
+macros as black boxes, SAT on each partition and sby on what SAT leaves. eqy pairs
+registers by name and assumes them equal, so it cannot prove a changed reset value.
+
+The ``miter`` method proves a changed reset value without the checker. Yosys reads
+each tree (``read_slang``), flattens the module and cuts every memory macro out, so
+that its input pins become outputs and its read data an input. Each register is split
+into a register and a multiplexer that shows a power-up input in the first cycle, and
+reset is asserted in that cycle. ABC then builds the miter of the two sides, with
+every input shared and every output compared in every cycle. It merges the register
+pairs that it proves equal by induction (``lcorr``) and runs PDR on what is left, while
+BMC looks for a difference beside it. The proof therefore assumes the following:
+
+* both versions power up in the same state, registers without reset included
+* reset is asserted in the first cycle, and every input is free but shared after it
+  (reset included)
+* each macro returns the same read data to both sides, which holds because its pins
+  are compared in every cycle
+
+A passed proof is kept in the build folder under a hash of the RTL, the row, the
+scripts and the tool versions, and it runs again when any of them changes. The checker
+and eqy were checked on faults that the tests kill (M15 with eqy, M21 with the
+checker), and both reported a difference. The miter was checked the same way on two
+faults in ``brq_sched``:
+
+* a scratch fault that resets the fetch round-robin pointer (``last_ctx_reg``) to
+  context 0 instead of 7, where BMC found a difference in cycle 4 (102 s in all)
+* M17 with ``SLOT_CYCLES=16``, where BMC found a difference in cycle 56 (18 minutes in
+  all). A block leaves the launch queue only at a slot boundary, so with the default
+  512-cycle slot the difference lies deeper, and neither engine answered within
+  10 minutes.
+
+The proof of M22 covers the whole scheduler, because the fetch block's own outputs
+differ until its first allocation. The checker took about 9 minutes on 4 threads for
+it and once gave no answer within 30 minutes in CI, so M22 moved to the miter.
+On two cores the miter proves it in about two minutes (111 s within a
+``make mutants MUTANT_JOBS=2`` run). Most of that time goes to Yosys lowering the two
+sides, and PDR needs a few seconds once ``lcorr`` has merged the equal register pairs.
+It is run on the base build only, since ``CD_BUILD`` changes nothing in the scheduler
+but the CD cause of the check. A miter proof that gives no answer within 20 minutes
+fails its row.
+
+Outcome
+~~~~~~~
+
+The first run killed 20 rows and left 9 alive. M18 did not build, because its new text
+``wire any_clamp =;`` has no expression, so it left the table and M31 was drawn with
+``draw.py --add --count 1``. A count of one gives a control row, so the table now holds
+16 control and 14 datapath rows.
+
+Five survivors are equivalent and proved. The other four needed new tests, and so did
+M31, which also survived its first run:
+
+* M09 runs the idle counter of a row-cache way while the way is in use rather than
+  while it is free, so the last rows of the last cell are never written back. The
+  existing reads check a cell only while later cells keep the cache turning over.
+  ``test_brq_ncacc_idle`` (ncacc unit) lets the stream go idle after a job and then
+  reads every index of both its cells.
+* M19, M24 and M28 are in the span check and the ring read sequencer of snap, which
+  the capture tests never reach. Their test column now names ``test_spans`` (top,
+  ``jobs`` build). It posts jobs at the first and last epoch of a window and of the
+  captured range, one epoch past each, and a span across both the epoch wrap and the
+  end of the ring. Every record and result block is compared with the model.
+* M31 ends the drain after a failed result write at once, before detection has handed
+  over the rest of the result. ``test_brq_sched_results`` (sched unit) fails the first
+  of two result bursts and then expects the failed record, every remaining word taken
+  from detection, and a whole record and result for the next job.
+
+No row is waived. The tests for ``brq_snap`` in ``tests.json`` now include
+``test_spans``, so that later draws in snap reach the span reads. ``make mutants`` also
+fails a row that has no entry in ``results.tsv``, so a new draw has to be recorded.
+
+M02 left the table later, when the detection result queue rewrote its line in
+``brq_det_out``, and M32 (a control row in ``brq_sched_resv``) was drawn in its place.
+The abort test of the sched unit kills it.
+
+In the last full run every row passed. The tests kill 25 rows, each one with its
+recorded case alone, and the proofs cover the other five: the checker proves M01, M27
+and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
+``make mutants MUTANT_JOBS=2`` took 29 minutes, of which the baseline took 10, the rows
+16 and the proofs 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - unit
+     - class
+     - verdict
+     - catching test or proof
+   * - M01
+     - brq_code
+     - control
+     - equivalent
+     - checker proof of ``brq_code_nco``
+   * - M03
+     - brq_sched
+     - control
+     - killed
+     - ``unit/sched[slot512]::test_brq_sched.test_abort``
+   * - M04
+     - brq_fold
+     - control
+     - killed
+     - ``top[jobs]::test_jobs.jobs_back_to_back``
+   * - M05
+     - brq_code
+     - control
+     - killed
+     - ``top[jobs]::test_codes.reload_refused_in_use_then_same_rate``
+   * - M06
+     - brq_sched
+     - control
+     - killed
+     - ``unit/sched[slot512]::test_brq_sched.test_abort``
+   * - M07
+     - brq_snap
+     - control
+     - killed
+     - ``top[registers]::test_capture.count_mode``
+   * - M08
+     - brq_snap
+     - control
+     - killed
+     - ``top[registers]::test_capture.count_mode``
+   * - M09
+     - brq_ncacc
+     - control
+     - killed
+     - ``unit/ncacc::test_brq_ncacc_idle.test_rows_written_back_when_idle``
+   * - M10
+     - brq_sched
+     - control
+     - killed
+     - ``unit/sched[slot512]::test_brq_sched.test_abort``
+   * - M11
+     - brq_sched
+     - control
+     - killed
+     - ``unit/sched[slot512]::test_brq_sched.test_abort``
+   * - M12
+     - brq_sched
+     - control
+     - killed
+     - ``unit/sched[slot512]::test_brq_sched.test_abort``
+   * - M13
+     - brq_ncacc
+     - control
+     - killed
+     - ``unit/ncacc::test_brq_ncacc.test_accumulate_slides``
+   * - M14
+     - brq_ncacc
+     - control
+     - killed
+     - ``unit/ncacc::test_brq_ncacc.test_accumulate_slides``
+   * - M15
+     - brq_ncacc
+     - control
+     - killed
+     - ``unit/ncacc::test_brq_ncacc.test_accumulate_slides``
+   * - M16
+     - brq_code
+     - datapath
+     - killed
+     - ``top[jobs]::test_codes.reload_refused_in_use_then_same_rate``
+   * - M17
+     - brq_sched
+     - datapath
+     - killed
+     - ``unit/sched[slot512]::test_brq_sched.test_abort``
+   * - M19
+     - brq_snap
+     - datapath
+     - killed
+     - ``top[jobs]::test_spans.span_across_epoch_and_ring_wrap``
+   * - M20
+     - brq_regs
+     - datapath
+     - killed
+     - ``top[registers]::test_regs.read_write_fields``
+   * - M21
+     - brq_regs
+     - datapath
+     - killed
+     - ``top[registers]::test_regs.configuration_locked_while_enabled``
+   * - M22
+     - brq_sched
+     - datapath
+     - equivalent
+     - miter proof of ``brq_sched``
+   * - M23
+     - brq_fold
+     - datapath
+     - killed
+     - ``top[jobs]::test_jobs.jobs_back_to_back``
+   * - M24
+     - brq_snap
+     - datapath
+     - killed
+     - ``top[jobs]::test_spans.span_across_epoch_and_ring_wrap``
+   * - M25
+     - brq_fft
+     - datapath
+     - equivalent
+     - eqy proof of ``brq_fft_norm``
+   * - M26
+     - brq_sched
+     - datapath
+     - killed
+     - ``unit/sched[slot512]::test_brq_sched.test_abort``
+   * - M27
+     - brq_regs
+     - datapath
+     - equivalent
+     - checker proof of ``brq_regs_ctx``
+   * - M28
+     - brq_snap
+     - datapath
+     - killed
+     - ``top[jobs]::test_spans.span_across_epoch_and_ring_wrap``
+   * - M29
+     - brq_sched
+     - datapath
+     - equivalent
+     - checker proof of ``brq_sched_arb``
+   * - M30
+     - brq_det
+     - datapath
+     - killed
+     - ``top[jobs]::test_jobs.jobs_back_to_back``
+   * - M31
+     - brq_sched
+     - control
+     - killed
+     - ``unit/sched[slot512]::test_brq_sched_results.test_result_error_before_last_burst``
+   * - M32
+     - brq_sched
+     - control
+     - killed
+     - ``unit/sched[slot512]::test_brq_sched.test_abort``
+
 Not yet tested
 --------------
 
-* collective detection, the CD scan rate and CD candidates that wrap (the unit is
-  not built)
-* the search-rate figure at the top
+* collective detection, the CD scan rate, CD candidates that wrap and an abort
+  during a CD scan (the unit is not built)
 * a bus error on a geometry fetch
 * line, branch and cover-point coverage (no coverage run yet)
 * the formal share bound and any other formal proof (no formal run yet)
-* an abort in the cycle of the commit point, with result writes outstanding, during
-  a 20 ms fold or during a CD scan
-* a window pin in count mode, and a pin held by a disabled context with a running job
+* a failed job (a span refused after acceptance) whose blocks are already folded.
+  Sched discards them without a fold error, which the fold checker forbids, and no
+  test reaches this path yet.
+
+Defects found by these tests
+----------------------------
+
+Each was fixed at its cause, and its test stays in the suite.
+
+* An abort that reached the scheduler while the kill of another job waited could
+  lose to a result hand-off in the next cycles, so the job completed
+  (``test_abort_around_commit``, sched unit). The hand-off now waits for a pending
+  abort of its context.
+* The record writer kept taking result words after the job's last one while it
+  finished a result block, and so swallowed the next job's summary word
+  (``test_brq_sched_drain``, sched unit).
+* An abort marked the next job dead a few cycles before its kill, and in between the
+  launch queue discarded that job's folded block without a fold error
+  (``abort_with_results_outstanding``, top, fold checker ``a_discard_err``).
+* A block on a new spectrum waited until its entry was valid, about two slots after
+  its fill, instead of taking the slot after the fill
+  (``fill_then_block_on_its_entry``, top).
+* With two detection result buffers, one-block jobs used about one slot in three,
+  fairness windows lost about 6 % of the slots, and the one-block search rate was
+  476 cell-ms per ms (``search_rate_one_block_jobs``, ``fairness_windows``, top).
+  Detection now holds eight finished jobs.
 
 Known issues
 ------------
@@ -446,18 +806,33 @@ Known issues
 The model test of the implementation loss passes since the accumulation shift rounds
 to nearest. The only failing test is the one in ``dv/known_failures.txt``:
 
-* ``weights_one_block_jobs`` (``top[contexts]``) fails. With one-block jobs the two
-  detection result buffers hold the chain to about two jobs per chain latency, so
-  both contexts wait on result space most of the time and the 3:1 weights do not show
-  (5:5 records after 36 slots in ``make test``). The specification lists that wait as
-  not backlogged. A result store sized to the chain depth would remove it.
+* ``weights_one_block_jobs`` (``top[contexts]``) fails with 12:11 records for weights
+  3:1. A context holds at most two jobs from descriptor fetch to record, and a
+  one-block job takes about five slots from fetch to record, so each context can use
+  only about two slots in five. Neither context is backlogged most of the time, and
+  the weights do not show. Eight contexts of one-block jobs still fill every slot
+  (``search_rate_one_block_jobs``).
 
 Weaknesses of the RTL:
 
-* One-block jobs are limited by the two detection result buffers (the known failure).
+* A job whose only slot left is its last block is still granted while detection has
+  no free result buffer, and it then holds the launch queue while an idle slot goes
+  out. The specification counts such a job as not backlogged. With eight buffers the
+  wait binds only when a result hand-off ends more than about 3,600 cycles after the
+  launch decision, on a slow host.
+* A failed job's folded blocks are discarded without a fold error (see Not yet
+  tested).
+* Replacement in the spectrum cache is not least recently released first in the
+  cycle after a release, because the age update lags the free mask by one cycle. A
+  cached spectrum can then be evicted ahead of a just-released one, which costs one
+  extra fill slot.
 * The collective detection unit is not built, so the CD build runs CD jobs as
   ordinary searches.
 * No coverage or formal run has been made yet.
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
   enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
   runs only near the nominal rate.
+* Some shared widths are still written as numbers rather than names from
+  ``rtl/brq_defs.vh`` (stamp word, code status, burst length, ring indices), detection
+  builds its result words from bit positions rather than the named fields, and
+  ``brq_det_back.v`` holds about 630 lines of logic, past the split size.

@@ -13,6 +13,8 @@ import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+import prove
+
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
@@ -152,16 +154,41 @@ def command_for(tests, test, folder):
     return [part.format(**fields) for part in tests["runner"]]
 
 
-def run_one(row, tests, repo, build, timeout):
+def evidence_test(row, result):
+    """The recorded failing case of a killed row as suite folder::filter, or None.
+
+    Evidence reads as suite[variant]::module.case. The filter matches that case alone, in
+    every variant of the suite that has it.
+    """
+    if not result or result["verdict"] != KILLED or result["method"] != "test":
+        return None
+    suite, _, case = result["evidence"].strip().partition("::")
+    suite = suite.split("[")[0]
+    if not suite or not case or row["test"].partition("::")[0] != f"dv/{suite}":
+        return None
+    return f"dv/{suite}::^{re.escape(case)}$"
+
+
+def run_one(row, tests, repo, build, timeout, evidence=None):
+    """Verdict of one row: its recorded case alone first, then its full test unless killed."""
     folder = build / row["id"]
     copy = folder / "repo"
     prepare_copy(repo, copy)
     if not apply_mutant(copy, row):
         return LINE_GONE, f"{row['file']}:{row['line']} no longer reads as drawn"
+    note = ""
+    if evidence:
+        alone = folder / "evidence"
+        alone.mkdir(parents=True, exist_ok=True)
+        outcome, detail = run_test(alone, copy, command_for(tests, evidence, alone), timeout,
+                                   alone / "run.log")
+        if outcome == FAILED:
+            return KILLED, f"{detail} (recorded case alone)"
+        note = f" (recorded case alone: {outcome}, {detail})"
     outcome, detail = run_test(folder, copy, command_for(tests, row["test"], folder), timeout,
                                folder / "run.log")
     verdict = {FAILED: KILLED, PASSED: SURVIVED}.get(outcome, outcome)
-    return verdict, detail
+    return verdict, detail + note
 
 
 def run_baseline(test, tests, repo, build, timeout):
@@ -194,22 +221,20 @@ def load_results(path, rows):
 
 
 def judge_row(verdict, detail, result, proof):
-    """Final verdict of one row and whether it passes."""
+    """Whether a row passes, the kind of its final verdict and a note."""
     recorded = result["verdict"] if result else KILLED
     if verdict in (BUILD_ERROR, LINE_GONE):
-        return False, f"{verdict}: {detail}; remove the row from the table and draw one more"
+        return False, verdict, f"{detail}; remove the row from the table and draw one more"
     if recorded == WAIVED:
-        return True, f"waived ({verdict}): {result['reason']}"
+        return True, WAIVED, f"{verdict} in this run; {result['reason']}"
     if recorded == EQUIVALENT:
         if verdict == KILLED:
-            return False, f"killed, yet recorded as equivalent ({detail})"
+            return False, "killed", f"recorded as equivalent, yet {detail}"
         if verdict != SURVIVED or proof is None:
-            return False, f"{verdict}: {detail}"
+            return False, verdict, detail
         passed, note = proof
-        return passed, f"{EQUIVALENT if passed else 'not proved'}: {note}"
-    if verdict == KILLED:
-        return True, f"{KILLED}: {detail}"
-    return False, f"{verdict}: {detail}"
+        return passed, EQUIVALENT if passed else "not proved", note
+    return verdict == KILLED, verdict, detail
 
 
 def main():
@@ -229,6 +254,8 @@ def main():
                              f"(default file {RESULTS.name})")
     parser.add_argument("--proof-threads", type=int, default=None,
                         help="threads of each proof (default the number of jobs)")
+    parser.add_argument("--full", action="store_true",
+                        help="run every row's full test, also for rows recorded as killed")
     args = parser.parse_args()
 
     tests = json.loads(args.tests.read_text())
@@ -242,7 +269,17 @@ def main():
         if missing:
             sys.exit(f"unknown mutant ids: {' '.join(missing)}")
         rows = [row for row in rows if row["id"] in args.ids]
+    args.build = args.build.resolve()
     args.build.mkdir(parents=True, exist_ok=True)
+
+    # A row recorded as killed runs its recorded case alone first.
+    evidence = {}
+    if args.results is not None and args.results.exists() and not args.full:
+        recorded = {result["id"]: result for result in load_table(args.results)}
+        for row in rows:
+            test = evidence_test(row, recorded.get(row["id"]))
+            if test:
+                evidence[row["id"]] = test
 
     if args.baseline:
         def baseline(test):
@@ -250,14 +287,24 @@ def main():
             print(f"baseline\t{test}\t{outcome}\t{detail}", flush=True)
             return test, outcome
 
+        full_tests = sorted({row["test"] for row in rows})
+        alone_tests = sorted(set(evidence.values()) - set(full_tests))
         with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            outcomes = list(pool.map(baseline, sorted({row["test"] for row in rows})))
-        broken = [test for test, outcome in outcomes if outcome != PASSED]
+            outcomes = dict(pool.map(baseline, full_tests + alone_tests))
+        broken = [test for test in full_tests if outcomes[test] != PASSED]
         if broken:
             sys.exit(f"not passing on the unchanged RTL: {' '.join(broken)}")
 
+        # A case that does not pass alone on the unchanged RTL cannot kill alone either.
+        for mutant_id, test in sorted(evidence.items()):
+            if outcomes[test] != PASSED:
+                print(f"{mutant_id}\trecorded case does not pass alone on the unchanged RTL, "
+                      "so the full test runs", flush=True)
+        evidence = {i: test for i, test in evidence.items() if outcomes[test] == PASSED}
+
     def judge(row):
-        verdict, detail = run_one(row, tests, args.repo, args.build, timeout)
+        verdict, detail = run_one(row, tests, args.repo, args.build, timeout,
+                                  evidence.get(row["id"]))
         print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}", flush=True)
         return (row["id"], row["unit"], row["test"], verdict, detail)
 
@@ -277,9 +324,6 @@ def main():
 
 def judge_all(args, rows, verdicts):
     """Judge every row against the results file; returns the exit code."""
-    sys.path.insert(0, str(HERE))
-    import prove
-
     if not args.results.exists():
         print(f"{args.results} is missing")
         return 1
@@ -303,13 +347,15 @@ def judge_all(args, rows, verdicts):
     with (args.build / "judged.tsv").open("w") as handle:
         handle.write("id\tpassed\tverdict\n")
         for mutant_id, _, _, verdict, detail in verdicts:
-            passed, note = judge_row(verdict, detail, results.get(mutant_id), proofs.get(mutant_id))
-            kind = note.split(":")[0].split(" (")[0]
+            if mutant_id not in results:
+                problems.append(f"{mutant_id} has no entry in {args.results.name}")
+            passed, kind, note = judge_row(verdict, detail, results.get(mutant_id),
+                                           proofs.get(mutant_id))
             counts[kind if passed else "failed"] = counts.get(kind if passed else "failed", 0) + 1
             if not passed:
                 failed.append(mutant_id)
-            handle.write(f"{mutant_id}\t{'yes' if passed else 'no'}\t{note}\n")
-            print(f"{mutant_id}\t{'ok' if passed else 'FAILED'}\t{note}")
+            handle.write(f"{mutant_id}\t{'yes' if passed else 'no'}\t{kind}: {note}\n")
+            print(f"{mutant_id}\t{'ok' if passed else 'FAILED'}\t{kind}: {note}")
     for problem in problems:
         print(f"results: {problem}")
     summary = ", ".join(f"{counts.get(k, 0)} {k}" for k in (KILLED, EQUIVALENT, WAIVED, "failed"))

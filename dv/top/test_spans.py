@@ -17,14 +17,12 @@ def job(epoch, span, nc, first_cell, doppler, code):
 
 async def run_cases(env, c, cases):
     """Post every case, check that the model agrees with its cause, then check the records."""
-    descs = []
     for name, desc, cause in cases:
         index = env.post(c, desc)
         expected = words.decode_record(env.posted[c][index][1])["cause"]
         if expected != cause:
             env.fail(f"model gives cause {words.CAUSE_NAMES.get(expected)} for '{name}', "
                      f"the case expects {words.CAUSE_NAMES[cause]}")
-        descs.append(desc)
     await env.ring(c)
     await env.wait_records(c, len(cases), 60000)
     for name, _, cause in cases:
