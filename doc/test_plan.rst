@@ -559,7 +559,7 @@ faults in ``brq_sched``:
 The proof of M22 covers the whole scheduler, because the fetch block's own outputs
 differ until its first allocation. The checker took about 9 minutes on 4 threads for
 it and once gave no answer within 30 minutes in CI, so M22 moved to the miter.
-On two cores the miter proves it in about two minutes (111 s within a
+On two cores the miter proves it in about two minutes (105 s within a
 ``make mutants MUTANT_JOBS=2`` run). Most of that time goes to Yosys lowering the two
 sides, and PDR needs a few seconds once ``lcorr`` has merged the equal register pairs.
 It is run on the base build only, since ``CD_BUILD`` changes nothing in the scheduler
@@ -603,7 +603,7 @@ The abort test of the sched unit kills it.
 In the last full run every row passed. The tests kill 25 rows, each one with its
 recorded case alone, and the proofs cover the other five: the checker proves M01, M27
 and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
-``make mutants MUTANT_JOBS=2`` took 29 minutes, of which the baseline took 10, the rows
+``make mutants MUTANT_JOBS=2`` took 27 minutes, of which the baseline took 9, the rows
 16 and the proofs 3.
 
 .. list-table::
