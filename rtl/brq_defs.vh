@@ -20,6 +20,13 @@
 `define BRQ_SLOT_W        9
 `define BRQ_CHIPS         1023
 
+// Jobs a context holds from descriptor fetch to record, and the job number that names one
+`define BRQ_NJOB          8
+`define BRQ_JOB_W         3
+// Detection result buffers
+`define BRQ_NRESBUF       8
+`define BRQ_RESBUF_W      4
+
 // EPOCHS AND SPANS
 `define BRQ_EPOCH_W       16
 `define BRQ_SPAN_W        5
@@ -73,26 +80,28 @@
 `define BRQ_KIND_SCAN     2'd3
 
 // SLOT TAG FIELDS
-`define BRQ_TAG_W         64
+// Bits 71:65 are spare and travel with the tag.
+`define BRQ_TAG_W         72
 `define BRQ_TAG_KIND      1:0
 `define BRQ_TAG_CTX       4:2
-`define BRQ_TAG_JOB       5
-`define BRQ_TAG_CELL      10:6
-`define BRQ_TAG_ORD       15:11
-`define BRQ_TAG_SAT       19:16
-`define BRQ_TAG_CFIRST    20
-`define BRQ_TAG_CLAST     21
-`define BRQ_TAG_JFIRST    22
-`define BRQ_TAG_JLAST     23
-`define BRQ_TAG_DLO       24
-`define BRQ_TAG_DHI       25
-`define BRQ_TAG_ENTRY     30:26
-`define BRQ_TAG_SLIDE     41:31
-`define BRQ_TAG_EXP       48:42
-`define BRQ_TAG_NCLOG     52:49
-`define BRQ_TAG_THR       60:53
-`define BRQ_TAG_SATLAST   61
-`define BRQ_TAG_GEN       62
+`define BRQ_TAG_JOB       7:5
+`define BRQ_TAG_CELL      12:8
+`define BRQ_TAG_ORD       17:13
+`define BRQ_TAG_SAT       21:18
+`define BRQ_TAG_CFIRST    22
+`define BRQ_TAG_CLAST     23
+`define BRQ_TAG_JFIRST    24
+`define BRQ_TAG_JLAST     25
+`define BRQ_TAG_DLO       26
+`define BRQ_TAG_DHI       27
+`define BRQ_TAG_ENTRY     32:28
+`define BRQ_TAG_SLIDE     43:33
+`define BRQ_TAG_EXP       50:44
+`define BRQ_TAG_NCLOG     54:51
+`define BRQ_TAG_THR       62:55
+`define BRQ_TAG_SATLAST   63
+`define BRQ_TAG_GEN       64
+`define BRQ_TAG_SPARE     71:65
 
 // AXI
 `define BRQ_AXI_AW        32

@@ -10,13 +10,21 @@ FRAME = 256
 RATE_MIN = 0x75555556
 RATE_MAX = 0x8AAAAAAA
 
-# SLOT TAG FIELDS (low bit, width)
-TAG_FIELDS = {
-    "kind": (0, 2), "ctx": (2, 3), "job": (5, 1), "cell": (6, 5), "ord": (11, 5),
-    "sat": (16, 4), "cfirst": (20, 1), "clast": (21, 1), "jfirst": (22, 1), "jlast": (23, 1),
-    "dlo": (24, 1), "dhi": (25, 1), "entry": (26, 5), "slide": (31, 11), "exp": (42, 7),
-    "nclog": (49, 4), "thr": (53, 8), "satlast": (61, 1), "gen": (62, 1),
-}
+# SLOT TAG FIELDS (low bit, width), read from the shared definitions of the RTL
+def _tag_fields():
+    import pathlib
+    import re
+    text = (pathlib.Path(__file__).resolve().parents[3] / "rtl" / "brq_defs.vh").read_text()
+    fields = {}
+    for name, high, low in re.findall(r"`define BRQ_TAG_(\w+)\s+(\d+)(?::(\d+))?", text):
+        if name in ("W", "SPARE"):
+            continue
+        low = int(low) if low else int(high)
+        fields[name.lower()] = (low, int(high) - low + 1)
+    return fields
+
+
+TAG_FIELDS = _tag_fields()
 KIND_IDLE, KIND_BLOCK, KIND_FILL, KIND_SCAN = 0, 1, 2, 3
 
 
