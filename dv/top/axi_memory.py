@@ -1,3 +1,4 @@
+import os
 from dataclasses import dataclass, field
 
 import cocotb
@@ -6,6 +7,9 @@ from cocotb.triggers import RisingEdge
 OKAY = 0
 SLVERR = 2
 MASK64 = (1 << 64) - 1
+
+# Read and write bursts that the master may keep outstanding (AXI master section)
+SPEC_OUTSTANDING = 4
 
 
 @dataclass
@@ -36,13 +40,23 @@ class AxiMemory:
 
     One coroutine serves all five channels. At each rising edge it takes the handshakes
     of the cycle that ends, checks the protocol, then drives the next cycle.
+
+    Up to ``outstanding`` read bursts and as many write bursts are accepted, and the
+    address ready of a direction stays low while that many are open. Bursts are served
+    in order, each after its own latency counted from the acceptance of its address, so
+    bursts in flight overlap. A write response also waits for the burst's last beat.
+    BRQ_MEM_LATENCY="lo,hi" in the environment replaces the latency of every instance.
     """
 
-    def __init__(self, dut, rng, stall=0.0, latency=(1, 4)):
+    def __init__(self, dut, rng, stall=0.0, latency=(1, 4), outstanding=SPEC_OUTSTANDING):
         self.dut = dut
         self.rng = rng
         self.stall = stall
+        override = os.environ.get("BRQ_MEM_LATENCY")
+        if override:
+            latency = tuple(int(v) for v in override.split(","))
         self.latency = latency
+        self.outstanding = outstanding
         self.words = {}
         self.rules = []
         self.violations = []
@@ -201,9 +215,9 @@ class AxiMemory:
         if ar_take:
             address, length = now["araddr"], now["arlen"]
             self._check_request("read", address, length, now["arsize"], now["arburst"], now["arid"])
-            if self.reads_open:
-                self._flag(f"second read burst at {address:#x} while one is outstanding")
             self.reads_open += 1
+            if self.reads_open > SPEC_OUTSTANDING:
+                self._flag(f"read burst at {address:#x} makes {self.reads_open} outstanding")
             addresses = [address + 8 * k for k in range(length + 1)]
             burst = Burst(address, length, self.generation, wait=self._wait(), cycle=self.cycle)
             burst.resp = self._error_for("read", addresses)
@@ -215,10 +229,11 @@ class AxiMemory:
         if aw_take:
             address, length = now["awaddr"], now["awlen"]
             self._check_request("write", address, length, now["awsize"], now["awburst"], now["awid"])
-            if self.writes_open:
-                self._flag(f"second write burst at {address:#x} while one is outstanding")
             self.writes_open += 1
-            self.aw_bursts.append(Burst(address, length, self.generation, cycle=self.cycle))
+            if self.writes_open > SPEC_OUTSTANDING:
+                self._flag(f"write burst at {address:#x} makes {self.writes_open} outstanding")
+            self.aw_bursts.append(Burst(address, length, self.generation, wait=self._wait(),
+                                        cycle=self.cycle))
 
         if w_take:
             if now["wstrb"] != 0xFF:
@@ -238,7 +253,6 @@ class AxiMemory:
             if burst.resp == OKAY:
                 self.write_words(burst.address, data)
             self.write_log.append((self.cycle, burst.address, data, burst.resp))
-            burst.wait = self._wait()
             self.b_queue.append(burst)
 
     def _reset_seen(self, now):
@@ -261,14 +275,14 @@ class AxiMemory:
         return self.reads_open or self.writes_open or self.aw_bursts or self.w_beats
 
     def _advance(self):
-        for burst in self.r_bursts + self.b_queue:
+        for burst in self.r_bursts + self.aw_bursts + self.b_queue:
             if burst.wait > 0:
                 burst.wait -= 1
 
     def _drive(self):
         dut = self.dut
-        self.ar_ready = int(self._chance())
-        self.aw_ready = int(self._chance())
+        self.ar_ready = int(self.reads_open < self.outstanding and self._chance())
+        self.aw_ready = int(self.writes_open < self.outstanding and self._chance())
         self.w_ready = int(self._chance())
 
         if self.r_beat is None and self.r_bursts and self.r_bursts[0].wait == 0 and self._chance():
