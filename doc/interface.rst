@@ -795,5 +795,7 @@ AXI master
 
 The master issues INCR bursts of 64-bit beats (``size`` 3, ``len`` at most 15,
 ``id`` 0, all strobes set) at 8-byte aligned addresses, and never crosses a 4 KB
-boundary. It has at most one read burst and one write burst outstanding. A response
-other than OKAY on any beat is a bus error for the transfer that issued it.
+boundary. It keeps at most four read bursts and at most four write bursts
+outstanding. Every burst has ID 0, so the interconnect must return read data and write
+responses in the order of the requests. A response other than OKAY on any beat is a bus
+error for the transfer that issued it.

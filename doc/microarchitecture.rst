@@ -295,11 +295,66 @@ axim
 
 Three read clients (0 descriptors, 1 code loads, 2 geometry) and one write client.
 A read request names an address and ``len`` (beats minus one, at most 15) that never
-crosses 4 KB; the data return on the client's ``rd`` stream with ``last`` and an
-``err`` bit per beat. A write request names address and length; the client then
+crosses 4 KB. The data return on the client's ``rd`` stream with ``last`` and an
+``err`` bit per beat. A write request names address and length. The client then
 sends the beats on ``wr_data``, and one ``wr_done_valid`` pulse with ``err`` follows
-the write response. Read requests are served round robin among clients, one burst
-outstanding at a time; writes one burst at a time.
+the write response.
+
+Read requests are granted round robin among the clients, one grant every two cycles
+at most. Each grant places the client number in a four-entry owner queue, and the
+beats coming back through the read slice go to the client at the head of that queue,
+which is popped when the last beat is taken. A client may therefore have several
+requests outstanding and gets its data back in request order, and a bus error reaches
+the client whose burst it was. Write requests place their length in a four-entry
+queue, the data beats follow in request order with ``last`` set from that length,
+and ``wr_done_valid`` pulses in request order, so the write client may issue its next
+request before the previous ``wr_done_valid``.
+
+We keep at most four bursts outstanding in each direction. A request is taken only
+while fewer than four bursts of its direction are owed (a read is owed until its
+last beat is taken by the client, a write until its response arrives), and while the
+address register is free.
+
+Response beats that arrive when no address has been taken belong to transfers that
+were abandoned at reset. They are accepted and dropped, because ``rready`` and
+``bready`` are high during and after reset.
+
+The depth was sized for one-block jobs of one satellite in every slot with host
+memory answering 200 cycles after each address is taken. A burst is in flight for the
+latency, its beats and about four cycles of register stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - transfer
+     - bursts
+     - beats
+     - cycles in flight
+   * - descriptor fetch
+     - 1 read per slot
+     - 4
+     - 208
+   * - result block
+     - 1 write per slot
+     - 8
+     - 212
+   * - record, after the result block's response
+     - 1 write per slot
+     - 2
+     - 206
+   * - code load
+     - 2 reads per load
+     - 16 and 3
+     - 220 and 207
+
+On average 0.4 read bursts and 0.8 write bursts are in flight (bursts per slot times
+cycles in flight, over 512). With one burst outstanding the write channel would
+therefore be busy for 82 % of every slot, and any slot with a code load, a burst of
+descriptor prefetches or two contexts finishing together falls behind, because each
+queued burst costs another 200 cycles. Four bursts carry about nine bursts per slot in
+each direction, so the record and result writes of three jobs and the descriptor
+fetches of several contexts are in flight together. The owner and length queues and
+the 3-bit counters are small, so we did not trim the depth to two.
 
 Result buffers
 --------------
