@@ -1,27 +1,23 @@
-// Age order of the spectrum cache entries and oldest-candidate pick
+// Release order of the spectrum cache entries and oldest-candidate pick
 `include "brq_defs.vh"
 
 module brq_code_lru (
     input wire clk,
     input wire rst_n,
 
-    input wire [`BRQ_NENTRY-1:0] make_oldest,
-    input wire [`BRQ_NENTRY-1:0] make_youngest,
+    input wire [`BRQ_NENTRY-1:0] released,
 
-    input  wire [ `BRQ_NENTRY-1:0] candidates,
-    output wire                    oldest_valid,
-    output wire [ `BRQ_NENTRY-1:0] oldest_onehot,
-    output wire [`BRQ_ENTRY_W-1:0] oldest_entry
+    input  wire [`BRQ_NENTRY-1:0] candidates,
+    output wire [`BRQ_NENTRY-1:0] oldest_onehot
 );
 
     localparam NENTRY = `BRQ_NENTRY;
     localparam NPAIR = NENTRY * (NENTRY - 1) / 2;
 
-    // Bit (i, j) with i < j is set while entry i is older than entry j
+    // Bit (i, j) with i < j is set while entry i was released before entry j
     reg  [        NPAIR-1:0] age_reg;
     reg  [        NPAIR-1:0] age_next;
     wire [NENTRY*NENTRY-1:0] older;
-    wire [  `BRQ_NENTRY-1:0] youngest_only = make_youngest & ~make_oldest;
 
     genvar row;
     genvar col;
@@ -40,21 +36,16 @@ module brq_code_lru (
     endgenerate
 
     // AGE UPDATE
-    // Freed entries move to the old end so that they are taken first, and
-    // released entries move to the young end.
+    // Entries released in the same cycle keep their order among themselves.
     generate
         for (row = 0; row < NENTRY; row = row + 1) begin : g_age_row
             for (col = row + 1; col < NENTRY; col = col + 1) begin : g_age_col
                 localparam integer PAIR = row * NENTRY - (row * (row + 1)) / 2 + col - row - 1;
 
                 always @(*) begin
-                    if (make_oldest[row] && !make_oldest[col]) begin
-                        age_next[PAIR] = 1'b1;
-                    end else if (make_oldest[col] && !make_oldest[row]) begin
+                    if (released[row] && !released[col]) begin
                         age_next[PAIR] = 1'b0;
-                    end else if (youngest_only[row] && !youngest_only[col]) begin
-                        age_next[PAIR] = 1'b0;
-                    end else if (youngest_only[col] && !youngest_only[row]) begin
+                    end else if (released[col] && !released[row]) begin
                         age_next[PAIR] = 1'b1;
                     end else begin
                         age_next[PAIR] = age_reg[PAIR];
@@ -73,7 +64,7 @@ module brq_code_lru (
     end
 
     // OLDEST CANDIDATE
-    wire [`BRQ_NENTRY-1:0] pick;
+    wire [NENTRY-1:0] pick;
 
     generate
         for (row = 0; row < NENTRY; row = row + 1) begin : g_pick
@@ -81,17 +72,6 @@ module brq_code_lru (
         end
     endgenerate
 
-    reg [`BRQ_ENTRY_W-1:0] pick_entry;
-    integer k;
-    always @(*) begin
-        pick_entry = {`BRQ_ENTRY_W{1'b0}};
-        for (k = 0; k < NENTRY; k = k + 1) begin
-            pick_entry = pick_entry | ({`BRQ_ENTRY_W{pick[k]}} & k[`BRQ_ENTRY_W-1:0]);
-        end
-    end
-
-    assign oldest_valid  = |candidates;
     assign oldest_onehot = pick;
-    assign oldest_entry  = pick_entry;
 
 endmodule

@@ -32,23 +32,25 @@ module brq_code_sva (
     input logic          sgn_chk_valid,
     input logic          sgn_chk_rsp_valid,
 
-    // RESERVATION
+    // RESERVATION AND RELEASE
     input logic          res_req_valid,
     input logic          res_req_ready,
     input logic [   2:0] res_req_ctx,
-    input logic          res_req_job,
-    input logic [   4:0] res_req_nsat,
-    input logic [  79:0] res_req_codes,
-    input logic [ 511:0] res_req_rates,
+    input logic [   2:0] res_req_job,
+    input logic [   4:0] res_req_code,
+    input logic [  31:0] res_req_rate,
     input logic          res_rsp_valid,
-    input logic          res_rsp_ok,
-    input logic [  79:0] res_rsp_entries,
+    input logic [   4:0] res_rsp_entry,
+    input logic          rel_mul_valid,
+    input logic [   4:0] rel_mul_entry,
+    input logic          rel_sched_valid,
+    input logic [   4:0] rel_sched_entry,
 
     // CACHE STATE
     input logic [  95:0] entry_state,
     input logic [ 159:0] tag_code,
     input logic [1023:0] tag_rate,
-    input logic [ 511:0] holder_mask,
+    input logic [ 191:0] count,
     input logic [  31:0] stale,
     input logic [  31:0] entry_valid,
     input logic [  31:0] entry_fillable,
@@ -56,7 +58,16 @@ module brq_code_sva (
     input logic [   4:0] fill_grant_entry,
     input logic          fill_done_valid,
     input logic [   4:0] fill_done_entry,
-    input logic          commit,
+
+    // PICKS AND COUNT UPDATE
+    input logic          pick,
+    input logic [  31:0] hit_onehot,
+    input logic [  31:0] candidates,
+    input logic [  31:0] oldest_onehot,
+    input logic [  31:0] rel_mul_onehot,
+    input logic [  31:0] rel_sched_onehot,
+    input logic [  31:0] take_hit,
+    input logic [  31:0] take_new,
 
     // SPECTRUM PORT
     input logic          spec_en,
@@ -78,7 +89,7 @@ module brq_code_sva (
 );
 
     localparam int NENTRY = 32;
-    localparam int NHOLDER = 16;
+    localparam int COUNT_MAX = 63;
     localparam logic [2:0] FREE = 3'd0;
     localparam logic [2:0] PEND = 3'd1;
     localparam logic [2:0] GRANT = 3'd2;
@@ -115,6 +126,22 @@ module brq_code_sva (
         return wide;
     endfunction
 
+    function automatic logic [31:0] free_entries(input logic [95:0] states);
+        logic [31:0] found;
+        for (int e = 0; e < NENTRY; e++) begin
+            found[e] = states[3*e+:3] == FREE;
+        end
+        return found;
+    endfunction
+
+    function automatic logic [31:0] pend_entries(input logic [95:0] states);
+        logic [31:0] found;
+        for (int e = 0; e < NENTRY; e++) begin
+            found[e] = states[3*e+:3] == PEND;
+        end
+        return found;
+    endfunction
+
     function automatic logic states_legal(input logic [95:0] states);
         for (int e = 0; e < NENTRY; e++) begin
             if (states[3*e+:3] > DEAD) begin
@@ -147,32 +174,6 @@ module brq_code_sva (
         return 1'b1;
     endfunction
 
-    function automatic logic codes_distinct(input logic [79:0] codes, input logic [4:0] nsat);
-        for (int s = 0; s < 16; s++) begin
-            for (int t = s + 1; t < 16; t++) begin
-                if (t < nsat && codes[5*s+:5] == codes[5*t+:5]) begin
-                    return 1'b0;
-                end
-            end
-        end
-        return 1'b1;
-    endfunction
-
-    function automatic logic entries_held(input logic [79:0] entries, input logic [4:0] nsat,
-                                          input logic [31:0] mask);
-        logic [31:0] seen;
-        seen = '0;
-        for (int s = 0; s < 16; s++) begin
-            if (s < nsat) begin
-                if (seen[entries[5*s+:5]] || !mask[entries[5*s+:5]]) begin
-                    return 1'b0;
-                end
-                seen[entries[5*s+:5]] = 1'b1;
-            end
-        end
-        return seen == mask;
-    endfunction
-
     // HISTORY
     int          settle;
     int          fill_left;
@@ -180,15 +181,67 @@ module brq_code_sva (
     logic [ 3:0] burst_len;
     logic        fill_launch;
     logic [31:0] referenced;
-    logic [ 4:0] rsp_nsat;
-    logic [ 3:0] rsp_holder;
+    longint      now;
+    longint      released_at     [NENTRY];
+    longint      release_time    [NENTRY];
+    logic [ 5:0] count_before    [NENTRY];
+    int          references      [NENTRY];
+    logic [31:0] release_held;
+    logic [31:0] oldest_expected;
 
     assign fill_launch = launch_valid && launch_kind == KIND_FILL;
 
     always_comb begin
-        referenced = '0;
-        for (int h = 0; h < NHOLDER; h++) begin
-            referenced |= holder_mask[h*NENTRY+:NENTRY];
+        for (int e = 0; e < NENTRY; e++) begin
+            referenced[e] = count[6*e+:6] != 6'd0;
+        end
+    end
+
+    // RELEASE ORDER
+    // The time of each entry's last release, taken when its count falls to zero, is the
+    // order that a miss must follow among unreferenced valid entries.
+    always_comb begin
+        for (int e = 0; e < NENTRY; e++) begin
+            release_time[e] = count_before[e] != 6'd0 && !referenced[e] ? now : released_at[e];
+        end
+        oldest_expected = '0;
+        for (int e = 0; e < NENTRY; e++) begin
+            oldest_expected[e] = candidates[e];
+            for (int f = 0; f < NENTRY; f++) begin
+                if (candidates[f] && release_time[f] < release_time[e]) begin
+                    oldest_expected[e] = 1'b0;
+                end
+            end
+        end
+    end
+
+    // REFERENCES SEEN AT THE PORTS
+    // A reference is counted from its response and dropped by each release pulse.
+    always_comb begin
+        for (int e = 0; e < NENTRY; e++) begin
+            release_held[e] = references[e] >= int'(rel_mul_valid && rel_mul_entry == 5'(e))
+                + int'(rel_sched_valid && rel_sched_entry == 5'(e));
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            now <= 0;
+            for (int e = 0; e < NENTRY; e++) begin
+                released_at[e]  <= 0;
+                count_before[e] <= 6'd0;
+                references[e]   <= 0;
+            end
+        end else begin
+            now <= now + 1;
+            for (int e = 0; e < NENTRY; e++) begin
+                released_at[e]  <= release_time[e];
+                count_before[e] <= count[6*e+:6];
+                references[e]   <= references[e]
+                    + int'(res_rsp_valid && res_rsp_entry == 5'(e))
+                    - int'(rel_mul_valid && rel_mul_entry == 5'(e))
+                    - int'(rel_sched_valid && rel_sched_entry == 5'(e));
+            end
         end
     end
 
@@ -212,10 +265,6 @@ module brq_code_sva (
                 beats     <= 0;
             end else if (rd_valid && rd_ready) begin
                 beats <= beats + 1;
-            end
-            if (res_req_valid && res_req_ready) begin
-                rsp_nsat   <= res_req_nsat;
-                rsp_holder <= {res_req_ctx, res_req_job};
             end
         end
     end
@@ -271,17 +320,35 @@ module brq_code_sva (
 
     // RESERVATION HANDSHAKE
     a_res_hold: assert property (res_req_valid && !res_req_ready |=>
-        res_req_valid && $stable(res_req_ctx) && $stable(res_req_job) && $stable(res_req_nsat)
-        && $stable(res_req_codes) && $stable(res_req_rates));
-    a_res_nsat: assert property (res_req_valid |-> res_req_nsat >= 5'd1 && res_req_nsat <= 5'd16);
-    a_res_codes_distinct: assert property (res_req_valid |->
-        codes_distinct(res_req_codes, res_req_nsat));
-    a_res_rsp: assert property (settle > 1 |->
-        res_rsp_valid == $past(res_req_valid && res_req_ready));
-    a_res_holder_empty: assert property (commit |->
-        holder_mask[NENTRY*{res_req_ctx, res_req_job}+:NENTRY] == 32'd0);
-    a_res_rsp_held: assert property (res_rsp_valid && res_rsp_ok |->
-        entries_held(res_rsp_entries, rsp_nsat, holder_mask[NENTRY*rsp_holder+:NENTRY]));
+        res_req_valid && $stable(res_req_ctx) && $stable(res_req_job) && $stable(res_req_code)
+        && $stable(res_req_rate));
+    a_res_rsp: assert property (settle > 4 |->
+        res_rsp_valid == $past(res_req_valid && res_req_ready, 4));
+    a_res_rsp_entry: assert property (res_rsp_valid |->
+        tag_code[5*res_rsp_entry+:5] == $past(res_req_code, 4)
+        && tag_rate[32*res_rsp_entry+:32] == $past(res_req_rate, 4)
+        && live(state_of(entry_state, res_rsp_entry)) && referenced[res_rsp_entry]
+        && !stale[res_rsp_entry]);
+
+    // RELEASES
+    a_rel_held: assert property (&release_held);
+
+    // REFERENCE COUNTS AND REPLACEMENT
+    // A miss takes a free entry when there is one, else the unreferenced valid entry
+    // whose last release is the oldest. Entries released in one cycle tie.
+    a_miss_finds_entry: assert property (pick && hit_onehot == 32'd0 |->
+        free_entries(entry_state) != 32'd0 || candidates != 32'd0);
+    a_miss_oldest: assert property (pick && hit_onehot == 32'd0
+        && free_entries(entry_state) == 32'd0 |-> (oldest_onehot & oldest_expected) != 32'd0
+        && $onehot(oldest_onehot));
+    a_hit_single: assert property (pick |-> $onehot0(hit_onehot));
+    a_take_new_unreferenced: assert property ((take_new & referenced) == 32'd0);
+    for (genvar e = 0; e < NENTRY; e++) begin : g_count
+        a_no_underflow: assert property (
+            int'(count[6*e+:6]) >= int'(rel_mul_onehot[e]) + int'(rel_sched_onehot[e]));
+        a_no_overflow: assert property (take_hit[e] |-> int'(count[6*e+:6]) < COUNT_MAX);
+        a_pending_held: assert property (state_of(entry_state, 5'(e)) == PEND |-> referenced[e]);
+    end
 
     // CACHE INVARIANTS
     // A stale entry counts as free in the tag check, because it is never shared again.
@@ -290,6 +357,7 @@ module brq_code_sva (
         live_tags_unique(entry_state & ~spread(stale), tag_code, tag_rate));
     a_cache_referenced_live: assert property (referenced_live(entry_state, referenced));
     a_cache_stale_held: assert property ((stale & ~referenced) == 32'd0);
+    a_cache_fillable: assert property (entry_fillable == (pend_entries(entry_state) & referenced & ~stale));
     a_cache_flags: assert property ((entry_valid & entry_fillable) == 32'd0);
     a_fill_grant_pending: assert property (fill_grant_valid |->
         state_of(entry_state, fill_grant_entry) == PEND && referenced[fill_grant_entry]);
@@ -364,16 +432,18 @@ bind brq_code brq_code_sva u_sva (
     .res_req_ready    (res_req_ready),
     .res_req_ctx      (res_req_ctx),
     .res_req_job      (res_req_job),
-    .res_req_nsat     (res_req_nsat),
-    .res_req_codes    (res_req_codes),
-    .res_req_rates    (res_req_rates),
+    .res_req_code     (res_req_code),
+    .res_req_rate     (res_req_rate),
     .res_rsp_valid    (res_rsp_valid),
-    .res_rsp_ok       (res_rsp_ok),
-    .res_rsp_entries  (res_rsp_entries),
+    .res_rsp_entry    (res_rsp_entry),
+    .rel_mul_valid    (rel_mul_valid),
+    .rel_mul_entry    (rel_mul_entry),
+    .rel_sched_valid  (rel_sched_valid),
+    .rel_sched_entry  (rel_sched_entry),
     .entry_state      (u_cache.state_reg),
     .tag_code         (u_cache.tag_code_reg),
     .tag_rate         (u_cache.tag_rate_reg),
-    .holder_mask      (u_cache.mask_reg),
+    .count            (u_cache.count_reg),
     .stale            (u_cache.stale_reg),
     .entry_valid      (entry_valid),
     .entry_fillable   (entry_fillable),
@@ -381,7 +451,14 @@ bind brq_code brq_code_sva u_sva (
     .fill_grant_entry (fill_grant_entry),
     .fill_done_valid  (fill_done_valid),
     .fill_done_entry  (fill_done_entry),
-    .commit           (u_cache.commit),
+    .pick             (u_cache.pick_reg),
+    .hit_onehot       (u_cache.hit_onehot),
+    .candidates       (u_cache.candidates),
+    .oldest_onehot    (u_cache.oldest_onehot),
+    .rel_mul_onehot   (u_cache.rel_mul_reg),
+    .rel_sched_onehot (u_cache.rel_sched_reg),
+    .take_hit         (u_cache.take_hit),
+    .take_new         (u_cache.take_new),
     .spec_en          (spec_en),
     .spec_we          (spec_we),
     .spec_addr        (spec_addr),
