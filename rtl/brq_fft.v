@@ -23,8 +23,7 @@ module brq_fft (
     output wire                        fill_done_valid,
     output wire [    `BRQ_ENTRY_W-1:0] fill_done_entry,
     output wire                        rel_mul_valid,
-    output wire [      `BRQ_CTX_W-1:0] rel_mul_ctx,
-    output wire                        rel_mul_job,
+    output wire [    `BRQ_ENTRY_W-1:0] rel_mul_entry,
 
     // CHAIN OUTPUT
     output wire                        m_first,
@@ -317,9 +316,7 @@ module brq_fft (
         .slot_read      (rec_spec_valid_reg && spec_kind == `BRQ_KIND_BLOCK),
         .slot_write     (rec_spec_valid_reg && spec_kind == `BRQ_KIND_FILL),
         .slot_entry     (rec_spec_tag_reg[`BRQ_TAG_ENTRY]),
-        .slot_release   (rec_spec_tag_reg[`BRQ_TAG_JLAST]),
-        .slot_ctx       (rec_spec_tag_reg[`BRQ_TAG_CTX]),
-        .slot_job       (rec_spec_tag_reg[`BRQ_TAG_JOB]),
+        .slot_release   (rec_spec_tag_reg[`BRQ_TAG_DHI] && rec_spec_tag_reg[`BRQ_TAG_CLAST]),
         .spec_en        (spec_en),
         .spec_we        (spec_we),
         .spec_addr      (spec_addr),
@@ -328,8 +325,7 @@ module brq_fft (
         .fill_done_valid(fill_done_valid),
         .fill_done_entry(fill_done_entry),
         .rel_mul_valid  (rel_mul_valid),
-        .rel_mul_ctx    (rel_mul_ctx),
-        .rel_mul_job    (rel_mul_job),
+        .rel_mul_entry  (rel_mul_entry),
         .product        (product)
     );
 

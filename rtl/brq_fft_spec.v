@@ -9,9 +9,7 @@ module brq_fft_spec (
     input  wire                        slot_read,        // block slot
     input  wire                        slot_write,       // fill slot
     input  wire [    `BRQ_ENTRY_W-1:0] slot_entry,
-    input  wire                        slot_release,     // block slot with JLAST
-    input  wire [      `BRQ_CTX_W-1:0] slot_ctx,
-    input  wire                        slot_job,
+    input  wire                        slot_release,     // last block of its satellite
     output wire                        spec_en,
     output wire                        spec_we,
     output wire [    `BRQ_SPEC_AW-1:0] spec_addr,
@@ -20,8 +18,7 @@ module brq_fft_spec (
     output wire                        fill_done_valid,
     output wire [    `BRQ_ENTRY_W-1:0] fill_done_entry,
     output wire                        rel_mul_valid,
-    output wire [      `BRQ_CTX_W-1:0] rel_mul_ctx,
-    output wire                        rel_mul_job,
+    output wire [    `BRQ_ENTRY_W-1:0] rel_mul_entry,
     output wire [   `BRQ_LANES*48-1:0] product           // lane l: {Q[23:0], I[23:0]}
 );
 
@@ -36,8 +33,6 @@ module brq_fft_spec (
     reg                        release1_reg;
     reg     [`BRQ_SPEC_AW-1:0] addr1_reg;
     reg     [`BRQ_ENTRY_W-1:0] entry1_reg;
-    reg     [  `BRQ_CTX_W-1:0] ctx1_reg;
-    reg                        job1_reg;
     reg     [            16:0] rounded      [0:2*LANES-1];
     integer                    comp;
 
@@ -55,8 +50,6 @@ module brq_fft_spec (
         entry1_reg   <= slot_entry;
         last1_reg    <= phase == 9'd511;
         release1_reg <= slot_release;
-        ctx1_reg     <= slot_ctx;
-        job1_reg     <= slot_job;
     end
 
     always @(posedge clk) begin
@@ -83,19 +76,18 @@ module brq_fft_spec (
         end
     endfunction
 
-    reg                            spec_en_reg;
-    reg                            spec_we_reg;
-    reg     [    `BRQ_SPEC_AW-1:0] spec_addr_reg;
-    reg     [`BRQ_SPEC_WORD_W-1:0] spec_wdata_reg;
-    reg                            fill_last_reg;
-    reg     [    `BRQ_ENTRY_W-1:0] fill_entry_reg;
-    reg                            fill_done_reg;
-    reg     [    `BRQ_ENTRY_W-1:0] fill_done_entry_reg;
-    reg     [                 4:2] read_pipe_reg;  // a block read in flight, by stage
-    reg     [                 5:2] release_pipe_reg;  // its last read, with JLAST
-    reg     [      `BRQ_CTX_W-1:0] release_ctx_reg;
-    reg                            release_job_reg;
-    integer                        lane;
+    reg spec_en_reg;
+    reg spec_we_reg;
+    reg [`BRQ_SPEC_AW-1:0] spec_addr_reg;
+    reg [`BRQ_SPEC_WORD_W-1:0] spec_wdata_reg;
+    reg fill_last_reg;
+    reg [`BRQ_ENTRY_W-1:0] fill_entry_reg;
+    reg fill_done_reg;
+    reg [`BRQ_ENTRY_W-1:0] fill_done_entry_reg;
+    reg [4:2] read_pipe_reg;  // a block read in flight, by stage
+    reg [5:2] release_pipe_reg;  // its last read, on the satellite's last block
+    reg [`BRQ_ENTRY_W-1:0] release_entry_reg;
+    integer lane;
 
     always @(posedge clk) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -105,8 +97,7 @@ module brq_fft_spec (
         spec_addr_reg  <= addr1_reg;
         fill_entry_reg <= entry1_reg;
         if (read1_reg && last1_reg && release1_reg) begin
-            release_ctx_reg <= ctx1_reg;
-            release_job_reg <= job1_reg;
+            release_entry_reg <= entry1_reg;
         end
         if (fill_last_reg) begin
             fill_done_entry_reg <= fill_entry_reg;
@@ -138,8 +129,7 @@ module brq_fft_spec (
     assign fill_done_valid = fill_done_reg;
     assign fill_done_entry = fill_done_entry_reg;
     assign rel_mul_valid   = release_pipe_reg[5];
-    assign rel_mul_ctx     = release_ctx_reg;
-    assign rel_mul_job     = release_job_reg;
+    assign rel_mul_entry   = release_entry_reg;
 
     // The rounding add keeps only its top 13 bits.
     genvar g;

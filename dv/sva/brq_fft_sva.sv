@@ -19,8 +19,7 @@ module brq_fft_sva #(
     input logic                         fill_done_valid,
     input logic [     `BRQ_ENTRY_W-1:0] fill_done_entry,
     input logic                         rel_mul_valid,
-    input logic [       `BRQ_CTX_W-1:0] rel_mul_ctx,
-    input logic                         rel_mul_job,
+    input logic [     `BRQ_ENTRY_W-1:0] rel_mul_entry,
     input logic                         m_first,
     input logic                         m_valid,
     input logic [       `BRQ_TAG_W-1:0] m_tag,
@@ -159,6 +158,10 @@ module brq_fft_sva #(
     assert property (@(posedge clk) disable iff (!rst_n)
         rel_mul_valid |-> $past(spec_en && !spec_we && spec_addr[8:0] == 9'd511, 3));
 
+    a_release_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rel_mul_valid |-> rel_mul_entry == $past(spec_addr[`BRQ_SPEC_AW-1:9], 3));
+
     a_release_once :
     assert property (@(posedge clk) disable iff (!rst_n)
         rel_mul_valid |=> (!rel_mul_valid) [* SLOT - 1]);
@@ -171,9 +174,6 @@ module brq_fft_sva #(
     a_normalized_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         x_valid |-> lanes_in_range(x_data, 16384));
-
-    // Release has no fields to compare with a port, so only its shape is checked.
-    wire unused_release = ^{rel_mul_ctx, rel_mul_job};
 
 endmodule
 
@@ -277,8 +277,7 @@ bind brq_fft brq_fft_sva #(
     .fill_done_valid(fill_done_valid),
     .fill_done_entry(fill_done_entry),
     .rel_mul_valid  (rel_mul_valid),
-    .rel_mul_ctx    (rel_mul_ctx),
-    .rel_mul_job    (rel_mul_job),
+    .rel_mul_entry  (rel_mul_entry),
     .m_first        (m_first),
     .m_valid        (m_valid),
     .m_tag          (m_tag),

@@ -12,6 +12,7 @@ REPO = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from brq_model import fixed  # noqa: E402
+from brq_model.sched_model import TAG_FIELDS, tag_decode, tag_encode  # noqa: E402
 
 # DESIGN CONSTANTS
 # Latency from s_first to m_first, and from s_first to the first spectrum cache access,
@@ -28,28 +29,25 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 # TAGS
 
-def make_tag(kind, ctx=0, job=0, entry=0, exp=0, jlast=0, cell=0, extra=0):
-    tag = kind & 3
-    tag |= (ctx & 7) << 2
-    tag |= (job & 1) << 5
-    tag |= (cell & 31) << 6
-    tag |= (jlast & 1) << 23
-    tag |= (entry & 31) << 26
-    tag |= (exp & 0x7F) << 42
-    tag |= (extra & 0x7FFF) << 49
-    return tag
+# The field layout is read from the shared definitions of the RTL. Extra bits go to the
+# slide and threshold fields, which the transform passes through untouched.
+def make_tag(kind, ctx=0, job=0, entry=0, exp=0, dhi=0, clast=0, cell=0, extra=0):
+    return tag_encode(dict(kind=kind, ctx=ctx, job=job, cell=cell, entry=entry, exp=exp,
+                           dhi=dhi, clast=clast, slide=extra & 0x7FF, thr=extra >> 11))
 
 
-def tag_field(tag, low, width):
-    return (tag >> low) & ((1 << width) - 1)
+def tag_field(tag, name):
+    return tag_decode(tag)[name]
 
 
 def tag_exp(tag):
-    return fixed.signed(tag_field(tag, 42, 7), 7)
+    return fixed.signed(tag_field(tag, "exp"), TAG_FIELDS["exp"][1])
 
 
 def with_exp(tag, exp):
-    return (tag & ~(0x7F << 42)) | ((exp & 0x7F) << 42)
+    low, width = TAG_FIELDS["exp"]
+    mask = (1 << width) - 1
+    return (tag & ~(mask << low)) | ((exp & mask) << low)
 
 
 # LANE ORDER
@@ -128,8 +126,9 @@ class Slot:
         self.spectrum = None     # (cr, ci) read by a block slot
 
 
-def block_slot(xr, xi, entry, exp=-2, ctx=0, job=0, jlast=0, cell=0):
-    tag = make_tag(KIND_BLOCK, ctx=ctx, job=job, entry=entry, exp=exp, jlast=jlast, cell=cell)
+def block_slot(xr, xi, entry, exp=-2, ctx=0, job=0, dhi=0, clast=0, cell=0):
+    tag = make_tag(KIND_BLOCK, ctx=ctx, job=job, entry=entry, exp=exp, dhi=dhi, clast=clast,
+                   cell=cell)
     return Slot(KIND_BLOCK, tag, xr, xi)
 
 
@@ -157,7 +156,7 @@ class Bench:
         self.reads = []              # (cycle, addr)
         self.writes = []             # (cycle, addr, data)
         self.fill_done = []          # (cycle, entry)
-        self.rel_mul = []            # (cycle, ctx, job)
+        self.rel_mul = []            # (cycle, entry)
         self.outputs = []            # dicts: first cycle, tag, words, complete
         self.pending_reads = [None, None]
         self.current = None
@@ -192,7 +191,7 @@ class Bench:
     def predict(self):
         cache = {entry: value for entry, value in self.model_cache.items()}
         for slot in sorted(self.slots, key=lambda s: s.start):
-            entry = tag_field(slot.tag, 26, 5)
+            entry = tag_field(slot.tag, "entry")
             if slot.kind == KIND_FILL:
                 xr = np.where(slot.chips != 0, -16383, 16383)
                 yr, yi = fixed.forward(xr, np.zeros(NPHASE, np.int64))
@@ -277,7 +276,7 @@ class Bench:
         if int(dut.fill_done_valid.value):
             self.fill_done.append((k, int(dut.fill_done_entry.value)))
         if int(dut.rel_mul_valid.value):
-            self.rel_mul.append((k, int(dut.rel_mul_ctx.value), int(dut.rel_mul_job.value)))
+            self.rel_mul.append((k, int(dut.rel_mul_entry.value)))
         valid = int(dut.m_valid.value)
         first = int(dut.m_first.value)
         if first:
@@ -344,10 +343,10 @@ class Bench:
         writes = {k: (a, d) for k, a, d in self.writes}
         used = set()
         fills = dict(self.fill_done)
-        releases = {k: (c, j) for k, c, j in self.rel_mul}
+        releases = dict(self.rel_mul)
         for slot in self.slots:
             base = slot.start + SPEC_PHASE
-            entry = tag_field(slot.tag, 26, 5)
+            entry = tag_field(slot.tag, "entry")
             if base + SLOT + 8 > self.cycle or not self.survived(slot, base + SLOT + 8):
                 # a reset cut the slot short: its accesses so far are allowed, not checked
                 port = reads if slot.kind == KIND_BLOCK else writes
@@ -376,11 +375,15 @@ class Bench:
                 assert fills.pop(last + 1, None) == entry, \
                     "fill at %d: no fill_done for entry %d after the last write" % (
                         slot.start, entry)
-            if slot.kind == KIND_BLOCK and tag_field(slot.tag, 23, 1):
-                hit = [k for k in releases if last < k <= last + 4]
+            # Only the last block of a satellite, one with DHI and CLAST, releases its entry
+            hit = [k for k in releases if last < k <= last + 4]
+            if (slot.kind == KIND_BLOCK and tag_field(slot.tag, "dhi")
+                    and tag_field(slot.tag, "clast")):
                 assert len(hit) == 1, "block at %d: %d releases" % (slot.start, len(hit))
-                ctx, job = releases.pop(hit[0])
-                assert (ctx, job) == (tag_field(slot.tag, 2, 3), tag_field(slot.tag, 5, 1))
+                assert releases.pop(hit[0]) == entry, "block at %d: release of entry %d" % (
+                    slot.start, entry)
+            else:
+                assert not hit, "slot at %d of kind %d released an entry" % (slot.start, slot.kind)
         stray_reads = [k for k in reads if k not in used]
         stray_writes = [k for k in writes if k not in used]
         assert not stray_writes, "cache writes outside fill slots at %s" % stray_writes[:4]
@@ -443,8 +446,8 @@ async def test_random_blocks(dut):
     for index in range(6):
         xr, xi = random_block(rng)
         slots.append(block_slot(xr, xi, entry=index % 4, exp=rng.randint(-13, -2),
-                                ctx=rng.randint(0, 7), job=rng.randint(0, 1),
-                                jlast=index % 2, cell=rng.randint(0, 31)))
+                                ctx=rng.randint(0, 7), job=rng.randint(0, 7),
+                                dhi=index % 2, clast=index // 2 % 2, cell=rng.randint(0, 31)))
     end = bench.add_run(slots, 10)
     bench.predict()
     await bench.run(end + LATENCY + 40)
@@ -494,9 +497,9 @@ async def test_mixed_slots(dut):
     slots = [
         idle_slot(extra=0x1234),
         fill_slot(bits_a, entry=7, ctx=2),
-        block_slot(xr, np.zeros(NPHASE, np.int64), entry=7, exp=-2, ctx=2, jlast=1),
+        block_slot(xr, np.zeros(NPHASE, np.int64), entry=7, exp=-2, ctx=2, dhi=1, clast=1),
         idle_slot(KIND_SCAN, extra=0x4321),
-        block_slot(*random_block(rng), entry=3, exp=-5, ctx=5, job=1, jlast=1),
+        block_slot(*random_block(rng), entry=3, exp=-5, ctx=5, job=1, dhi=1, clast=1),
         fill_slot(bits_b, entry=3, ctx=5, job=1),
         idle_slot(),
         block_slot(*random_block(rng, 9000), entry=3, exp=-4, ctx=1),
@@ -517,13 +520,13 @@ async def test_reset(dut):
     bench = await start_bench(dut, 4)
     rng = bench.rng
     bench.random_spectrum(1)
-    before = [block_slot(*random_block(rng), entry=1, jlast=1, ctx=3),
+    before = [block_slot(*random_block(rng), entry=1, dhi=1, clast=1, ctx=3),
               fill_slot(random_chips(rng)[1], entry=9),
               block_slot(*random_block(rng), entry=1)]
     bench.add_run(before, 4)
     reset_at = 4 + 2 * SLOT + 200
     bench.reset_at(reset_at, 5)
-    after = [block_slot(*random_block(rng), entry=1, exp=-7, jlast=1, ctx=6, job=1),
+    after = [block_slot(*random_block(rng), entry=1, exp=-7, dhi=1, clast=1, ctx=6, job=5),
              idle_slot(),
              block_slot(*random_block(rng), entry=1, exp=-6)]
     end = bench.add_run(after, reset_at + 5)
