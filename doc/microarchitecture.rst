@@ -152,12 +152,13 @@ code
   and the bit follow exactly two cycles later. One request per cycle.
 * Sign check for validation: ``sgn_chk_valid`` with code, first epoch and length;
   ``sgn_chk_rsp_valid`` and ``sgn_chk_ok`` follow exactly two cycles later.
-* Reservation: ``res_req`` (valid/ready) with context, job bit, satellite count,
-  codes and rates. One ``res_rsp_valid`` pulse follows with ``ok`` and the entry of
-  each satellite. With ``ok`` low nothing changed in the cache. With ``ok`` high each
-  entry is referenced by the job: an entry already tagged with that code and rate
-  (valid or pending) is shared, and a missing one is taken from the unreferenced
-  entries, least recently released first, tagged and made pending.
+* Reservation: ``res_req`` (valid/ready) names context, job, code and rate of one
+  satellite. Exactly one ``res_rsp_valid`` pulse follows, four cycles after the
+  request was taken, with ``res_rsp_entry``. An entry already tagged with that code and
+  rate (pending, granted or valid) gains a reference. Otherwise a free entry is taken,
+  the lowest index first, or when none is free the unreferenced valid entry that was
+  released longest ago. That entry is tagged, made pending and gets one reference.
+  Sched keeps the entries held below 32, so a miss always finds an entry.
 * ``entry_valid`` and ``entry_fillable`` (pending, referenced and no fill granted)
   per entry. ``fill_grant_valid`` with an entry marks the fill granted from the next
   cycle on. Sched sends it when it grants the fill slot. A granted fill always
@@ -175,14 +176,56 @@ code
 * ``fill_done_valid`` (from fft) makes the entry valid. It follows the fill's last
   write by one cycle, so the entry turns valid during the reads of a block that
   takes the next slot. Until then that block reads a granted entry whose words are
-  already written. ``rel_mul_valid`` (from fft,
-  when a block with ``JLAST`` has passed the multiply) and ``rel_sched_valid`` (from
-  sched, for jobs that end any other way) release every entry the job references.
-  A release of a job that holds no entry does nothing, so a second release is
-  harmless. Both can arrive in one cycle for different jobs.
-* A code load that goes ahead invalidates every entry of that code that no job
-  references. An entry of the code that a job references cannot exist, because
-  such a load is refused.
+  already written.
+* Releases drop one reference each. ``rel_mul_valid`` with ``rel_mul_entry`` comes
+  from fft for a block slot with ``DHI`` and ``CLAST`` (the satellite's last block),
+  whether or not its job was killed. ``rel_sched_valid`` with ``rel_sched_entry``
+  comes from sched for a reserved satellite whose last block will never reach the
+  multiply. Both can pulse in one cycle, also for one entry, which then drops two
+  references. Fill slots release nothing.
+* A code load that goes ahead invalidates every entry of that code that has no
+  references. Such a load is refused while a job names the code, but a job can leave
+  ``code_in_use`` a few cycles before its last release arrives, so an entry of the
+  code that is still referenced is marked stale instead. A stale entry is never
+  shared again and is freed at its last release.
+
+The reservation runs as a short pipeline, counted in cycles after the request is
+taken. Each stage holds at most a 21-bit equality compare or a 32-entry pick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 1
+     - tag compare, code with the low rate half and the high rate half apart
+   * - 2
+     - hit, free entry and oldest released entry, from the state of this cycle
+   * - 3
+     - commit: tag, state and count written at the end of the cycle; the next
+       request can be taken
+   * - 4
+     - ``res_rsp_valid``
+
+Each entry has a 6-bit reference count. A context references an entry for the
+satellite it is granting and for its granted slots that have not passed the
+multiply, so a count stays far below 63. The checker asserts that no count wraps
+and that a miss finds a free or unreferenced valid entry.
+
+Release order. Each release is decoded into a register and applied in the next
+cycle, where the count and the entry's place in the release order change at the same
+clock edge. When the count reaches zero the entry becomes the most recently released
+one. It stays valid if it was valid, and a pending entry is freed so that no fill is
+spent on it. The order is a matrix of one bit per pair of entries, so the oldest
+unreferenced valid entry is found in one stage without a search. Entries released in
+the same cycle keep their previous order among themselves.
+
+Release and miss in the same cycle. The pick in cycle 2 sees every release pulsed at
+least two cycles before it. A release pulsed later counts as after the miss: the miss
+does not take that entry, and the entry is placed as released after it. If the last
+reference of a hit entry is released between the compare and the commit, the commit
+references it again, and a pending entry that was freed meanwhile becomes pending
+again with its tag unchanged.
 
 fold
 ~~~~
@@ -211,8 +254,9 @@ fft
   ``ENTRY``. For a fill slot the forward output is written, quantized, into entry
   ``ENTRY`` and ``fill_done_valid`` follows the last write; the inverse then sees a
   zero block. For idle and scan slots the inverse sees zeros.
-* ``rel_mul_valid`` with the context and job bit pulses once when a block slot
-  with ``JLAST`` has had its last spectrum read.
+* ``rel_mul_valid`` with ``rel_mul_entry`` pulses once, three cycles after the last
+  spectrum read of a block slot whose tag has ``DHI`` and ``CLAST``, naming the
+  slot's ``ENTRY``.
 
 ncacc
 ~~~~~
