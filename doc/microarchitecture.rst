@@ -360,8 +360,8 @@ last beat is taken by the client, a write until its response arrives), and while
 address register is free.
 
 Response beats that arrive when no address has been taken belong to transfers that
-were abandoned at reset. They are accepted and dropped, because ``rready`` and
-``bready`` are high during and after reset.
+were abandoned at reset. They are accepted and dropped, because ``bready`` is always
+high and the read slice is empty while no read is owed.
 
 The depth was sized for one-block jobs of one satellite in every slot with host
 memory answering 200 cycles after each address is taken. A burst is in flight for the
