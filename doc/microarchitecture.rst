@@ -392,13 +392,15 @@ latency, its beats and about four cycles of register stages.
      - 220 and 207
 
 On average 0.4 read bursts and 0.8 write bursts are in flight (bursts per slot times
-cycles in flight, over 512). With one burst outstanding the write channel would
-therefore be busy for 82 % of every slot, and any slot with a code load, a burst of
-descriptor prefetches or two contexts finishing together falls behind, because each
-queued burst costs another 200 cycles. Four bursts carry about nine bursts per slot in
-each direction, so the record and result writes of three jobs and the descriptor
-fetches of several contexts are in flight together. The owner and length queues and
-the 3-bit counters are small, so we did not trim the depth to two.
+cycles in flight, over 512). One burst outstanding would keep up on average, with
+little to spare. The record write waits for the result block's response, so one job
+keeps the write channel busy for about 410 of the 512 cycles, and the read channel
+must take the descriptor prefetches of several contexts and the two bursts of a code
+load in the same slots. Each burst that queues behind another costs another 200
+cycles. Four bursts per direction carry about nine bursts per slot, so the 16
+descriptor fetches of eight contexts that start together take about four burst times
+instead of sixteen, and a code load is not held up behind them. The owner and length
+queues and the 3-bit counters are small, so we did not trim the depth to two.
 
 Result buffers
 --------------
