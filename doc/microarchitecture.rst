@@ -152,12 +152,13 @@ code
   and the bit follow exactly two cycles later. One request per cycle.
 * Sign check for validation: ``sgn_chk_valid`` with code, first epoch and length;
   ``sgn_chk_rsp_valid`` and ``sgn_chk_ok`` follow exactly two cycles later.
-* Reservation: ``res_req`` (valid/ready) with context, job bit, satellite count,
-  codes and rates. One ``res_rsp_valid`` pulse follows with ``ok`` and the entry of
-  each satellite. With ``ok`` low nothing changed in the cache. With ``ok`` high each
-  entry is referenced by the job: an entry already tagged with that code and rate
-  (valid or pending) is shared, and a missing one is taken from the unreferenced
-  entries, least recently released first, tagged and made pending.
+* Reservation: ``res_req`` (valid/ready) names context, job, code and rate of one
+  satellite. Exactly one ``res_rsp_valid`` pulse follows, four cycles after the
+  request was taken, with ``res_rsp_entry``. An entry already tagged with that code and
+  rate (pending, granted or valid) gains a reference. Otherwise a free entry is taken,
+  the lowest index first, or when none is free the unreferenced valid entry that was
+  released longest ago. That entry is tagged, made pending and gets one reference.
+  Sched keeps the entries held below 32, so a miss always finds an entry.
 * ``entry_valid`` and ``entry_fillable`` (pending, referenced and no fill granted)
   per entry. ``fill_grant_valid`` with an entry marks the fill granted from the next
   cycle on. Sched sends it when it grants the fill slot. A granted fill always
@@ -175,14 +176,56 @@ code
 * ``fill_done_valid`` (from fft) makes the entry valid. It follows the fill's last
   write by one cycle, so the entry turns valid during the reads of a block that
   takes the next slot. Until then that block reads a granted entry whose words are
-  already written. ``rel_mul_valid`` (from fft,
-  when a block with ``JLAST`` has passed the multiply) and ``rel_sched_valid`` (from
-  sched, for jobs that end any other way) release every entry the job references.
-  A release of a job that holds no entry does nothing, so a second release is
-  harmless. Both can arrive in one cycle for different jobs.
-* A code load that goes ahead invalidates every entry of that code that no job
-  references. An entry of the code that a job references cannot exist, because
-  such a load is refused.
+  already written.
+* Releases drop one reference each. ``rel_mul_valid`` with ``rel_mul_entry`` comes
+  from fft for a block slot with ``DHI`` and ``CLAST`` (the satellite's last block),
+  whether or not its job was killed. ``rel_sched_valid`` with ``rel_sched_entry``
+  comes from sched for a reserved satellite whose last block will never reach the
+  multiply. Both can pulse in one cycle, also for one entry, which then drops two
+  references. Fill slots release nothing.
+* A code load that goes ahead invalidates every entry of that code that has no
+  references. Such a load is refused while a job names the code, but a job can leave
+  ``code_in_use`` a few cycles before its last release arrives, so an entry of the
+  code that is still referenced is marked stale instead. A stale entry is never
+  shared again and is freed at its last release.
+
+The reservation runs as a short pipeline, counted in cycles after the request is
+taken. Each stage holds at most a 21-bit equality compare or a 32-entry pick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 1
+     - tag compare, code with the low rate half and the high rate half apart
+   * - 2
+     - hit, free entry and oldest released entry, from the state of this cycle
+   * - 3
+     - commit: tag, state and count written at the end of the cycle; the next
+       request can be taken
+   * - 4
+     - ``res_rsp_valid``
+
+Each entry has a 6-bit reference count. A context references an entry for the
+satellite it is granting and for its granted slots that have not passed the
+multiply, so a count stays far below 63. The checker asserts that no count wraps
+and that a miss finds a free or unreferenced valid entry.
+
+Release order. Each release is decoded into a register and applied in the next
+cycle, where the count and the entry's place in the release order change at the same
+clock edge. When the count reaches zero the entry becomes the most recently released
+one. It stays valid if it was valid, and a pending entry is freed so that no fill is
+spent on it. The order is a matrix of one bit per pair of entries, so the oldest
+unreferenced valid entry is found in one stage without a search. Entries released in
+the same cycle keep their previous order among themselves.
+
+Release and miss in the same cycle. The pick in cycle 2 sees every release pulsed at
+least two cycles before it. A release pulsed later counts as after the miss: the miss
+does not take that entry, and the entry is placed as released after it. If the last
+reference of a hit entry is released between the compare and the commit, the commit
+references it again, and a pending entry that was freed meanwhile becomes pending
+again with its tag unchanged.
 
 fold
 ~~~~
@@ -211,8 +254,9 @@ fft
   ``ENTRY``. For a fill slot the forward output is written, quantized, into entry
   ``ENTRY`` and ``fill_done_valid`` follows the last write; the inverse then sees a
   zero block. For idle and scan slots the inverse sees zeros.
-* ``rel_mul_valid`` with the context and job bit pulses once when a block slot
-  with ``JLAST`` has had its last spectrum read.
+* ``rel_mul_valid`` with ``rel_mul_entry`` pulses once, three cycles after the last
+  spectrum read of a block slot whose tag has ``DHI`` and ``CLAST``, naming the
+  slot's ``ENTRY``.
 
 ncacc
 ~~~~~
@@ -295,11 +339,68 @@ axim
 
 Three read clients (0 descriptors, 1 code loads, 2 geometry) and one write client.
 A read request names an address and ``len`` (beats minus one, at most 15) that never
-crosses 4 KB; the data return on the client's ``rd`` stream with ``last`` and an
-``err`` bit per beat. A write request names address and length; the client then
+crosses 4 KB. The data return on the client's ``rd`` stream with ``last`` and an
+``err`` bit per beat. A write request names address and length. The client then
 sends the beats on ``wr_data``, and one ``wr_done_valid`` pulse with ``err`` follows
-the write response. Read requests are served round robin among clients, one burst
-outstanding at a time; writes one burst at a time.
+the write response.
+
+Read requests are granted round robin among the clients, one grant every two cycles
+at most. Each grant places the client number in a four-entry owner queue, and the
+beats coming back through the read slice go to the client at the head of that queue,
+which is popped when the last beat is taken. A client may therefore have several
+requests outstanding and gets its data back in request order, and a bus error reaches
+the client whose burst it was. Write requests place their length in a four-entry
+queue, the data beats follow in request order with ``last`` set from that length,
+and ``wr_done_valid`` pulses in request order, so the write client may issue its next
+request before the previous ``wr_done_valid``.
+
+We keep at most four bursts outstanding in each direction. A request is taken only
+while fewer than four bursts of its direction are owed (a read is owed until its
+last beat is taken by the client, a write until its response arrives), and while the
+address register is free.
+
+Response beats that arrive when no address has been taken belong to transfers that
+were abandoned at reset. They are accepted and dropped, because ``bready`` is always
+high and the read slice is empty while no read is owed.
+
+The depth was sized for one-block jobs of one satellite in every slot with host
+memory answering 200 cycles after each address is taken. A burst is in flight for the
+latency, its beats and about four cycles of register stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - transfer
+     - bursts
+     - beats
+     - cycles in flight
+   * - descriptor fetch
+     - 1 read per slot
+     - 4
+     - 208
+   * - result block
+     - 1 write per slot
+     - 8
+     - 212
+   * - record, after the result block's response
+     - 1 write per slot
+     - 2
+     - 206
+   * - code load
+     - 2 reads per load
+     - 16 and 3
+     - 220 and 207
+
+On average 0.4 read bursts and 0.8 write bursts are in flight (bursts per slot times
+cycles in flight, over 512). One burst outstanding would keep up on average, with
+little to spare. The record write waits for the result block's response, so one job
+keeps the write channel busy for about 410 of the 512 cycles, and the read channel
+must take the descriptor prefetches of several contexts and the two bursts of a code
+load in the same slots. Each burst that queues behind another costs another 200
+cycles. Four bursts per direction carry about nine bursts per slot, so the 16
+descriptor fetches of eight contexts that start together take about four burst times
+instead of sixteen, and a code load is not held up behind them. The owner and length
+queues and the 3-bit counters are small, so we did not trim the depth to two.
 
 Result buffers
 --------------
