@@ -194,9 +194,13 @@ fold
   launched, ``blk_err`` when snap refused it, and ``blk_tag`` is its tag. Sched
   launches the head block only with ``blk_ready``; on ``blk_err`` it pulses
   ``blk_discard``, which drops the head. Blocks are launched in command order.
-* ``kill_valid`` with ``kill_ctx`` drops every command, fold in progress and folded
-  block of that context that has not been launched, and cancels its ring read.
-  Sched drops the same blocks from its own queue in the same cycle.
+* ``kill_valid`` with ``kill_ctx`` and the job mask ``kill_jobs`` drops every
+  command, fold in progress and folded block of those jobs that has not been
+  launched. Blocks of the context's other jobs stay. Fold has at most one ring read
+  outstanding, so when the fold being read belongs to a killed job, ``rd_cancel``
+  clears the read port of snap and no other request is lost. Sched drops the same
+  blocks from its own queue in the same cycle, and discards only blocks with
+  ``blk_err``.
 
 fft
 ~~~
@@ -219,8 +223,8 @@ ncacc
 
 * Input is fft's output stream. For block slots it accumulates the power into
   cell ``CELL`` under the job's exponent, at index ``(t - SLIDE) mod 2048``.
-* The job exponent is kept per context and job bit, set by the block with ``JFIRST``.
-* ncacc and det keep a generation bit per context and job bit, reset to zero and
+* The job exponent is kept per context and job number, set by the block with ``JFIRST``.
+* ncacc and det keep a generation bit per context and job number, reset to zero and
   flipped by every ``kill_valid`` that names the pair (``kill_ctx``, ``kill_jobs``).
   Sched flips its own copy in the same cycle and stamps it into ``GEN`` of every
   later slot of that pair. A block whose ``GEN`` differs from the current generation
@@ -248,7 +252,7 @@ det
 * After the stream of a block with ``JLAST`` det merges, refines and hands the result
   to sched on ``m_res`` (valid/ready): first a summary word laid out like record
   word 0 (``NSAT``, saturation flag, ``A``), then ``NSAT`` times four peaks of two words
-  in result-block order, ``last`` on the final word, with context and job bit. The
+  in result-block order, ``last`` on the final word, with context and job number. The
   acceptance of the summary word is the job's commit point.
 * ``res_space`` is the number of free job result buffers (0 to 8, see Result
   buffers below). Det takes a buffer at the first cycle of the final pass of a

@@ -25,45 +25,48 @@ module brq_det (
     // JOB KILL
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
-    input wire [           1:0] kill_jobs,
+    input wire [ `BRQ_NJOB-1:0] kill_jobs,
 
     // RESULTS
-    output wire                   m_res_valid,
-    input  wire                   m_res_ready,
-    output wire [`BRQ_AXI_DW-1:0] m_res_data,
-    output wire                   m_res_last,
-    output wire [ `BRQ_CTX_W-1:0] m_res_ctx,
-    output wire                   m_res_job,
-    output wire [            3:0] res_space
+    output wire                     m_res_valid,
+    input  wire                     m_res_ready,
+    output wire [  `BRQ_AXI_DW-1:0] m_res_data,
+    output wire                     m_res_last,
+    output wire [   `BRQ_CTX_W-1:0] m_res_ctx,
+    output wire [   `BRQ_JOB_W-1:0] m_res_job,
+    output wire [`BRQ_RESBUF_W-1:0] res_space
 );
 
     localparam ACC_W = `BRQ_ACC_W;
     localparam PHASE_W = `BRQ_PHASE_W;
     localparam KEY_W = 1 + ACC_W + PHASE_W;
-    localparam PAIRS = 2 * `BRQ_NCTX;
-    localparam RESULTS = 8;  // job result buffers
+    localparam PAIR_W = `BRQ_CTX_W + `BRQ_JOB_W;  // {ctx, job}
+    localparam PAIRS = `BRQ_NCTX * `BRQ_NJOB;
+    localparam KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
+    localparam RESULTS = `BRQ_NRESBUF;
 
     integer index;
 
     function hits;
         input [`BRQ_CTX_W-1:0] ctx;
-        input job;
-        input [`BRQ_CTX_W+2:0] request;  // {valid, ctx, jobs}
+        input [`BRQ_JOB_W-1:0] job;
+        input [KILL_W-1:0] request;  // {valid, ctx, jobs}
+        reg [`BRQ_NJOB-1:0] jobs;
         begin
-            hits = request[`BRQ_CTX_W+2] && request[`BRQ_CTX_W+1:2] == ctx &&
-                (job ? request[1] : request[0]);
+            jobs = request[`BRQ_NJOB-1:0];
+            hits = request[KILL_W-1] && request[`BRQ_NJOB+:`BRQ_CTX_W] == ctx && jobs[job];
         end
     endfunction
 
-    wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
+    wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // GENERATIONS
-    reg  [     PAIRS-1:0] gen_reg;
-    reg  [     PAIRS-1:0] flip;
+    reg  [ PAIRS-1:0] gen_reg;
+    reg  [ PAIRS-1:0] flip;
 
     always @(*) begin
         for (index = 0; index < PAIRS; index = index + 1) begin
-            flip[index] = hits(index[`BRQ_CTX_W:1], index[0], kill);
+            flip[index] = hits(index[PAIR_W-1:`BRQ_JOB_W], index[`BRQ_JOB_W-1:0], kill);
         end
     end
 
@@ -118,7 +121,7 @@ module brq_det (
     reg end_sat_reg;
     reg [ACC_W-1:0] end_mean_reg;
 
-    wire [`BRQ_CTX_W:0] in_pair = {in_tag_reg[`BRQ_TAG_CTX], in_tag_reg[`BRQ_TAG_JOB]};
+    wire [PAIR_W-1:0] in_pair = {in_tag_reg[`BRQ_TAG_CTX], in_tag_reg[`BRQ_TAG_JOB]};
     wire in_stale = in_tag_reg[`BRQ_TAG_GEN] != gen_reg[in_pair] || flip[in_pair];
     wire cut_now = (in_first_reg ? 1'b0 : cut_reg) || (in_valid_reg && in_stale);
 
@@ -215,7 +218,7 @@ module brq_det (
     wire                   job_valid;
     wire [            3:0] job_area;
     wire [ `BRQ_CTX_W-1:0] job_ctx;
-    wire                   job_job;
+    wire [ `BRQ_JOB_W-1:0] job_job;
     wire                   job_gen;
     wire [   `BRQ_SAT_W:0] job_nsat;
     wire                   job_sat;

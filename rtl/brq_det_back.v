@@ -35,13 +35,13 @@ module brq_det_back #(
     // JOB KILL
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
-    input wire [           1:0] kill_jobs,
+    input wire [ `BRQ_NJOB-1:0] kill_jobs,
 
     // FINISHED JOBS
     output wire                   job_valid,
     output wire [            3:0] job_area,
     output wire [ `BRQ_CTX_W-1:0] job_ctx,
-    output wire                   job_job,
+    output wire [ `BRQ_JOB_W-1:0] job_job,
     output wire                   job_gen,
     output wire [   `BRQ_SAT_W:0] job_nsat,
     output wire                   job_sat,
@@ -60,6 +60,8 @@ module brq_det_back #(
     localparam PHASE_W = `BRQ_PHASE_W;
     localparam HALF_W = ACC_W / 2;
     localparam NCTX = `BRQ_NCTX;
+    localparam JOB_W = `BRQ_JOB_W;
+    localparam KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
     localparam KEY_W = 1 + ACC_W + PHASE_W;
     localparam ENTRY_W = 91;
     localparam SORT_W = 41;
@@ -84,15 +86,16 @@ module brq_det_back #(
 
     function hits;
         input [`BRQ_CTX_W-1:0] ctx;
-        input job;
-        input [`BRQ_CTX_W+2:0] request;  // {valid, ctx, jobs}
+        input [`BRQ_JOB_W-1:0] job;
+        input [KILL_W-1:0] request;  // {valid, ctx, jobs}
+        reg [`BRQ_NJOB-1:0] jobs;
         begin
-            hits = request[`BRQ_CTX_W+2] && request[`BRQ_CTX_W+1:2] == ctx &&
-                (job ? request[1] : request[0]);
+            jobs = request[`BRQ_NJOB-1:0];
+            hits = request[KILL_W-1] && request[`BRQ_NJOB+:`BRQ_CTX_W] == ctx && jobs[job];
         end
     endfunction
 
-    wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
+    wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // Split compare: {a > b, a == b} from the halves, joined in the next stage.
     function [3:0] halves;
@@ -126,12 +129,12 @@ module brq_det_back #(
     // The tag travels whole, and only its detection fields are used here.
     wire                        unused_tag = ^ev_tag;
     wire [      `BRQ_CTX_W-1:0] tag_ctx = ev_tag[`BRQ_TAG_CTX];
-    wire                        tag_job = ev_tag[`BRQ_TAG_JOB];
+    wire [           JOB_W-1:0] tag_job = ev_tag[`BRQ_TAG_JOB];
     wire                        tag_dlo = ev_tag[`BRQ_TAG_DLO];
     wire [     `BRQ_CELL_W-1:0] tag_ord = ev_tag[`BRQ_TAG_ORD];
 
     reg  [      `BRQ_CTX_W-1:0] ctx_reg;
-    reg                         job_reg;
+    reg  [           JOB_W-1:0] job_reg;
     reg                         gen_reg;
     reg  [     `BRQ_CELL_W-1:0] ord_reg;
     reg  [      `BRQ_SAT_W-1:0] sat_index_reg;
@@ -151,12 +154,12 @@ module brq_det_back #(
 
     // PER-CONTEXT STATE
     reg  [            NCTX-1:0] pend_valid_reg;
-    reg  [            NCTX-1:0] pend_job_reg;
+    reg  [      NCTX*JOB_W-1:0] pend_job_reg;
     reg  [NCTX*`BRQ_CELL_W-1:0] pend_cell_reg;
     reg  [          4*NCTX-1:0] pend_peak_reg;
     reg  [  NCTX*4*PHASE_W-1:0] pend_index_reg;
     reg  [            NCTX-1:0] area_valid_reg;
-    reg  [            NCTX-1:0] area_job_reg;
+    reg  [      NCTX*JOB_W-1:0] area_job_reg;
     reg  [          NCTX*4-1:0] area_id_reg;
     reg  [           AREAS-1:0] free_reg;
 
@@ -170,8 +173,8 @@ module brq_det_back #(
     reg [4*PHASE_W-1:0] prev_index_reg;
     reg [3:0] area_reg;
 
-    wire ev_prev = pend_valid_reg[tag_ctx] && pend_job_reg[tag_ctx] == tag_job && !tag_dlo;
-    wire own_area = area_valid_reg[tag_ctx] && area_job_reg[tag_ctx] == tag_job;
+    wire ev_prev = pend_valid_reg[tag_ctx] && pend_job_reg[tag_ctx*JOB_W+:JOB_W] == tag_job && !tag_dlo;
+    wire own_area = area_valid_reg[tag_ctx] && area_job_reg[tag_ctx*JOB_W+:JOB_W] == tag_job;
 
     reg [3:0] alloc;
     reg alloc_ok;
@@ -236,26 +239,26 @@ module brq_det_back #(
     always @(posedge clk) begin
         if (!rst_n) begin
             pend_valid_reg <= {NCTX{1'b0}};
-            pend_job_reg   <= {NCTX{1'b0}};
+            pend_job_reg   <= {(NCTX * JOB_W) {1'b0}};
             pend_cell_reg  <= {(NCTX * `BRQ_CELL_W) {1'b0}};
             pend_peak_reg  <= {(4 * NCTX) {1'b0}};
             area_valid_reg <= {NCTX{1'b0}};
-            area_job_reg   <= {NCTX{1'b0}};
+            area_job_reg   <= {(NCTX * JOB_W) {1'b0}};
             area_id_reg    <= {(NCTX * 4) {1'b0}};
             free_reg       <= {AREAS{1'b1}};
         end else begin
             if (start_keep) begin
                 pend_valid_reg[tag_ctx] <= !ev_tag[`BRQ_TAG_DHI];
-                pend_job_reg[tag_ctx] <= tag_job;
+                pend_job_reg[tag_ctx*JOB_W+:JOB_W] <= tag_job;
                 pend_cell_reg[tag_ctx*`BRQ_CELL_W+:`BRQ_CELL_W] <= ev_tag[`BRQ_TAG_CELL];
                 for (index = 0; index < 4; index = index + 1) begin
                     pend_peak_reg[tag_ctx*4+index] <= ev_key[index*KEY_W+KEY_W-1];
                 end
                 if (new_job) begin
-                    area_valid_reg[tag_ctx]   <= 1'b1;
-                    area_job_reg[tag_ctx]     <= tag_job;
-                    area_id_reg[tag_ctx*4+:4] <= alloc;
-                    free_reg[alloc]           <= 1'b0;
+                    area_valid_reg[tag_ctx]            <= 1'b1;
+                    area_job_reg[tag_ctx*JOB_W+:JOB_W] <= tag_job;
+                    area_id_reg[tag_ctx*4+:4]          <= alloc;
+                    free_reg[alloc]                    <= 1'b0;
                 end
             end
 
@@ -268,10 +271,10 @@ module brq_det_back #(
             end
 
             if (kill_valid) begin
-                if (pend_valid_reg[kill_ctx] && kill_jobs[pend_job_reg[kill_ctx]]) begin
+                if (pend_valid_reg[kill_ctx] && kill_jobs[pend_job_reg[kill_ctx*JOB_W+:JOB_W]]) begin
                     pend_valid_reg[kill_ctx] <= 1'b0;
                 end
-                if (area_valid_reg[kill_ctx] && kill_jobs[area_job_reg[kill_ctx]]) begin
+                if (area_valid_reg[kill_ctx] && kill_jobs[area_job_reg[kill_ctx*JOB_W+:JOB_W]]) begin
                     area_valid_reg[kill_ctx] <= 1'b0;
                     free_reg[area_id_reg[kill_ctx*4+:4]] <= 1'b1;
                 end

@@ -11,7 +11,7 @@ module brq_det_out #(
     input wire                   job_valid,
     input wire [            3:0] job_area,
     input wire [ `BRQ_CTX_W-1:0] job_ctx,
-    input wire                   job_job,
+    input wire [ `BRQ_JOB_W-1:0] job_job,
     input wire                   job_gen,
     input wire [   `BRQ_SAT_W:0] job_nsat,
     input wire                   job_sat,
@@ -20,7 +20,7 @@ module brq_det_out #(
     // LAST CELLS ON THEIR WAY
     input wire                  reserve_valid,  // a job's last final pass has begun
     input wire [`BRQ_CTX_W-1:0] reserve_ctx,
-    input wire                  reserve_job,
+    input wire [`BRQ_JOB_W-1:0] reserve_job,
 
     // RESULT AREAS
     output wire        area_rd_valid,
@@ -31,25 +31,35 @@ module brq_det_out #(
     output wire [ 3:0] free_area,
 
     // JOB KILL
-    input wire                   kill_valid,
-    input wire [ `BRQ_CTX_W-1:0] kill_ctx,
-    input wire [            1:0] kill_jobs,
-    input wire [2*`BRQ_NCTX-1:0] pair_gen,
+    input wire                           kill_valid,
+    input wire [         `BRQ_CTX_W-1:0] kill_ctx,
+    input wire [          `BRQ_NJOB-1:0] kill_jobs,
+    input wire [`BRQ_NCTX*`BRQ_NJOB-1:0] pair_gen,
 
     // RESULTS
-    output wire                   m_res_valid,
-    input  wire                   m_res_ready,
-    output wire [`BRQ_AXI_DW-1:0] m_res_data,
-    output wire                   m_res_last,
-    output wire [ `BRQ_CTX_W-1:0] m_res_ctx,
-    output wire                   m_res_job,
-    output wire [            3:0] res_space
+    output wire                     m_res_valid,
+    input  wire                     m_res_ready,
+    output wire [  `BRQ_AXI_DW-1:0] m_res_data,
+    output wire                     m_res_last,
+    output wire [   `BRQ_CTX_W-1:0] m_res_ctx,
+    output wire [   `BRQ_JOB_W-1:0] m_res_job,
+    output wire [`BRQ_RESBUF_W-1:0] res_space
 );
 
-    localparam JOB_W = 4 + `BRQ_CTX_W + 2 + `BRQ_SAT_W + 1 + 1 + `BRQ_AEXP_W;
     localparam PTR_W = $clog2(RESULTS);
-    localparam SPACE_W = $clog2(RESULTS + 1);
-    localparam PAIR_W = `BRQ_CTX_W + 1;
+    localparam SPACE_W = `BRQ_RESBUF_W;
+    localparam PAIR_W = `BRQ_CTX_W + `BRQ_JOB_W;  // {ctx, job}
+    localparam KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
+
+    // QUEUE ENTRY FIELDS
+    localparam Q_AEXP = 0;
+    localparam Q_SAT = Q_AEXP + `BRQ_AEXP_W;
+    localparam Q_NSAT = Q_SAT + 1;
+    localparam Q_GEN = Q_NSAT + `BRQ_SAT_W + 1;
+    localparam Q_JOB = Q_GEN + 1;
+    localparam Q_CTX = Q_JOB + `BRQ_JOB_W;
+    localparam Q_AREA = Q_CTX + `BRQ_CTX_W;
+    localparam QUEUE_W = Q_AREA + 4;
 
     localparam [2:0] O_IDLE = 3'd0;
     localparam [2:0] O_SUMMARY = 3'd1;
@@ -62,35 +72,38 @@ module brq_det_out #(
 
     function hits;
         input [`BRQ_CTX_W-1:0] ctx;
-        input job;
-        input [`BRQ_CTX_W+2:0] request;  // {valid, ctx, jobs}
+        input [`BRQ_JOB_W-1:0] job;
+        input [KILL_W-1:0] request;  // {valid, ctx, jobs}
+        reg [`BRQ_NJOB-1:0] jobs;
         begin
-            hits = request[`BRQ_CTX_W+2] && request[`BRQ_CTX_W+1:2] == ctx &&
-                (job ? request[1] : request[0]);
+            jobs = request[`BRQ_NJOB-1:0];
+            hits = request[KILL_W-1] && request[`BRQ_NJOB+:`BRQ_CTX_W] == ctx && jobs[job];
         end
     endfunction
 
-    wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
+    wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // RESULT QUEUE
     // Fields: {area, ctx, job, gen, nsat, sat, aexp}. Jobs leave in the order they finished.
-    reg [JOB_W-1:0] queue_reg[0:RESULTS-1];
+    reg [QUEUE_W-1:0] queue_reg[0:RESULTS-1];
     reg [RESULTS-1:0] live_reg;
     reg [PTR_W-1:0] head_reg;
     reg [PTR_W-1:0] tail_reg;
     reg [SPACE_W-1:0] count_reg;
-    reg [JOB_W-1:0] head_entry_reg;  // copy of the head entry
+    reg [QUEUE_W-1:0] head_entry_reg;  // copy of the head entry
     reg committed_reg;
 
-    wire [JOB_W-1:0] incoming = {job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp};
-    wire [JOB_W-1:0] head_entry = head_entry_reg;
-    wire [3:0] head_area = head_entry[JOB_W-1-:4];
-    wire [`BRQ_CTX_W-1:0] head_ctx = head_entry[JOB_W-5-:`BRQ_CTX_W];
-    wire head_job = head_entry[JOB_W-5-`BRQ_CTX_W];
-    wire head_gen = head_entry[JOB_W-6-`BRQ_CTX_W];
-    wire [`BRQ_SAT_W:0] head_nsat = head_entry[`BRQ_AEXP_W+1+:`BRQ_SAT_W+1];
-    wire head_sat = head_entry[`BRQ_AEXP_W];
-    wire [`BRQ_AEXP_W-1:0] head_aexp = head_entry[`BRQ_AEXP_W-1:0];
+    wire [QUEUE_W-1:0] incoming = {
+        job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp
+    };
+    wire [QUEUE_W-1:0] head_entry = head_entry_reg;
+    wire [3:0] head_area = head_entry[Q_AREA+:4];
+    wire [`BRQ_CTX_W-1:0] head_ctx = head_entry[Q_CTX+:`BRQ_CTX_W];
+    wire [`BRQ_JOB_W-1:0] head_job = head_entry[Q_JOB+:`BRQ_JOB_W];
+    wire head_gen = head_entry[Q_GEN];
+    wire [`BRQ_SAT_W:0] head_nsat = head_entry[Q_NSAT+:`BRQ_SAT_W+1];
+    wire head_sat = head_entry[Q_SAT];
+    wire [`BRQ_AEXP_W-1:0] head_aexp = head_entry[Q_AEXP+:`BRQ_AEXP_W];
     wire head_valid = count_reg != {SPACE_W{1'b0}};
 
     reg [2:0] state_reg;
@@ -110,9 +123,9 @@ module brq_det_out #(
 
     always @(*) begin
         for (index = 0; index < RESULTS; index = index + 1) begin
-            stale[index] = hits(queue_reg[index][JOB_W-5-:`BRQ_CTX_W],
-                                queue_reg[index][JOB_W-5-`BRQ_CTX_W], kill) ||
-                queue_reg[index][JOB_W-6-`BRQ_CTX_W] != pair_gen[queue_reg[index][JOB_W-5-:PAIR_W]];
+            stale[index] = hits(queue_reg[index][Q_CTX+:`BRQ_CTX_W],
+                                queue_reg[index][Q_JOB+:`BRQ_JOB_W], kill) ||
+                queue_reg[index][Q_GEN] != pair_gen[queue_reg[index][Q_JOB+:PAIR_W]];
         end
     end
 
@@ -240,10 +253,10 @@ module brq_det_out #(
     wire [PAIR_W-1:0] job_pair = {job_ctx, job_job};
     wire [PAIR_W-1:0] new_pair = {reserve_ctx, reserve_job};
     wire stay0 = coming_reg[0] && !(job_valid && coming_pair_reg[0] == job_pair) && !hits(
-        coming_pair_reg[0][PAIR_W-1:1], coming_pair_reg[0][0], kill
+        coming_pair_reg[0][`BRQ_JOB_W+:`BRQ_CTX_W], coming_pair_reg[0][`BRQ_JOB_W-1:0], kill
     );
     wire stay1 = coming_reg[1] && !(job_valid && coming_pair_reg[1] == job_pair) && !hits(
-        coming_pair_reg[1][PAIR_W-1:1], coming_pair_reg[1][0], kill
+        coming_pair_reg[1][`BRQ_JOB_W+:`BRQ_CTX_W], coming_pair_reg[1][`BRQ_JOB_W-1:0], kill
     );
     wire one = stay0 || stay1;
     wire [PAIR_W-1:0] first_pair = stay0 ? coming_pair_reg[0] : coming_pair_reg[1];

@@ -24,6 +24,7 @@ module brq_fold (
     // KILL
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
+    input wire [ `BRQ_NJOB-1:0] kill_jobs,
 
     // RING READ
     output wire                        rd_req_valid,
@@ -62,6 +63,9 @@ module brq_fold (
     localparam FCW_W = `BRQ_FCW_W;
     localparam CODE_W = `BRQ_CODE_W;
     localparam CTX_W = `BRQ_CTX_W;
+    localparam JOB_W = `BRQ_JOB_W;
+    localparam NJOB = `BRQ_NJOB;
+    localparam KILL_W = 1 + CTX_W + NJOB;
     localparam EXP_W = `BRQ_EXP_W;
     localparam SPAN_SLOTS = 1 << SPAN_W;
     localparam NENT = 4;  // command slots
@@ -141,17 +145,30 @@ module brq_fold (
     wire pop_head = launch_block || (blk_discard && head_found);
 
     // KILL
-    // A block launched in the kill cycle has left the queue and is not killed. No other
-    // user of an entry can meet a launch of it, so they take the plain context match.
-    reg [NENT-1:0] ctx_hit;
+    // A block launched in the kill cycle has left the queue and is not killed. No other user of
+    // an entry can meet a launch of it, so they take the plain job match.
+    function job_killed;
+        input [CTX_W-1:0] ctx;
+        input [JOB_W-1:0] job;
+        input [KILL_W-1:0] request;  // {valid, ctx, jobs}
+        reg [NJOB-1:0] jobs;
+        begin
+            jobs = request[NJOB-1:0];
+            job_killed = request[KILL_W-1] && request[NJOB+:CTX_W] == ctx && jobs[job];
+        end
+    endfunction
+
+    wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
+
+    reg [NENT-1:0] job_hit;
     reg [NENT-1:0] kill_hit;
     integer kill_index;
 
     always @(*) begin
         for (kill_index = 0; kill_index < NENT; kill_index = kill_index + 1) begin
-            ctx_hit[kill_index] = kill_valid && ent_valid_reg[kill_index]
-                && ent_tag_reg[kill_index][`BRQ_TAG_CTX] == kill_ctx;
-            kill_hit[kill_index] = ctx_hit[kill_index]
+            job_hit[kill_index] = ent_valid_reg[kill_index] && job_killed(
+                ent_tag_reg[kill_index][`BRQ_TAG_CTX], ent_tag_reg[kill_index][`BRQ_TAG_JOB], kill);
+            kill_hit[kill_index] = job_hit[kill_index]
                 && !(launch_block && head == kill_index[ENT_W-1:0]);
         end
     end
@@ -166,7 +183,7 @@ module brq_fold (
     reg prep_sent_reg;
     wire prep_done;
 
-    wire rd_kill = rd_busy_reg && ctx_hit[rd_ent_reg];
+    wire rd_kill = rd_busy_reg && job_hit[rd_ent_reg];
     wire rd_request = !rd_busy_reg && read_pick[ENT_W] && !kill_valid;
     wire [ENT_W-1:0] rd_pick = read_pick[ENT_W-1:0];
 
@@ -220,7 +237,7 @@ module brq_fold (
         end
     end
 
-    wire fold_kill = fold_busy_reg && ctx_hit[fold_ent_reg];
+    wire fold_kill = fold_busy_reg && job_hit[fold_ent_reg];
     wire feed_active = fold_busy_reg && !feed_done_reg;
     wire start_buf = buf_used[0];  // buffer 1 when buffer 0 is in use
     wire fold_start = !fold_busy_reg && rd_busy_reg && !rd_req_valid_reg && prep_sent_reg
@@ -245,7 +262,7 @@ module brq_fold (
     assign feed_side[SIDE_END]        = block_fed;
 
     // PREFETCH CONTROL
-    wire pre_kill = pre_pending_reg && ctx_hit[pre_ent_reg];
+    wire pre_kill = pre_pending_reg && job_hit[pre_ent_reg];
     wire pre_start = head_done && !head_err && !head_prefetched && !pre_pending_reg && !pre_busy
         && !kill_valid && !pop_head;
 
@@ -253,7 +270,7 @@ module brq_fold (
     assign cmd_ready = !ent_valid_reg[tail_reg];
 
     wire take_cmd = cmd_valid && cmd_ready;
-    wire keep_cmd = take_cmd && !(kill_valid && cmd_tag[`BRQ_TAG_CTX] == kill_ctx);
+    wire keep_cmd = take_cmd && !job_killed(cmd_tag[`BRQ_TAG_CTX], cmd_tag[`BRQ_TAG_JOB], kill);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -340,6 +357,8 @@ module brq_fold (
         end
     end
 
+    // Only one ring read is outstanding at a time, so a cancel, which clears the whole read
+    // port of snap, takes no other job's request.
     assign rd_req_valid  = rd_req_valid_reg;
     assign rd_req_ctx    = rd_req_ctx_reg;
     assign rd_req_epoch  = rd_req_epoch_reg;

@@ -14,7 +14,7 @@ module brq_ncacc (
     // JOB KILL
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
-    input wire [           1:0] kill_jobs,
+    input wire [ `BRQ_NJOB-1:0] kill_jobs,
 
     // FINAL PASS
     output wire                         m_valid,
@@ -43,7 +43,12 @@ module brq_ncacc (
     localparam CPLX_W = `BRQ_CPLX_W;
     localparam PHASE_W = `BRQ_PHASE_W;
     localparam AEXP_W = `BRQ_AEXP_W;
-    localparam PAIRS = 2 * `BRQ_NCTX;
+    localparam CTX_W = `BRQ_CTX_W;
+    localparam JOB_W = `BRQ_JOB_W;
+    localparam NJOB = `BRQ_NJOB;
+    localparam PAIR_W = CTX_W + JOB_W;  // {ctx, job}
+    localparam PAIRS = `BRQ_NCTX * NJOB;
+    localparam KILL_W = 1 + CTX_W + NJOB;
     localparam LINE_W = 8 * `BRQ_LANE_ACC_W;
     localparam [`BRQ_SLOT_W-1:0] SLOT_END = {`BRQ_SLOT_W{1'b1}};
 
@@ -61,15 +66,17 @@ module brq_ncacc (
 
     // KILL MATCH
     function kill_hit;
-        input [3:0] pair;
-        input [`BRQ_CTX_W+2:0] request;  // {valid, ctx, jobs}
+        input [PAIR_W-1:0] pair;
+        input [KILL_W-1:0] request;  // {valid, ctx, jobs}
+        reg [NJOB-1:0] jobs;
         begin
-            kill_hit = request[`BRQ_CTX_W+2] && request[`BRQ_CTX_W+1:2] == pair[3:1] &&
-                (pair[0] ? request[1] : request[0]);
+            jobs = request[NJOB-1:0];
+            kill_hit = request[KILL_W-1] && request[NJOB+:CTX_W] == pair[JOB_W+:CTX_W] &&
+                jobs[pair[JOB_W-1:0]];
         end
     endfunction
 
-    wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
+    wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // PER-JOB TABLES
     reg [PAIRS-1:0] gen_reg;
@@ -79,13 +86,13 @@ module brq_ncacc (
 
     always @(*) begin
         for (index = 0; index < PAIRS; index = index + 1) begin
-            flip[index] = kill_hit(index[3:0], kill);
+            flip[index] = kill_hit(index[PAIR_W-1:0], kill);
         end
     end
 
     // SLOT ARRIVAL
     wire new_slot = s_valid && s_first;
-    wire [3:0] tag_pair = {s_tag[`BRQ_TAG_CTX], s_tag[`BRQ_TAG_JOB]};
+    wire [PAIR_W-1:0] tag_pair = {s_tag[`BRQ_TAG_CTX], s_tag[`BRQ_TAG_JOB]};
     wire tag_block = s_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK;
     wire tag_jfirst = s_tag[`BRQ_TAG_JFIRST];
     wire [`BRQ_EXP_W-1:0] tag_exp = s_tag[`BRQ_TAG_EXP];
@@ -97,7 +104,7 @@ module brq_ncacc (
 
     reg slot_block_reg;
     reg slot_drop_reg;
-    reg [3:0] slot_pair_reg;
+    reg [PAIR_W-1:0] slot_pair_reg;
     reg [`BRQ_CELL_W-1:0] slot_cell_reg;
     reg slot_cfirst_reg;
     reg slot_clast_reg;
@@ -110,7 +117,7 @@ module brq_ncacc (
 
     wire block_now = new_slot ? tag_block : slot_block_reg;
     wire drop_now = new_slot ? tag_drop : (slot_drop_reg || kill_hit(slot_pair_reg, kill));
-    wire [3:0] pair_now = new_slot ? tag_pair : slot_pair_reg;
+    wire [PAIR_W-1:0] pair_now = new_slot ? tag_pair : slot_pair_reg;
     wire [`BRQ_SLOT_W-1:0] time_now = new_slot ? {`BRQ_SLOT_W{1'b0}} : slot_time_reg + 1'b1;
     wire [      PHASE_W-1:0]  offset_now = new_slot ? (~s_tag[`BRQ_TAG_SLIDE] + 1'b1) :
         slot_offset_reg + 1'b1;
@@ -119,7 +126,7 @@ module brq_ncacc (
         if (!rst_n) begin
             slot_block_reg  <= 1'b0;
             slot_drop_reg   <= 1'b0;
-            slot_pair_reg   <= 4'd0;
+            slot_pair_reg   <= {PAIR_W{1'b0}};
             slot_time_reg   <= {`BRQ_SLOT_W{1'b0}};
             slot_offset_reg <= {PHASE_W{1'b0}};
         end else begin
@@ -166,7 +173,7 @@ module brq_ncacc (
     reg ctl_cfirst_reg[0:STAGES-1];
     reg ctl_clast_reg[0:STAGES-1];
     reg ctl_jfirst_reg[0:STAGES-1];
-    reg [3:0] ctl_pair_reg[0:STAGES-1];
+    reg [PAIR_W-1:0] ctl_pair_reg[0:STAGES-1];
     reg [10:0] ctl_offset_reg[0:STAGES-1];
     reg [8:0] ctl_shift_reg[0:STAGES-1];
     reg ctl_left_reg[0:STAGES-1];
@@ -352,7 +359,7 @@ module brq_ncacc (
         (rows_result[0+:`BRQ_LANE_ACC_W] & {`BRQ_LANE_ACC_W{rows_valid[0]}}) |
         (rows_result[`BRQ_LANE_ACC_W+:`BRQ_LANE_ACC_W] & {`BRQ_LANE_ACC_W{rows_valid[1]}});
     wire any_clamp = |rows_clamp;
-    wire [3:0] out_pair = ctl_pair_reg[OUT_STAGE];
+    wire [PAIR_W-1:0] out_pair = ctl_pair_reg[OUT_STAGE];
     wire [1:0] rotate_out = ctl_offset_reg[OUT_STAGE][10:9];
     wire out_valid = ctl_valid_reg[OUT_STAGE] && !kill_hit(out_pair, kill);
     wire out_open = ctl_tfirst_reg[OUT_STAGE] && ctl_jfirst_reg[OUT_STAGE];

@@ -207,7 +207,7 @@ module brq_top #(
     // JOB KILL
     wire                              kill_valid;
     wire [            `BRQ_CTX_W-1:0] kill_ctx;
-    wire [                       1:0] kill_jobs;
+    wire [             `BRQ_NJOB-1:0] kill_jobs;
 
     // CHAIN STREAMS
     wire                              fold_first;
@@ -255,8 +255,8 @@ module brq_top #(
     wire [           `BRQ_AXI_DW-1:0] res_data;
     wire                              res_last;
     wire [            `BRQ_CTX_W-1:0] res_ctx;
-    wire                              res_job;
-    wire [                       3:0] res_space;
+    wire [            `BRQ_JOB_W-1:0] res_job;
+    wire [         `BRQ_RESBUF_W-1:0] res_space;
 
     // MEMORY CLIENTS
     wire                              desc_rd_req_valid;
@@ -517,6 +517,7 @@ module brq_top #(
         .blk_discard   (fold_blk_discard),
         .kill_valid    (kill_valid),
         .kill_ctx      (kill_ctx),
+        .kill_jobs     (kill_jobs),
         .rd_req_valid  (rd_req_valid),
         .rd_req_ready  (rd_req_ready),
         .rd_req_ctx    (rd_req_ctx),

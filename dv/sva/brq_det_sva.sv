@@ -1,51 +1,52 @@
 // Stream, read and result checks on the detection unit
+`include "brq_defs.vh"
+
 module brq_det_sva (
     input logic clk,
     input logic rst_n,
 
     // FINAL PASS
-    input logic        s_valid,
-    input logic        s_first,
-    input logic        s_last,
-    input logic [63:0] s_tag,
+    input logic                  s_valid,
+    input logic                  s_first,
+    input logic                  s_last,
+    input logic [`BRQ_TAG_W-1:0] s_tag,
 
     // READS
     input logic rd_valid,
     input logic rd_rsp_valid,
 
     // JOB KILL
-    input logic       kill_valid,
-    input logic [2:0] kill_ctx,
-    input logic [1:0] kill_jobs,
+    input logic                  kill_valid,
+    input logic [`BRQ_CTX_W-1:0] kill_ctx,
+    input logic [ `BRQ_NJOB-1:0] kill_jobs,
 
     // RESULTS
-    input logic        m_res_valid,
-    input logic        m_res_ready,
-    input logic [63:0] m_res_data,
-    input logic        m_res_last,
-    input logic [ 2:0] m_res_ctx,
-    input logic        m_res_job,
-    input logic [ 3:0] res_space,
+    input logic                     m_res_valid,
+    input logic                     m_res_ready,
+    input logic [  `BRQ_AXI_DW-1:0] m_res_data,
+    input logic                     m_res_last,
+    input logic [   `BRQ_CTX_W-1:0] m_res_ctx,
+    input logic [   `BRQ_JOB_W-1:0] m_res_job,
+    input logic [`BRQ_RESBUF_W-1:0] res_space,
 
     // INTERNALS
-    input logic        event_valid,
-    input logic        back_idle,
-    input logic        event_start,
-    input logic [63:0] event_tag,
-    input logic        new_job,
-    input logic        area_free,
-    input logic        job_valid,
-    input logic [ 2:0] job_ctx,
-    input logic        job_job,
-    input logic [ 3:0] queue_count,
-    input logic        dropped,
-    input logic [ 1:0] coming_stay,
-    input logic [22:0] head_copy,
-    input logic [22:0] head_stored,
-    input logic        reserve_valid,
-    input logic [63:0] reserve_tag,
-    input logic        head_gen,
-    input logic        committed
+    input logic                     event_valid,
+    input logic                     back_idle,
+    input logic                     event_start,
+    input logic [   `BRQ_TAG_W-1:0] event_tag,
+    input logic                     new_job,
+    input logic                     area_free,
+    input logic                     job_valid,
+    input logic [   `BRQ_CTX_W-1:0] job_ctx,
+    input logic [   `BRQ_JOB_W-1:0] job_job,
+    input logic [`BRQ_RESBUF_W-1:0] queue_count,
+    input logic                     dropped,
+    input logic [              1:0] coming_stay,
+    input logic                     head_copied,
+    input logic                     reserve_valid,
+    input logic [   `BRQ_TAG_W-1:0] reserve_tag,
+    input logic                     head_gen,
+    input logic                     committed
 );
 
     localparam int SLOT = 512;
@@ -53,41 +54,47 @@ module brq_det_sva (
     // accumulator allows until 27 cycles after the last word of the pass.
     localparam int READ_WINDOW = 27;
     localparam int READS = 4;
-    localparam int TAG_GEN = 62;
-    localparam int RESULTS = 8;
+    localparam int RESULTS = `BRQ_NRESBUF;
+    localparam int TAG_W = `BRQ_TAG_W;
+    localparam int KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
+    localparam int PAIRS = `BRQ_NCTX * `BRQ_NJOB;
 
     default clocking cb @(posedge clk);
     endclocking
     default disable iff (!rst_n);
 
     // Functions read only their arguments, so that every value in a property is a sampled one.
-    logic [5:0] kill;
+    logic [KILL_W-1:0] kill;
     assign kill = {kill_valid, kill_ctx, kill_jobs};
 
-    function automatic logic hits(input logic [5:0] request, input logic [2:0] ctx,
-                                  input logic job);
-        return request[5] && request[4:2] == ctx && request[job];
+    function automatic logic hits(input logic [KILL_W-1:0] request,
+                                  input logic [`BRQ_CTX_W-1:0] ctx,
+                                  input logic [`BRQ_JOB_W-1:0] job);
+        logic [`BRQ_NJOB-1:0] jobs = request[`BRQ_NJOB-1:0];
+        return request[KILL_W-1] && request[`BRQ_NJOB+:`BRQ_CTX_W] == ctx && jobs[job];
     endfunction
 
     // GENERATIONS
-    logic [15:0] gen;
+    logic [PAIRS-1:0] gen;
 
     always_ff @(posedge clk) begin
         if (!rst_n) begin
             gen <= '0;
         end else if (kill_valid) begin
-            for (int job = 0; job < 2; job++) begin
+            for (int job = 0; job < `BRQ_NJOB; job++) begin
                 if (kill_jobs[job]) begin
-                    gen[{kill_ctx, job[0]}] <= ~gen[{kill_ctx, job[0]}];
+                    gen[{kill_ctx, job[`BRQ_JOB_W-1:0]}] <= ~gen[{kill_ctx, job[`BRQ_JOB_W-1:0]}];
                 end
             end
         end
     end
 
     // A tag of the current generation whose job is not being killed in this cycle.
-    function automatic logic live(input logic [15:0] pair_gen, input logic [5:0] request,
-                                  input logic [63:0] tag);
-        return tag[TAG_GEN] == pair_gen[{tag[4:2], tag[5]}] && !hits(request, tag[4:2], tag[5]);
+    function automatic logic live(input logic [PAIRS-1:0] pair_gen,
+                                  input logic [KILL_W-1:0] request,
+                                  input logic [TAG_W-1:0] tag);
+        return tag[`BRQ_TAG_GEN] == pair_gen[{tag[`BRQ_TAG_CTX], tag[`BRQ_TAG_JOB]}]
+            && !hits(request, tag[`BRQ_TAG_CTX], tag[`BRQ_TAG_JOB]);
     endfunction
 
     // STREAM
@@ -153,7 +160,7 @@ module brq_det_sva (
 
     // A buffer comes free through the acceptance of a last result word, the drop of a killed job
     // at the head of the queue, or a kill of a job whose last pass has begun.
-    logic [3:0] last_space;
+    logic [`BRQ_RESBUF_W-1:0] last_space;
     logic       handed_off;
     logic       dropped_before;
     logic       killed_before;
@@ -203,7 +210,7 @@ module brq_det_sva (
     else $error("a third job began its last pass before the second reached the queue");
 
     a_head_copy :
-    assert property (queue_count != 0 |-> head_copy == head_stored)
+    assert property (queue_count != 0 |-> head_copied)
     else $error("the head register differs from the queue entry it copies");
 
     a_queue_room :
@@ -220,7 +227,8 @@ module brq_det_sva (
     c_kill_in_pass :
     cover property (s_valid && kill_valid);
     c_stale_pass :
-    cover property (s_valid && s_first && s_tag[TAG_GEN] != gen[{s_tag[4:2], s_tag[5]}]);
+    cover property (s_valid && s_first
+        && s_tag[`BRQ_TAG_GEN] != gen[{s_tag[`BRQ_TAG_CTX], s_tag[`BRQ_TAG_JOB]}]);
     c_kill_at_finish :
     cover property (job_valid && hits(kill, job_ctx, job_job));
 
@@ -257,8 +265,7 @@ bind brq_det brq_det_sva u_sva (
     .queue_count  (u_out.count_reg),
     .dropped      (u_out.drop_head),
     .coming_stay  ({u_out.stay1, u_out.stay0}),
-    .head_copy    (u_out.head_entry_reg),
-    .head_stored  (u_out.queue_reg[u_out.head_reg]),
+    .head_copied  (u_out.head_entry_reg == u_out.queue_reg[u_out.head_reg]),
     .reserve_valid(u_out.reserve_valid),
     .reserve_tag  (in_tag_reg),
     .head_gen     (u_out.head_gen),

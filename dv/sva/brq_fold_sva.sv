@@ -1,21 +1,27 @@
 // Handshake, slot timing and buffer checks on the fold unit
-module brq_fold_sva (
+`include "brq_defs.vh"
+
+module brq_fold_sva #(
+    parameter int NENT = 4
+) (
     input logic clk,
     input logic rst_n,
 
     // PORTS
-    input logic         cmd_valid,
-    input logic         cmd_ready,
-    input logic [ 63:0] cmd_tag,
-    input logic [ 15:0] cmd_epoch,
-    input logic [  4:0] cmd_span,
-    input logic [ 31:0] cmd_fcw,
-    input logic         blk_ready,
-    input logic         blk_err,
-    input logic [ 63:0] blk_tag,
-    input logic         blk_discard,
-    input logic         kill_valid,
-    input logic         rd_req_valid,
+    input logic                    cmd_valid,
+    input logic                    cmd_ready,
+    input logic [  `BRQ_TAG_W-1:0] cmd_tag,
+    input logic [`BRQ_EPOCH_W-1:0] cmd_epoch,
+    input logic [ `BRQ_SPAN_W-1:0] cmd_span,
+    input logic [  `BRQ_FCW_W-1:0] cmd_fcw,
+    input logic                    blk_ready,
+    input logic                    blk_err,
+    input logic [  `BRQ_TAG_W-1:0] blk_tag,
+    input logic                    blk_discard,
+    input logic                    kill_valid,
+    input logic [  `BRQ_CTX_W-1:0] kill_ctx,
+    input logic [   `BRQ_NJOB-1:0] kill_jobs,
+    input logic                    rd_req_valid,
     input logic         rd_req_ready,
     input logic         rd_cancel,
     input logic         rd_data_valid,
@@ -24,11 +30,11 @@ module brq_fold_sva (
     input logic         rd_data_err,
     input logic         sign_req_valid,
     input logic         sign_rsp_valid,
-    input logic         launch_valid,
-    input logic [ 63:0] launch_tag,
-    input logic         m_first,
-    input logic         m_valid,
-    input logic [127:0] m_data,
+    input logic                        launch_valid,
+    input logic [      `BRQ_TAG_W-1:0] launch_tag,
+    input logic                        m_first,
+    input logic                        m_valid,
+    input logic [`BRQ_LANE_DATA_W-1:0] m_data,
 
     // INSIDE
     input logic       block_fed,
@@ -38,12 +44,39 @@ module brq_fold_sva (
     input logic       acc_read,
     input logic       acc_write,
     input logic [1:0] port_users_0,
-    input logic [1:0] port_users_1
+    input logic [1:0] port_users_1,
+
+    // COMMAND SLOTS
+    input logic [           NENT-1:0] ent_valid,
+    input logic [NENT*`BRQ_TAG_W-1:0] ent_tag,
+    input logic [           NENT-1:0] ent_popped
 );
 
-    localparam int SRC_LAT = 4;
-    localparam int SLOT = 512;
-    localparam logic [63:0] EXP_MASK = 64'h0001_fc00_0000_0000;  // EXP field, bits 48 to 42
+    localparam int SRC_LAT = `BRQ_SRC_LAT;
+    localparam int SLOT = `BRQ_SLOT_CYCLES;
+    localparam int TAG_W = `BRQ_TAG_W;
+    localparam int KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
+
+    // Functions read only their arguments, so that every value in a property is a sampled one.
+    logic [KILL_W-1:0] kill;
+    assign kill = {kill_valid, kill_ctx, kill_jobs};
+
+    function automatic logic killed(input logic [KILL_W-1:0] request,
+                                    input logic [TAG_W-1:0] tag);
+        logic [`BRQ_NJOB-1:0] jobs = request[`BRQ_NJOB-1:0];
+        return request[KILL_W-1] && request[`BRQ_NJOB+:`BRQ_CTX_W] == tag[`BRQ_TAG_CTX]
+            && jobs[tag[`BRQ_TAG_JOB]];
+    endfunction
+
+    // The scheduler may change the exponent of a block at launch.
+    function automatic logic same_block(input logic [TAG_W-1:0] first,
+                                        input logic [TAG_W-1:0] second);
+        logic [TAG_W-1:0] first_kept = first;
+        logic [TAG_W-1:0] second_kept = second;
+        first_kept[`BRQ_TAG_EXP]  = '0;
+        second_kept[`BRQ_TAG_EXP] = '0;
+        return first_kept == second_kept;
+    endfunction
 
     // COMMANDS
     a_cmd_hold :
@@ -53,13 +86,14 @@ module brq_fold_sva (
     ));
     a_cmd_span :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cmd_valid |-> cmd_span >= 1 && cmd_span <= 20);
+        cmd_valid |-> cmd_span >= 1 && cmd_span <= `BRQ_SPAN_MAX);
 
     // HEAD BLOCK
     a_head_state :
     assert property (@(posedge clk) disable iff (!rst_n) !(blk_ready && blk_err));
     a_discard_err :
-    assert property (@(posedge clk) disable iff (!rst_n) blk_discard |-> blk_err);
+    assert property (@(posedge clk) disable iff (!rst_n) blk_discard |-> blk_err)
+    else $error("a block was discarded without a fold error");
     a_ready_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
         blk_ready && !launch_valid && !kill_valid |=> blk_ready && $stable(
@@ -67,8 +101,25 @@ module brq_fold_sva (
     ));
     a_launch_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-        launch_valid && launch_tag[1:0] == 2'd1 |->
-        blk_ready && (launch_tag & ~EXP_MASK) == (blk_tag & ~EXP_MASK));
+        launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK |->
+        blk_ready && same_block(launch_tag, blk_tag));
+
+    // KILLS
+    // A command, fold or folded block leaves the queue by its launch, by the discard of an
+    // erroneous head or by a kill that names its job. Every entry of a killed job goes.
+    for (genvar entry = 0; entry < NENT; entry++) begin : g_entry
+        a_kill_drops :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            ent_valid[entry] && !ent_popped[entry] && killed(kill, ent_tag[entry*TAG_W+:TAG_W])
+            |=> !ent_valid[entry])
+        else $error("command slot %0d kept after a kill of its job", entry);
+
+        a_kill_spares :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            ent_valid[entry] && !ent_popped[entry] && !killed(kill, ent_tag[entry*TAG_W+:TAG_W])
+            |=> ent_valid[entry])
+        else $error("command slot %0d dropped without a launch, a discard or a kill", entry);
+    end
 
     // SLOTS
     a_launch_spacing :
@@ -127,6 +178,8 @@ bind brq_fold brq_fold_sva u_sva (
     .blk_tag       (blk_tag),
     .blk_discard   (blk_discard),
     .kill_valid    (kill_valid),
+    .kill_ctx      (kill_ctx),
+    .kill_jobs     (kill_jobs),
     .rd_req_valid  (rd_req_valid),
     .rd_req_ready  (rd_req_ready),
     .rd_cancel     (rd_cancel),
@@ -148,5 +201,8 @@ bind brq_fold brq_fold_sva u_sva (
     .acc_read      (u_acc.read_row),
     .acc_write     (u_acc.write_row),
     .port_users_0  (2'(g_buf[0].acc_hit) + 2'(g_buf[0].pre_hit) + 2'(g_buf[0].out_hit)),
-    .port_users_1  (2'(g_buf[1].acc_hit) + 2'(g_buf[1].pre_hit) + 2'(g_buf[1].out_hit))
+    .port_users_1  (2'(g_buf[1].acc_hit) + 2'(g_buf[1].pre_hit) + 2'(g_buf[1].out_hit)),
+    .ent_valid     (ent_valid_reg),
+    .ent_tag       ({ent_tag_reg[3], ent_tag_reg[2], ent_tag_reg[1], ent_tag_reg[0]}),
+    .ent_popped    (pop_head ? ONE_HOT << head : {NENT{1'b0}})
 );

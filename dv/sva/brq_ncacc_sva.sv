@@ -1,31 +1,33 @@
 // Stream, read and bank checks on the accumulator unit
+`include "brq_defs.vh"
+
 module brq_ncacc_sva (
     input logic clk,
     input logic rst_n,
 
     // CORRELATION STREAM
-    input logic        s_first,
-    input logic        s_valid,
-    input logic [63:0] s_tag,
+    input logic                  s_first,
+    input logic                  s_valid,
+    input logic [`BRQ_TAG_W-1:0] s_tag,
 
     // JOB KILL
-    input logic       kill_valid,
-    input logic [2:0] kill_ctx,
-    input logic [1:0] kill_jobs,
+    input logic                  kill_valid,
+    input logic [`BRQ_CTX_W-1:0] kill_ctx,
+    input logic [ `BRQ_NJOB-1:0] kill_jobs,
 
     // FINAL PASS
-    input logic        m_valid,
-    input logic        m_first,
-    input logic        m_last,
-    input logic [63:0] m_tag,
+    input logic                  m_valid,
+    input logic                  m_first,
+    input logic                  m_last,
+    input logic [`BRQ_TAG_W-1:0] m_tag,
 
     // DETECTION READS
     input logic rd_valid,
     input logic rd_rsp_valid,
 
     // BLOCK DONE
-    input logic        blk_done_valid,
-    input logic [63:0] blk_done_tag,
+    input logic                  blk_done_valid,
+    input logic [`BRQ_TAG_W-1:0] blk_done_tag,
 
     // BANK ARBITRATION
     input logic [1:0] access_valid,
@@ -49,9 +51,9 @@ module brq_ncacc_sva (
     localparam int READ_MAX = 8;
     // A stream sample reaches the accumulate stage of the row caches this many cycles later.
     localparam int ACC_DELAY = 13;
-    localparam logic [1:0] KIND_BLOCK = 2'd1;
-    localparam int TAG_JFIRST = 22;
-    localparam int TAG_GEN = 62;
+    localparam int TAG_W = `BRQ_TAG_W;
+    localparam int KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
+    localparam int PAIRS = `BRQ_NCTX * `BRQ_NJOB;
     // A row load issued later than this many cycles after its allocation is too late for the
     // first sample of the row.
     localparam int LOAD_AGE_MAX = 8;
@@ -61,30 +63,33 @@ module brq_ncacc_sva (
     default disable iff (!rst_n);
 
     // Functions read only their arguments, so that every value in a property is a sampled one.
-    logic [5:0] kill;
+    logic [KILL_W-1:0] kill;
     assign kill = {kill_valid, kill_ctx, kill_jobs};
 
-    function automatic logic hits(input logic [5:0] request, input logic [63:0] tag);
-        return request[5] && request[4:2] == tag[4:2] && request[tag[5]];
+    function automatic logic hits(input logic [KILL_W-1:0] request, input logic [TAG_W-1:0] tag);
+        logic [`BRQ_NJOB-1:0] jobs = request[`BRQ_NJOB-1:0];
+        return request[KILL_W-1] && request[`BRQ_NJOB+:`BRQ_CTX_W] == tag[`BRQ_TAG_CTX]
+            && jobs[tag[`BRQ_TAG_JOB]];
     endfunction
 
     // GENERATIONS
-    logic [15:0] gen;
+    logic [PAIRS-1:0] gen;
 
     always_ff @(posedge clk) begin
         if (!rst_n) begin
             gen <= '0;
         end else if (kill_valid) begin
-            for (int job = 0; job < 2; job++) begin
+            for (int job = 0; job < `BRQ_NJOB; job++) begin
                 if (kill_jobs[job]) begin
-                    gen[{kill_ctx, job[0]}] <= ~gen[{kill_ctx, job[0]}];
+                    gen[{kill_ctx, job[`BRQ_JOB_W-1:0]}] <= ~gen[{kill_ctx, job[`BRQ_JOB_W-1:0]}];
                 end
             end
         end
     end
 
-    function automatic logic current(input logic [15:0] pair_gen, input logic [63:0] tag);
-        return tag[TAG_GEN] == pair_gen[{tag[4:2], tag[5]}];
+    function automatic logic current(input logic [PAIRS-1:0] pair_gen,
+                                     input logic [TAG_W-1:0] tag);
+        return tag[`BRQ_TAG_GEN] == pair_gen[{tag[`BRQ_TAG_CTX], tag[`BRQ_TAG_JOB]}];
     endfunction
 
     // STREAM TIMING
@@ -149,8 +154,8 @@ module brq_ncacc_sva (
     // WRITES OF STALE BLOCKS
     // The tag of every sample follows it to the accumulate stage, where only the current
     // generation of its pair may add to a row.
-    logic [63:0] slot_tag;
-    logic [63:0] acc_tag  [ACC_DELAY];
+    logic [TAG_W-1:0] slot_tag;
+    logic [TAG_W-1:0] acc_tag  [ACC_DELAY];
 
     always_ff @(posedge clk) begin
         if (s_valid && s_first) begin
@@ -212,7 +217,7 @@ module brq_ncacc_sva (
     // BLOCK DONE
     a_done_once :
     assert property (
-        s_valid && s_first && s_tag[1:0] == KIND_BLOCK |->
+        s_valid && s_first && s_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK |->
             ##(SLOT + LATENCY - 1) blk_done_valid && blk_done_tag == $past(
         s_tag, SLOT + LATENCY - 1
     ))
@@ -220,24 +225,24 @@ module brq_ncacc_sva (
 
     a_done_block :
     assert property (blk_done_valid |-> $past(
-        s_valid && s_first && s_tag[1:0] == KIND_BLOCK, SLOT + LATENCY - 1
+        s_valid && s_first && s_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK, SLOT + LATENCY - 1
     ))
     else $error("block-done pulse without a block slot");
 
     // COVERAGE
     logic block_start;
-    assign block_start = s_valid && s_first && s_tag[1:0] == KIND_BLOCK;
+    assign block_start = s_valid && s_first && s_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK;
 
     c_read_in_pass :
     cover property (rd_valid && m_valid);
     c_kill_in_pass :
     cover property (m_valid && hits(kill, m_tag));
     c_stale_job_first :
-    cover property (block_start && s_tag[TAG_JFIRST] && !current(gen, s_tag));
+    cover property (block_start && s_tag[`BRQ_TAG_JFIRST] && !current(gen, s_tag));
     c_gen_flipped :
-    cover property (block_start && s_tag[TAG_GEN] && current(gen, s_tag));
+    cover property (block_start && s_tag[`BRQ_TAG_GEN] && current(gen, s_tag));
     c_wrap :
-    cover property (s_valid && s_first && s_tag[41:31] == 11'd2047);
+    cover property (s_valid && s_first && s_tag[`BRQ_TAG_SLIDE] == '1);
 
 endmodule
 

@@ -510,3 +510,23 @@ async def test_saturated_entry_next_cycle(dut):
         slot.rr = np.array([rng.randint(-4, 4) for _ in range(NPHASE)], dtype=np.int64)
         slot.ri = np.array([rng.randint(-4, 4) for _ in range(NPHASE)], dtype=np.int64)
     await bench.run(slots, reference)
+
+
+@cocotb.test()
+async def test_kill_job_numbers(dut):
+    """Job numbers 1 and 5 of one context share the low bit of the job field. A kill whose mask
+    names jobs 2 and 5 drops only job 5, and job 1 keeps its exponent and generation."""
+    bench = Bench(dut, seed_of("job numbers"))
+    rng = bench.rng
+    await bench.reset()
+    reference = Reference()
+    victim = job_blocks(rng, 3, 5, [20, 21], 2, 9, [[7, 8], [9, 10]])
+    other = job_blocks(rng, 3, 1, [22], 3, 14, [[1, 2, 3]])
+    slots = [victim[0], other[0], victim[1], other[1], victim[2], other[2], victim[3]]
+    bench.kills[2 * SLOT + SLOT // 2 + 7] = (3, (1 << 5) | (1 << 2))
+    for slot in victim[1:]:
+        slot.dropped = True
+    slots += job_blocks(rng, 3, 5, [20], 2, 6, [[2047, 0]], gen=1)
+    slots += job_blocks(rng, 3, 1, [23], 1, 14, [[5]])
+    await bench.run(slots, reference)
+    assert len(bench.cut) == 1, f"{len(bench.cut)} final passes cut by the kill, expected 1"
