@@ -386,17 +386,23 @@ module brq_det_back #(
         end
     end
 
-    // THRESHOLD PRODUCT mean times THR, IN THREE STAGES
+    // THRESHOLD PRODUCT mean times THR, IN FOUR STAGES
+    // The limit is needed in the first test cycle, at least seven cycles after the start.
+    reg [15:0] thr_part_reg[0:3];  // {mean half, THR nibble}: 00, 01, 10, 11
     reg [19:0] thr_low_reg;
     reg [19:0] thr_high_reg;
     reg [11:0] thr_sum_low_reg;
     reg [12:0] thr_mid_reg;
-    reg [ 7:0] thr_top_reg;
+    reg [7:0] thr_top_reg;
     reg [31:0] limit_reg;
 
     always @(posedge clk) begin
-        thr_low_reg <= mean_reg[11:0] * thr_reg;
-        thr_high_reg <= mean_reg[23:12] * thr_reg;
+        thr_part_reg[0] <= mean_reg[11:0] * thr_reg[3:0];
+        thr_part_reg[1] <= mean_reg[11:0] * thr_reg[7:4];
+        thr_part_reg[2] <= mean_reg[23:12] * thr_reg[3:0];
+        thr_part_reg[3] <= mean_reg[23:12] * thr_reg[7:4];
+        thr_low_reg <= {thr_part_reg[1] + {4'd0, thr_part_reg[0][15:4]}, thr_part_reg[0][3:0]};
+        thr_high_reg <= {thr_part_reg[3] + {4'd0, thr_part_reg[2][15:4]}, thr_part_reg[2][3:0]};
         thr_sum_low_reg <= thr_low_reg[11:0];
         thr_mid_reg <= {1'b0, thr_high_reg[11:0]} + {5'd0, thr_low_reg[19:12]};
         thr_top_reg <= thr_high_reg[19:12];

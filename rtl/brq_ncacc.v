@@ -52,9 +52,9 @@ module brq_ncacc (
     localparam LINE_W = 8 * `BRQ_LANE_ACC_W;
     localparam [`BRQ_SLOT_W-1:0] SLOT_END = {`BRQ_SLOT_W{1'b1}};
 
-    // Stages: 0 input, 1-4 delay, 5-11 lane datapath, 12 lane to quarter, 13-14 accumulate,
-    // 15 final pass. The delay stages give the row cache nine cycles to load a row.
-    localparam DELAY = 4;
+    // Stages: 0 input, 1-3 delay, 4-11 lane datapath, 12 lane to quarter, 13-14 accumulate,
+    // 15 final pass. The row cache has nine cycles from stage 0 to load a row.
+    localparam DELAY = 3;
     localparam STAGES = 15;
     localparam SHIFT_STAGE = 9;
     localparam ROTATE_STAGE = 11;
@@ -95,8 +95,6 @@ module brq_ncacc (
     wire [PAIR_W-1:0] tag_pair = {s_tag[`BRQ_TAG_CTX], s_tag[`BRQ_TAG_JOB]};
     wire tag_block = s_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK;
     wire tag_jfirst = s_tag[`BRQ_TAG_JFIRST];
-    wire [`BRQ_EXP_W-1:0] tag_exp = s_tag[`BRQ_TAG_EXP];
-    wire [AEXP_W-1:0] first_aexp = {tag_exp, 1'b0} + 8'd6 + {4'd0, s_tag[`BRQ_TAG_NCLOG]};
     // A slot is stale when its generation is behind the pair's or a kill of the pair lands with
     // its first sample. A kill later in the slot drops the rest of it through slot_drop_reg.
     wire tag_drop = s_tag[`BRQ_TAG_GEN] != gen_reg[tag_pair] || flip[tag_pair];
@@ -109,9 +107,9 @@ module brq_ncacc (
     reg slot_cfirst_reg;
     reg slot_clast_reg;
     reg slot_jfirst_reg;
-    reg [`BRQ_TAG_W-1:0] slot_tag_reg;
-    reg [AEXP_W-1:0] slot_aexp_reg;
-    reg [`BRQ_EXP_W-1:0] slot_exp_reg;
+    reg [`BRQ_TAG_W-1:0] slot_tag_reg;  // from the second cycle of the slot
+    reg [AEXP_W-1:0] slot_aexp_reg;  // from the second cycle of the slot
+    reg [`BRQ_EXP_W-1:0] slot_exp_reg;  // from the second cycle of the slot
     reg [`BRQ_SLOT_W-1:0] slot_time_reg;
     reg [PHASE_W-1:0] slot_offset_reg;
 
@@ -146,21 +144,51 @@ module brq_ncacc (
             slot_cfirst_reg <= s_tag[`BRQ_TAG_CFIRST];
             slot_clast_reg  <= s_tag[`BRQ_TAG_CLAST];
             slot_jfirst_reg <= tag_jfirst;
-            slot_tag_reg    <= s_tag;
-            slot_aexp_reg   <= tag_jfirst ? first_aexp : aexp_reg[tag_pair*AEXP_W+:AEXP_W];
-            slot_exp_reg    <= tag_exp;
+        end
+    end
+
+    // SLOT FIELDS OF THE SECOND CYCLE
+    // The tag is taken whole in every cycle and the slot fields that are not needed in stage 0
+    // are loaded from it one cycle later, to keep the load of the first sample off s_valid.
+    reg new_reg;
+    reg open_reg;
+    reg [`BRQ_TAG_W-1:0] tag_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            new_reg  <= 1'b0;
+            open_reg <= 1'b0;
+        end else begin
+            new_reg  <= new_slot;
+            open_reg <= new_slot && tag_open;
+        end
+        tag_reg <= s_tag;
+    end
+
+    wire [PAIR_W-1:0] new_pair = {tag_reg[`BRQ_TAG_CTX], tag_reg[`BRQ_TAG_JOB]};
+    wire [`BRQ_EXP_W-1:0] new_exp = tag_reg[`BRQ_TAG_EXP];
+    wire [AEXP_W-1:0] first_aexp = {new_exp, 1'b0} + 8'd6 + {4'd0, tag_reg[`BRQ_TAG_NCLOG]};
+
+    always @(posedge clk) begin
+        if (new_reg) begin
+            slot_tag_reg <= tag_reg;
+            slot_aexp_reg <= tag_reg[`BRQ_TAG_JFIRST] ? first_aexp :
+                aexp_reg[new_pair*AEXP_W+:AEXP_W];
+            slot_exp_reg <= new_exp;
         end
     end
 
     // JOB EXPONENT AND GENERATIONS
+    // The next slot of a pair comes at least a slot later, so the exponent may be written in the
+    // second cycle.
     always @(posedge clk) begin
         if (!rst_n) begin
             gen_reg  <= {PAIRS{1'b0}};
             aexp_reg <= {(PAIRS * AEXP_W) {1'b0}};
         end else begin
             gen_reg <= gen_reg ^ flip;
-            if (new_slot && tag_open) begin
-                aexp_reg[tag_pair*AEXP_W+:AEXP_W] <= first_aexp;
+            if (open_reg) begin
+                aexp_reg[new_pair*AEXP_W+:AEXP_W] <= first_aexp;
             end
         end
     end
@@ -226,11 +254,11 @@ module brq_ncacc (
             ctl_amount_reg[index] <= ctl_amount_reg[index-1];
         end
 
-        // Shift from the job exponent, then its direction and size.
-        ctl_shift_reg[1] <= shift_now;
-        ctl_left_reg[2] <= ctl_shift_reg[1][8];
-        ctl_amount_reg[2] <= ctl_shift_reg[1][8] ? (~ctl_shift_reg[1][7:0] + 8'd1) :
-            ctl_shift_reg[1][7:0];
+        // Shift from the job exponent in stage 1, then its direction and size.
+        ctl_shift_reg[2] <= shift_now;
+        ctl_left_reg[3] <= ctl_shift_reg[2][8];
+        ctl_amount_reg[3] <= ctl_shift_reg[2][8] ? (~ctl_shift_reg[2][7:0] + 8'd1) :
+            ctl_shift_reg[2][7:0];
     end
 
     // INPUT AND DELAY

@@ -4,8 +4,8 @@
 module brq_ncacc_power (
     input  wire                   clk,
     input  wire [`BRQ_CPLX_W-1:0] s_data,        // {Q, I}
-    input  wire                   shift_left,    // with the sample in the fifth stage
-    input  wire [            7:0] shift_amount,  // with the sample in the fifth stage
+    input  wire                   shift_left,    // with the sample in the sixth stage
+    input  wire [            7:0] shift_amount,  // with the sample in the sixth stage
     output wire [ `BRQ_ACC_W-1:0] m_value,       // truncated contribution
     output wire                   m_round,       // add one to round to nearest
     output wire                   m_over         // contribution above the accumulator range
@@ -28,17 +28,35 @@ module brq_ncacc_power (
         abs_q_reg <= in_q[DATA_W-1] ? (~in_q + 1'b1) : in_q;
     end
 
-    // PARTIAL PRODUCTS
+    // BYTE PRODUCTS
+    // With a = 256 h + l, the square needs l l, l h and h h only.
+    reg [15:0] ll_i_reg;
+    reg [15:0] lh_i_reg;
+    reg [15:0] hh_i_reg;
+    reg [15:0] ll_q_reg;
+    reg [15:0] lh_q_reg;
+    reg [15:0] hh_q_reg;
+
+    always @(posedge clk) begin
+        ll_i_reg <= abs_i_reg[7:0] * abs_i_reg[7:0];
+        lh_i_reg <= abs_i_reg[7:0] * abs_i_reg[15:8];
+        hh_i_reg <= abs_i_reg[15:8] * abs_i_reg[15:8];
+        ll_q_reg <= abs_q_reg[7:0] * abs_q_reg[7:0];
+        lh_q_reg <= abs_q_reg[7:0] * abs_q_reg[15:8];
+        hh_q_reg <= abs_q_reg[15:8] * abs_q_reg[15:8];
+    end
+
+    // PARTIAL PRODUCTS l a AND h a
     reg [23:0] pp_i_low_reg;
     reg [23:0] pp_i_high_reg;
     reg [23:0] pp_q_low_reg;
     reg [23:0] pp_q_high_reg;
 
     always @(posedge clk) begin
-        pp_i_low_reg  <= abs_i_reg[7:0] * abs_i_reg;
-        pp_i_high_reg <= abs_i_reg[15:8] * abs_i_reg;
-        pp_q_low_reg  <= abs_q_reg[7:0] * abs_q_reg;
-        pp_q_high_reg <= abs_q_reg[15:8] * abs_q_reg;
+        pp_i_low_reg  <= {lh_i_reg + {8'd0, ll_i_reg[15:8]}, ll_i_reg[7:0]};
+        pp_i_high_reg <= {hh_i_reg + {8'd0, lh_i_reg[15:8]}, lh_i_reg[7:0]};
+        pp_q_low_reg  <= {lh_q_reg + {8'd0, ll_q_reg[15:8]}, ll_q_reg[7:0]};
+        pp_q_high_reg <= {hh_q_reg + {8'd0, lh_q_reg[15:8]}, lh_q_reg[7:0]};
     end
 
     // SQUARES, MIDDLE BITS
@@ -111,9 +129,20 @@ module brq_ncacc_power (
     reg                lost_reg;
     reg                guard_reg;
 
+    // The direction and fine shift of every lane and of each half of the shifter have their
+    // own registers, which synthesis would otherwise merge across the lanes.
+    reg [         2:0] fine_over_reg;
+    reg                left_over_reg;
+
+    (* keep *)
     always @(posedge clk) begin
-        fine_reg  <= shift_amount[2:0];
-        left_reg  <= shift_left;
+        fine_reg      <= shift_amount[2:0];
+        left_reg      <= shift_left;
+        fine_over_reg <= shift_amount[2:0];
+        left_over_reg <= shift_left;
+    end
+
+    always @(posedge clk) begin
         lost_reg  <= 1'b0;
         guard_reg <= 1'b0;
         if (!shift_left) begin
@@ -133,12 +162,15 @@ module brq_ncacc_power (
 
     // FINE SHIFT AND RANGE
     wire [WINDOW_W-1:0] aligned = left_reg ? (window_reg << fine_reg) : (window_reg >> fine_reg);
-    wire [         7:0] below = {window_reg[6:0], guard_reg};
-    wire                over = lost_reg | (|aligned[WINDOW_W-1:ACC_W]);
+    wire [WINDOW_W-1:0] aligned_over = left_over_reg ? (window_reg << fine_over_reg) :
+        (window_reg >> fine_over_reg);
+    wire unused_aligned = ^{aligned[WINDOW_W-1:ACC_W], aligned_over[ACC_W-1:0]};
+    wire [7:0] below = {window_reg[6:0], guard_reg};
+    wire over = lost_reg | (|aligned_over[WINDOW_W-1:ACC_W]);
 
-    reg  [   ACC_W-1:0] value_reg;
-    reg                 round_reg;
-    reg                 over_reg;
+    reg [ACC_W-1:0] value_reg;
+    reg round_reg;
+    reg over_reg;
 
     always @(posedge clk) begin
         value_reg <= over ? ACC_MAX : aligned[ACC_W-1:0];

@@ -71,7 +71,6 @@ module brq_ncacc_rows #(
     wire    [        4*5-1:0] data_row_pad = {5'd0, data_row};
     wire    [            3:0] dirty_pad = {1'b0, dirty};
     wire    [        4*2-1:0] rank_pad = {2'd3, rank};
-    wire    [        4*4-1:0] age_pad = {4'd0, age};
     wire    [   4*LINE_W-1:0] line_pad = {{LINE_W{1'b0}}, line};
 
     // LOOKAHEAD
@@ -141,13 +140,40 @@ module brq_ncacc_rows #(
     wire [1:0] d_way = dec_reg[DELAY-1][4:3];
     wire [2:0] d_entry = dec_reg[DELAY-1][2:0];
 
+    // SELECT COPIES
+    // Every lane reads and writes its entries through its own copies of the way and entry, which
+    // cuts the load on each select bit. The block is kept so that synthesis does not merge them.
+    reg [1:0] low_way_reg[0:LANES-1];  // with the sample in the first accumulate stage
+    reg [2:0] low_entry_reg[0:LANES-1];
+    reg [1:0] row_way_reg[0:LANES-1];
+    reg [2:0] row_entry_reg[0:LANES-1];
+    reg [1:0] write_way_reg[0:LANES-1];  // with the sample in the second accumulate stage
+    reg [2:0] write_entry_reg[0:LANES-1];
+    reg [LANES-1:0] low_forward_reg;  // the sample ahead writes the entry of this one
+    reg [LANES-1:0] high_forward_reg;
+
+    // The forward match is taken a stage early, between the decisions of the two samples.
+    wire x1_op = x1_valid && d_valid;
+    wire forward_next = x1_op && dec_reg[DELAY-2][4:0] == dec_reg[DELAY-1][4:0];
+
+    (* keep *)
+    always @(posedge clk) begin
+        for (index = 0; index < LANES; index = index + 1) begin
+            low_way_reg[index]      <= dec_reg[DELAY-2][4:3];
+            low_entry_reg[index]    <= dec_reg[DELAY-2][2:0];
+            row_way_reg[index]      <= dec_reg[DELAY-2][4:3];
+            row_entry_reg[index]    <= dec_reg[DELAY-2][2:0];
+            write_way_reg[index]    <= d_way;
+            write_entry_reg[index]  <= d_entry;
+            low_forward_reg[index]  <= forward_next;
+            high_forward_reg[index] <= low_forward_reg[index] && !x1_first;
+        end
+    end
+
     // ACCUMULATE, LOW HALVES
     reg s_valid_reg;
     reg s_end_reg;
     reg [1:0] s_way_reg;
-    reg [2:0] s_entry_reg;
-    reg s_first_reg;
-    reg s_forward_reg;
     reg [LANES*HALF_W-1:0] s_sum_low_reg;
     reg [LANES-1:0] s_carry_reg;
     reg [LANES*HALF_W-1:0] s_high_reg;
@@ -161,18 +187,28 @@ module brq_ncacc_rows #(
 
     // The previous sample can hit the same entry across a slot boundary, so its low half is
     // taken from the pipeline and a saturation there forces this sum to the top.
-    wire x1_op = x1_valid && d_valid;
-    wire forward = s_valid_reg && s_way_reg == d_way && s_entry_reg == d_entry;
 
     wire [LANES*HALF_W-1:0] low_old;
     wire [LANES*(HALF_W+1)-1:0] low_sum;
+    reg [HALF_W-1:0] high_old_reg[0:LANES-1];
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_low
-            wire [HALF_W-1:0] stored = line_pad[d_way*LINE_W+lane*ROW_W+d_entry*ACC_W+:HALF_W];
+            wire [1:0] way_low = low_way_reg[lane];
+            wire [2:0] entry_low = low_entry_reg[lane];
+            wire [1:0] way_row = row_way_reg[lane];
+            wire [2:0] entry_row = row_entry_reg[lane];
+            wire [HALF_W-1:0] stored = line_pad[way_low*LINE_W+lane*ROW_W+entry_low*ACC_W+:HALF_W];
+
+            // The high half is taken here, ahead of the high sum. When the sample ahead writes the
+            // same entry in this cycle, the next stage takes its result instead.
+            always @(posedge clk) begin
+                high_old_reg[lane] <= x1_first ? {HALF_W{1'b0}} :
+                    line_pad[way_row*LINE_W+lane*ROW_W+entry_row*ACC_W+HALF_W+:HALF_W];
+            end
 
             assign low_old[lane*HALF_W+:HALF_W] = x1_first ? {HALF_W{1'b0}} :
-                forward ? s_sum_low_reg[lane*HALF_W+:HALF_W] : stored;
+                low_forward_reg[lane] ? s_sum_low_reg[lane*HALF_W+:HALF_W] : stored;
             assign low_sum[lane*(HALF_W+1)+:HALF_W+1] =
                 {1'b0, low_old[lane*HALF_W+:HALF_W]} +
                 {1'b0, x1_value[lane*ACC_W+:HALF_W]} + {{HALF_W{1'b0}}, x1_round[lane]};
@@ -190,10 +226,7 @@ module brq_ncacc_rows #(
     end
 
     always @(posedge clk) begin
-        s_way_reg     <= d_way;
-        s_entry_reg   <= d_entry;
-        s_first_reg   <= x1_first;
-        s_forward_reg <= forward && !x1_first;
+        s_way_reg <= d_way;
         for (index = 0; index < LANES; index = index + 1) begin
             s_sum_low_reg[index*HALF_W+:HALF_W] <= low_sum[index*(HALF_W+1)+:HALF_W];
             s_carry_reg[index] <= low_sum[index*(HALF_W+1)+HALF_W];
@@ -211,11 +244,11 @@ module brq_ncacc_rows #(
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_high
-            wire [HALF_W-1:0] stored = line_pad[s_way_reg*LINE_W+lane*ROW_W+s_entry_reg*ACC_W+HALF_W+:HALF_W];
-            wire [HALF_W-1:0] high_old = s_first_reg ? {HALF_W{1'b0}} : stored;
+            wire [HALF_W-1:0] high_old = high_forward_reg[lane] ?
+                t_result_reg[lane*ACC_W+HALF_W+:HALF_W] : high_old_reg[lane];
             wire [HALF_W:0] high_sum = {1'b0, high_old} + {1'b0, s_high_reg[lane*HALF_W+:HALF_W]} +
                 {{HALF_W{1'b0}}, s_carry_reg[lane]};
-            wire was_full = s_forward_reg && t_over_reg[lane];
+            wire was_full = high_forward_reg[lane] && t_over_reg[lane];
 
             assign over[lane] = s_over_reg[lane] || was_full || high_sum[HALF_W];
             assign clamp[lane] = s_over_reg[lane] ||
@@ -247,10 +280,14 @@ module brq_ncacc_rows #(
     // BANK OPERATION CHOICE
     // Pending loads go strictly in allocation order, each after the write-back of the row that
     // its way held, so a load never reads a row whose newer copy is still waiting in a way.
-    reg [1:0] head;
-    reg       head_valid;
-    reg [1:0] flush_way;
-    reg       flush_valid;
+    // The head is the oldest pending way, the highest index among equal ages. Every pair of ways
+    // is compared at once, which keeps a chain of compares off the grant path.
+    reg     [1:0] head;
+    reg           head_valid;
+    reg     [1:0] flush_way;
+    reg           flush_valid;
+    reg           oldest;
+    integer       other;
 
     always @(*) begin
         head        = 2'd0;
@@ -258,7 +295,16 @@ module brq_ncacc_rows #(
         flush_way   = 2'd0;
         flush_valid = 1'b0;
         for (index = WAYS - 1; index >= 0; index = index - 1) begin
-            if (pend[index] && (!head_valid || age[index*4+:4] > age_pad[head*4+:4])) begin
+            oldest = pend[index];
+            for (other = 0; other < WAYS; other = other + 1) begin
+                if (other > index && pend[other] && age[index*4+:4] <= age[other*4+:4]) begin
+                    oldest = 1'b0;
+                end
+                if (other < index && pend[other] && age[index*4+:4] < age[other*4+:4]) begin
+                    oldest = 1'b0;
+                end
+            end
+            if (oldest) begin
                 head       = index[1:0];
                 head_valid = 1'b1;
             end
@@ -320,7 +366,8 @@ module brq_ncacc_rows #(
                     always @(posedge clk) begin
                         if (load_data_reg && load_data_way_reg == way) begin
                             value_reg <= ld_data[BASE+:ACC_W];
-                        end else if (s_valid_reg && s_way_reg == way && s_entry_reg == entry) begin
+                        end else if (s_valid_reg && write_way_reg[lane] == way
+                            && write_entry_reg[lane] == entry) begin
                             value_reg <= result[lane*ACC_W+:ACC_W];
                         end
                     end
