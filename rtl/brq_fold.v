@@ -485,8 +485,8 @@ module brq_fold (
 
     // WIPE-OFF
     wire [       1:0] quarter = feed_quarter_reg;
-    wire              look_valid;
-    wire [SIDE_W-1:0] look_side;
+    wire              look_next_valid;
+    wire [SIDE_W-1:0] look_next_side;
     wire              wiped_valid;
     wire [SIDE_W-1:0] wiped_side;
     wire [  16*7-1:0] wiped_i;
@@ -495,116 +495,162 @@ module brq_fold (
     brq_fold_wipe #(
         .SIDE_W(SIDE_W)
     ) u_wipe (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .squash     (fold_kill),
-        .prep_valid (prep_valid),
-        .prep_fcw   (ent_fcw_reg[rd_ent_reg]),
-        .prep_done  (prep_done),
-        .block_start(fold_start),
-        .s_valid    (feed_step),
-        .s_data     (rd_data[quarter*64+:64]),
-        .s_side     (feed_side),
-        .look_valid (look_valid),
-        .look_side  (look_side),
-        .m_valid    (wiped_valid),
-        .m_side     (wiped_side),
-        .m_yi       (wiped_i),
-        .m_yq       (wiped_q)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .squash         (fold_kill),
+        .prep_valid     (prep_valid),
+        .prep_fcw       (ent_fcw_reg[rd_ent_reg]),
+        .prep_done      (prep_done),
+        .block_start    (fold_start),
+        .s_valid        (feed_step),
+        .s_data         (rd_data[quarter*64+:64]),
+        .s_side         (feed_side),
+        .look_next_valid(look_next_valid),
+        .look_next_side (look_next_side),
+        .m_valid        (wiped_valid),
+        .m_side         (wiped_side),
+        .m_yi           (wiped_i),
+        .m_yq           (wiped_q)
     );
 
     wire             unused_rd_last = rd_data_last;
 
     // ACCUMULATION
-    wire             acc_en;
-    wire             acc_we;
-    wire [ROW_W-1:0] acc_addr;
+    wire             acc_en_next;
+    wire             acc_we_next;
+    wire [ROW_W-1:0] acc_addr_next;
     wire [BUF_W-1:0] acc_wdata;
     wire [BUF_W-1:0] rdata0;
     wire [BUF_W-1:0] rdata1;
 
     brq_fold_acc u_acc (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .squash    (fold_kill),
-        .look_valid(look_valid),
-        .look_row  (look_side[SIDE_ROW+:ROW_W]),
-        .look_half (look_side[SIDE_HALF]),
-        .look_first(look_side[SIDE_FIRST]),
-        .s_valid   (wiped_valid),
-        .s_row     (wiped_side[SIDE_ROW+:ROW_W]),
-        .s_half    (wiped_side[SIDE_HALF]),
-        .s_first   (wiped_side[SIDE_FIRST]),
-        .s_last    (wiped_side[SIDE_LAST]),
-        .s_sigma   (wiped_side[SIDE_SIGMA]),
-        .s_end     (wiped_side[SIDE_END]),
-        .s_yi      (wiped_i),
-        .s_yq      (wiped_q),
-        .ram_en    (acc_en),
-        .ram_we    (acc_we),
-        .ram_addr  (acc_addr),
-        .ram_wdata (acc_wdata),
-        .ram_rdata (fold_buf_reg ? rdata1 : rdata0),
-        .done_valid(acc_done),
-        .done_sf   (acc_sf)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .squash         (fold_kill),
+        .look_next_valid(look_next_valid),
+        .look_next_row  (look_next_side[SIDE_ROW+:ROW_W]),
+        .look_next_half (look_next_side[SIDE_HALF]),
+        .look_next_first(look_next_side[SIDE_FIRST]),
+        .s_valid        (wiped_valid),
+        .s_row          (wiped_side[SIDE_ROW+:ROW_W]),
+        .s_half         (wiped_side[SIDE_HALF]),
+        .s_first        (wiped_side[SIDE_FIRST]),
+        .s_last         (wiped_side[SIDE_LAST]),
+        .s_sigma        (wiped_side[SIDE_SIGMA]),
+        .s_end          (wiped_side[SIDE_END]),
+        .s_yi           (wiped_i),
+        .s_yq           (wiped_q),
+        .ram_en_next    (acc_en_next),
+        .ram_we_next    (acc_we_next),
+        .ram_addr_next  (acc_addr_next),
+        .ram_wdata      (acc_wdata),
+        .ram_rdata      (fold_buf_reg ? rdata1 : rdata0),
+        .done_valid     (acc_done),
+        .done_sf        (acc_sf)
     );
 
-    wire             unused_look = ^look_side[SIDE_W-1:SIDE_LAST];
+    wire             unused_look = ^look_next_side[SIDE_W-1:SIDE_LAST];
 
     // READOUT
-    wire             pre_en;
-    wire [ROW_W-1:0] pre_addr;
-    wire             out_en;
-    wire [ROW_W-1:0] out_addr;
+    wire             pre_en_next;
+    wire [ROW_W-1:0] pre_addr_next;
+    wire             out_en_next;
+    wire             out_buf_next;
+    wire [ROW_W-1:0] out_addr_next;
 
     brq_fold_out u_out (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .pre_start   (pre_start),
-        .pre_buf     (ent_buf_reg[head]),
-        .pre_abort   (pre_kill),
-        .pre_busy    (pre_busy),
-        .pre_done    (pre_done),
-        .launch_valid(launch_valid),
-        .launch_tag  (launch_tag),
-        .launch_block(launch_block),
-        .launch_buf  (ent_buf_reg[head]),
-        .launch_sf   (ent_sf_reg[head]),
-        .pre_en      (pre_en),
-        .pre_addr    (pre_addr),
-        .out_en      (out_en),
-        .out_buf     (out_buf),
-        .out_addr    (out_addr),
-        .out_reading (out_reading),
-        .rdata0      (rdata0),
-        .rdata1      (rdata1),
-        .m_first     (m_first),
-        .m_valid     (m_valid),
-        .m_tag       (m_tag),
-        .m_data      (m_data)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .pre_start    (pre_start),
+        .pre_buf      (ent_buf_reg[head]),
+        .pre_abort    (pre_kill),
+        .pre_busy     (pre_busy),
+        .pre_done     (pre_done),
+        .launch_valid (launch_valid),
+        .launch_tag   (launch_tag),
+        .launch_block (launch_block),
+        .launch_buf   (ent_buf_reg[head]),
+        .launch_sf    (ent_sf_reg[head]),
+        .pre_en_next  (pre_en_next),
+        .pre_addr_next(pre_addr_next),
+        .out_en_next  (out_en_next),
+        .out_buf_next (out_buf_next),
+        .out_addr_next(out_addr_next),
+        .out_buf      (out_buf),
+        .out_reading  (out_reading),
+        .rdata0       (rdata0),
+        .rdata1       (rdata1),
+        .m_first      (m_first),
+        .m_valid      (m_valid),
+        .m_tag        (m_tag),
+        .m_data       (m_data)
     );
 
     // FOLD BUFFERS
+    // Each buffer is built as two halves of 32 rows. The enable, write enable and address of
+    // each half come straight from registers of its own, because every bit drives a row of
+    // macros. The registers take the port of the next cycle, so every access keeps its cycle,
+    // and the half of the read data is tracked apart to keep it off their load.
+    wire fold_buf_next = rst_n && ((fold_start && !fold_kill && !acc_done) ? start_buf : fold_buf_reg);
+    wire pre_buf_next = rst_n && (pre_start ? ent_buf_reg[head] : pre_buf_reg);
+
     genvar buf_id;
+    genvar half;
     generate
         for (buf_id = 0; buf_id < 2; buf_id = buf_id + 1) begin : g_buf
-            wire             acc_hit = acc_en && fold_buf_reg == buf_id;
-            wire             pre_hit = pre_en && pre_buf_reg == buf_id;
-            wire             out_hit = out_en && out_buf == buf_id;
-            wire [ROW_W-1:0] addr = acc_hit ? acc_addr : (pre_hit ? pre_addr : out_addr);
+            wire acc_hit = acc_en_next && fold_buf_next == buf_id;
+            wire pre_hit = pre_en_next && pre_buf_next == buf_id;
+            wire out_hit = out_en_next && out_buf_next == buf_id;
+            wire en_next = acc_hit || pre_hit || out_hit;
+            wire we_next = acc_hit && acc_we_next;
+            wire [ROW_W-1:0] addr_next = acc_hit ? acc_addr_next :
+                (pre_hit ? pre_addr_next : out_addr_next);
+            wire [BUF_W-1:0] half_rdata[0:1];
             wire [BUF_W-1:0] rdata;
+            reg read_en_reg;
+            reg read_we_reg;
+            reg read_top_reg;  // half of the access in this cycle
+            reg rdata_top_reg;  // half of the read data in this cycle
 
-            brq_ram_sp #(
-                .DEPTH(1 << ROW_W),
-                .WIDTH(BUF_W)
-            ) u_ram (
-                .clk  (clk),
-                .en   (acc_hit || pre_hit || out_hit),
-                .we   (acc_hit && acc_we),
-                .addr (addr),
-                .wdata(acc_wdata),
-                .rdata(rdata)
-            );
+            for (half = 0; half < 2; half = half + 1) begin : g_half
+                reg port_en_reg;
+                reg port_we_reg;
+                reg [ROW_W-2:0] port_addr_reg;
+
+                (* keep *)
+                always @(posedge clk) begin
+                    port_en_reg   <= en_next && addr_next[ROW_W-1] == half;
+                    port_we_reg   <= we_next;
+                    port_addr_reg <= addr_next[ROW_W-2:0];
+                end
+
+                brq_ram_sp #(
+                    .DEPTH(1 << (ROW_W - 1)),
+                    .WIDTH(BUF_W)
+                ) u_ram (
+                    .clk  (clk),
+                    .en   (port_en_reg),
+                    .we   (port_we_reg),
+                    .addr (port_addr_reg),
+                    .wdata(acc_wdata),
+                    .rdata(half_rdata[half])
+                );
+            end
+
+            (* keep *)
+            always @(posedge clk) begin
+                read_en_reg  <= en_next;
+                read_we_reg  <= we_next;
+                read_top_reg <= addr_next[ROW_W-1];
+            end
+
+            always @(posedge clk) begin
+                if (read_en_reg && !read_we_reg) begin
+                    rdata_top_reg <= read_top_reg;
+                end
+            end
+
+            assign rdata = rdata_top_reg ? half_rdata[1] : half_rdata[0];
 
             if (buf_id == 0) begin : g_rdata0
                 assign rdata0 = rdata;

@@ -6,11 +6,11 @@ module brq_fold_acc (
     input wire rst_n,
     input wire squash,
 
-    // QUARTER IN THE LAST WIPE STAGE
-    input wire       look_valid,
-    input wire [5:0] look_row,
-    input wire       look_half,
-    input wire       look_first,
+    // QUARTER IN THE LAST WIPE STAGE IN THE NEXT CYCLE
+    input wire       look_next_valid,
+    input wire [5:0] look_next_row,
+    input wire       look_next_half,
+    input wire       look_next_first,
 
     // WIPED SAMPLES
     input wire            s_valid,
@@ -24,9 +24,9 @@ module brq_fold_acc (
     input wire [16*7-1:0] s_yq,
 
     // FOLD BUFFER PORT
-    output wire         ram_en,
-    output wire         ram_we,
-    output wire [  5:0] ram_addr,
+    output wire         ram_en_next,    // port of the next cycle
+    output wire         ram_we_next,
+    output wire [  5:0] ram_addr_next,
     output wire [767:0] ram_wdata,
     input  wire [767:0] ram_rdata,
 
@@ -46,13 +46,13 @@ module brq_fold_acc (
 
     // A row of 32 samples is read when its first half enters the last wipe stage, summed
     // half by half and written three cycles after the read. Rows start on every other
-    // cycle at most, so reads and writes always fall on opposite cycles.
-    wire                  read_row = look_valid && !look_half && !look_first;
+    // cycle at most, so reads and writes always fall on opposite cycles. The port is
+    // registered outside, so its reads and writes are decided a cycle ahead.
+    wire                  read_next = look_next_valid && !look_next_half && !look_next_first;
 
     // SUM STAGE
     reg                   sum_valid_reg;
     reg  [           5:0] sum_row_reg;
-    reg                   sum_half_reg;
     reg                   sum_last_reg;
     reg                   sum_end_reg;
     reg  [HALF_ROW_W-1:0] sum_reg;
@@ -77,12 +77,10 @@ module brq_fold_acc (
     always @(posedge clk) begin
         if (!rst_n || squash) begin
             sum_valid_reg <= 1'b0;
-            sum_half_reg  <= 1'b0;
             sum_last_reg  <= 1'b0;
             sum_end_reg   <= 1'b0;
         end else begin
             sum_valid_reg <= s_valid;
-            sum_half_reg  <= s_valid && s_half;
             sum_last_reg  <= s_valid && s_last;
             sum_end_reg   <= s_valid && s_end;
         end
@@ -102,12 +100,13 @@ module brq_fold_acc (
     end
 
     // ROW WRITE
-    wire write_row = sum_valid_reg && sum_half_reg;
+    wire       write_next = rst_n && !squash && s_valid && s_half;
+    wire [5:0] sum_row_next = s_valid ? s_row : sum_row_reg;
 
-    assign ram_en    = read_row || write_row;
-    assign ram_we    = write_row;
-    assign ram_addr  = write_row ? sum_row_reg : look_row;
-    assign ram_wdata = {sum_reg, first_half_reg};
+    assign ram_en_next   = read_next || write_next;
+    assign ram_we_next   = write_next;
+    assign ram_addr_next = write_next ? sum_row_next : look_next_row;
+    assign ram_wdata     = {sum_reg, first_half_reg};
 
     // PEAK BITS
     // The bit length of the largest magnitude equals the bit length of the OR of all

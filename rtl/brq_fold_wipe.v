@@ -19,9 +19,9 @@ module brq_fold_wipe #(
     input wire [      63:0] s_data,
     input wire [SIDE_W-1:0] s_side,
 
-    // QUARTER IN THE LAST STAGE
-    output wire              look_valid,
-    output wire [SIDE_W-1:0] look_side,
+    // QUARTER IN THE LAST STAGE IN THE NEXT CYCLE
+    output wire              look_next_valid,
+    output wire [SIDE_W-1:0] look_next_side,
 
     // WIPED SAMPLES
     output wire              m_valid,
@@ -161,6 +161,8 @@ module brq_fold_wipe #(
     end
 
     // VALID PIPELINE
+    wire trig_valid_next = rst_n && !squash && index_valid_reg;
+
     always @(posedge clk) begin
         if (!rst_n || squash) begin
             lane_valid_reg  <= 1'b0;
@@ -247,12 +249,12 @@ module brq_fold_wipe #(
         end
     endgenerate
 
-    assign prep_done  = prep_done_reg;
-    assign look_valid = trig_valid_reg;
-    assign look_side  = trig_side_reg;
-    assign m_valid    = out_valid_reg;
-    assign m_side     = out_side_reg;
-    assign m_yi       = yi_reg;
-    assign m_yq       = yq_reg;
+    assign prep_done       = prep_done_reg;
+    assign look_next_valid = trig_valid_next;
+    assign look_next_side  = index_side_reg;
+    assign m_valid         = out_valid_reg;
+    assign m_side          = out_side_reg;
+    assign m_yi            = yi_reg;
+    assign m_yq            = yq_reg;
 
 endmodule
