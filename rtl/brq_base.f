@@ -31,6 +31,8 @@ rtl/brq_det_list.v
 rtl/brq_det_mean.v
 rtl/brq_det_out.v
 rtl/brq_det_peaks.v
+rtl/brq_det_rank.v
+rtl/brq_det_test.v
 rtl/brq_det_top4.v
 rtl/brq_fft.v
 rtl/brq_fft_bf.v

@@ -175,4 +175,14 @@
 `define BRQ_P1_MEAN       23:0
 `define BRQ_PEAKS         4
 
+// DETECTION RESULT AREAS
+// One area per context and one per result buffer, each with the ranked peaks of every
+// satellite. An area entry holds peak word 0, the mean of word 1 and the grid index.
+`define BRQ_AREA_W        4
+`define BRQ_AREA_AW       (`BRQ_AREA_W + `BRQ_SAT_W + 2)
+`define BRQ_PEAK_DATA_W   (`BRQ_P0_VALID + 1 + `BRQ_ACC_W)
+`define BRQ_AREA_MEAN     (`BRQ_P0_VALID + 1)
+`define BRQ_AREA_INDEX    `BRQ_PEAK_DATA_W
+`define BRQ_AREA_DATA_W   (`BRQ_PEAK_DATA_W + `BRQ_PHASE_W)
+
 `endif

@@ -215,20 +215,20 @@ module brq_det (
     );
 
     // CELL DECISIONS
-    wire                   job_valid;
-    wire [            3:0] job_area;
-    wire [ `BRQ_CTX_W-1:0] job_ctx;
-    wire [ `BRQ_JOB_W-1:0] job_job;
-    wire                   job_gen;
-    wire [   `BRQ_SAT_W:0] job_nsat;
-    wire                   job_sat;
-    wire [`BRQ_AEXP_W-1:0] job_aexp;
-    wire                   area_rd_valid;
-    wire [            9:0] area_rd_addr;
-    wire                   area_rd_grant;
-    wire [           79:0] area_rd_data;
-    wire                   free_valid;
-    wire [            3:0] free_area;
+    wire                        job_valid;
+    wire [     `BRQ_AREA_W-1:0] job_area;
+    wire [      `BRQ_CTX_W-1:0] job_ctx;
+    wire [      `BRQ_JOB_W-1:0] job_job;
+    wire                        job_gen;
+    wire [        `BRQ_SAT_W:0] job_nsat;
+    wire                        job_sat;
+    wire [     `BRQ_AEXP_W-1:0] job_aexp;
+    wire                        area_rd_valid;
+    wire [    `BRQ_AREA_AW-1:0] area_rd_addr;
+    wire                        area_rd_grant;
+    wire [`BRQ_PEAK_DATA_W-1:0] area_rd_data;
+    wire                        free_valid;
+    wire [     `BRQ_AREA_W-1:0] free_area;
 
     brq_det_back #(
         .RESULTS(RESULTS)

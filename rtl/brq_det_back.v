@@ -39,7 +39,7 @@ module brq_det_back #(
 
     // FINISHED JOBS
     output wire                   job_valid,
-    output wire [            3:0] job_area,
+    output wire [`BRQ_AREA_W-1:0] job_area,
     output wire [ `BRQ_CTX_W-1:0] job_ctx,
     output wire [ `BRQ_JOB_W-1:0] job_job,
     output wire                   job_gen,
@@ -48,26 +48,40 @@ module brq_det_back #(
     output wire [`BRQ_AEXP_W-1:0] job_aexp,
 
     // RESULT AREAS
-    input  wire        area_rd_valid,
-    input  wire [ 9:0] area_rd_addr,
-    output wire        area_rd_grant,
-    output wire [79:0] area_rd_data,
-    input  wire        free_valid,
-    input  wire [ 3:0] free_area
+    input  wire                        area_rd_valid,
+    input  wire [    `BRQ_AREA_AW-1:0] area_rd_addr,
+    output wire                        area_rd_grant,
+    output wire [`BRQ_PEAK_DATA_W-1:0] area_rd_data,
+    input  wire                        free_valid,
+    input  wire [     `BRQ_AREA_W-1:0] free_area
 );
 
     localparam ACC_W = `BRQ_ACC_W;
     localparam PHASE_W = `BRQ_PHASE_W;
-    localparam HALF_W = ACC_W / 2;
     localparam NCTX = `BRQ_NCTX;
     localparam JOB_W = `BRQ_JOB_W;
     localparam KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
     localparam KEY_W = 1 + ACC_W + PHASE_W;
-    localparam ENTRY_W = 91;
-    localparam SORT_W = 41;
+    localparam CELL_W = `BRQ_CELL_W;
+    localparam AREA_W = `BRQ_AREA_W;
     localparam AREAS = NCTX + RESULTS;
-    localparam PEND_W = 294;
-    localparam PEAK_W = 66;
+    localparam ENTRY_W = `BRQ_AREA_DATA_W;
+    localparam CODE_W = PHASE_W + `BRQ_FRAC_W;  // refined code phase
+    localparam OFFSET_W = `BRQ_FRAC_W + 1;  // vertex offset from the divider
+
+    // PENDING CELL RECORD
+    // {mean, first-cell flag, ordinal}, then per kept peak {value of the cell before it,
+    // detected bit, refined code phase, value}.
+    localparam R_ORD = 0;
+    localparam R_DLO = CELL_W;
+    localparam R_MEAN = CELL_W + 1;
+    localparam HEAD_W = R_MEAN + ACC_W;
+    localparam P_VALUE = 0;
+    localparam P_PHASE = ACC_W;
+    localparam P_DET = P_PHASE + CODE_W;
+    localparam P_LOW = P_DET + 1;
+    localparam PEAK_W = P_LOW + ACC_W;
+    localparam PEND_W = HEAD_W + `BRQ_PEAKS * PEAK_W;
 
     // STATES
     localparam [3:0] S_IDLE = 4'd0;
@@ -95,29 +109,7 @@ module brq_det_back #(
         end
     endfunction
 
-    wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
-
-    // Split compare: {a > b, a == b} from the halves, joined in the next stage.
-    function [3:0] halves;
-        input [ACC_W-1:0] a;
-        input [ACC_W-1:0] b;
-        begin
-            halves = {
-                a[ACC_W-1:HALF_W] > b[ACC_W-1:HALF_W],
-                a[ACC_W-1:HALF_W] == b[ACC_W-1:HALF_W],
-                a[HALF_W-1:0] > b[HALF_W-1:0],
-                a[HALF_W-1:0] == b[HALF_W-1:0]
-            };
-        end
-    endfunction
-
-    function wins;
-        input [3:0] part;
-        input tie;
-        begin
-            wins = part[3] || (part[2] && (part[1] || (tie && part[0])));
-        end
-    endfunction
+    wire [          KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     reg  [                 3:0] state_reg;
     reg  [                 3:0] step_reg;
@@ -160,7 +152,7 @@ module brq_det_back #(
     reg  [  NCTX*4*PHASE_W-1:0] pend_index_reg;
     reg  [            NCTX-1:0] area_valid_reg;
     reg  [      NCTX*JOB_W-1:0] area_job_reg;
-    reg  [          NCTX*4-1:0] area_id_reg;
+    reg  [     NCTX*AREA_W-1:0] area_id_reg;
     reg  [           AREAS-1:0] free_reg;
 
     assign target_valid = pend_valid_reg[look_ctx] ? pend_peak_reg[look_ctx*4+:4] : 4'd0;
@@ -171,20 +163,20 @@ module brq_det_back #(
     reg [`BRQ_CELL_W-1:0] prev_cell_reg;
     reg [3:0] prev_peak_reg;
     reg [4*PHASE_W-1:0] prev_index_reg;
-    reg [3:0] area_reg;
+    reg [AREA_W-1:0] area_reg;
 
     wire ev_prev = pend_valid_reg[tag_ctx] && pend_job_reg[tag_ctx*JOB_W+:JOB_W] == tag_job && !tag_dlo;
     wire own_area = area_valid_reg[tag_ctx] && area_job_reg[tag_ctx*JOB_W+:JOB_W] == tag_job;
 
-    reg [3:0] alloc;
+    reg [AREA_W-1:0] alloc;
     reg alloc_ok;
 
     always @(*) begin
-        alloc    = 4'd0;
+        alloc    = {AREA_W{1'b0}};
         alloc_ok = 1'b0;
         for (index = AREAS - 1; index >= 0; index = index - 1) begin
             if (free_reg[index]) begin
-                alloc    = index[3:0];
+                alloc    = index[AREA_W-1:0];
                 alloc_ok = 1'b1;
             end
         end
@@ -211,7 +203,7 @@ module brq_det_back #(
             prev_cell_reg  <= pend_cell_reg[tag_ctx*`BRQ_CELL_W+:`BRQ_CELL_W];
             prev_peak_reg  <= pend_peak_reg[tag_ctx*4+:4];
             prev_index_reg <= pend_index_reg[tag_ctx*4*PHASE_W+:4*PHASE_W];
-            area_reg       <= new_job ? alloc : area_id_reg[tag_ctx*4+:4];
+            area_reg       <= new_job ? alloc : area_id_reg[tag_ctx*AREA_W+:AREA_W];
             for (index = 0; index < 4; index = index + 1) begin
                 kept_valid_reg[index] <= ev_key[index*KEY_W+KEY_W-1];
                 kept_value_reg[index*ACC_W+:ACC_W] <= ev_key[index*KEY_W+PHASE_W+:ACC_W];
@@ -244,7 +236,7 @@ module brq_det_back #(
             pend_peak_reg  <= {(4 * NCTX) {1'b0}};
             area_valid_reg <= {NCTX{1'b0}};
             area_job_reg   <= {(NCTX * JOB_W) {1'b0}};
-            area_id_reg    <= {(NCTX * 4) {1'b0}};
+            area_id_reg    <= {(NCTX * AREA_W) {1'b0}};
             free_reg       <= {AREAS{1'b1}};
         end else begin
             if (start_keep) begin
@@ -255,10 +247,10 @@ module brq_det_back #(
                     pend_peak_reg[tag_ctx*4+index] <= ev_key[index*KEY_W+KEY_W-1];
                 end
                 if (new_job) begin
-                    area_valid_reg[tag_ctx]            <= 1'b1;
-                    area_job_reg[tag_ctx*JOB_W+:JOB_W] <= tag_job;
-                    area_id_reg[tag_ctx*4+:4]          <= alloc;
-                    free_reg[alloc]                    <= 1'b0;
+                    area_valid_reg[tag_ctx]             <= 1'b1;
+                    area_job_reg[tag_ctx*JOB_W+:JOB_W]  <= tag_job;
+                    area_id_reg[tag_ctx*AREA_W+:AREA_W] <= alloc;
+                    free_reg[alloc]                     <= 1'b0;
                 end
             end
 
@@ -276,7 +268,7 @@ module brq_det_back #(
                 end
                 if (area_valid_reg[kill_ctx] && kill_jobs[area_job_reg[kill_ctx*JOB_W+:JOB_W]]) begin
                     area_valid_reg[kill_ctx] <= 1'b0;
-                    free_reg[area_id_reg[kill_ctx*4+:4]] <= 1'b1;
+                    free_reg[area_id_reg[kill_ctx*AREA_W+:AREA_W]] <= 1'b1;
                 end
             end
         end
@@ -329,16 +321,16 @@ module brq_det_back #(
         end
     end
 
-    wire [`BRQ_CELL_W-1:0] pend_ord = pend_reg[4:0];
-    wire                   pend_dlo = pend_reg[5];
-    wire [      ACC_W-1:0] pend_mean = pend_reg[29:6];
+    wire [ CELL_W-1:0] pend_ord = pend_reg[R_ORD+:CELL_W];
+    wire               pend_dlo = pend_reg[R_DLO];
+    wire [  ACC_W-1:0] pend_mean = pend_reg[R_MEAN+:ACC_W];
 
     // READS OF THE PREVIOUS CELL
     // Four reads in four cycles right after the event, answered three cycles later in order.
-    reg                    read_reg;
-    reg  [            1:0] read_count_reg;
-    reg  [    4*ACC_W-1:0] low_reg;
-    reg  [            2:0] answers_reg;
+    reg                read_reg;
+    reg  [        1:0] read_count_reg;
+    reg  [4*ACC_W-1:0] low_reg;
+    reg  [        2:0] answers_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -386,81 +378,45 @@ module brq_det_back #(
         end
     end
 
-    // THRESHOLD PRODUCT mean times THR, IN FOUR STAGES
-    // The limit is needed in the first test cycle, at least seven cycles after the start.
-    reg [15:0] thr_part_reg[0:3];  // {mean half, THR nibble}: 00, 01, 10, 11
-    reg [19:0] thr_low_reg;
-    reg [19:0] thr_high_reg;
-    reg [11:0] thr_sum_low_reg;
-    reg [12:0] thr_mid_reg;
-    reg [7:0] thr_top_reg;
-    reg [31:0] limit_reg;
-
-    always @(posedge clk) begin
-        thr_part_reg[0] <= mean_reg[11:0] * thr_reg[3:0];
-        thr_part_reg[1] <= mean_reg[11:0] * thr_reg[7:4];
-        thr_part_reg[2] <= mean_reg[23:12] * thr_reg[3:0];
-        thr_part_reg[3] <= mean_reg[23:12] * thr_reg[7:4];
-        thr_low_reg <= {thr_part_reg[1] + {4'd0, thr_part_reg[0][15:4]}, thr_part_reg[0][3:0]};
-        thr_high_reg <= {thr_part_reg[3] + {4'd0, thr_part_reg[2][15:4]}, thr_part_reg[2][3:0]};
-        thr_sum_low_reg <= thr_low_reg[11:0];
-        thr_mid_reg <= {1'b0, thr_high_reg[11:0]} + {5'd0, thr_low_reg[19:12]};
-        thr_top_reg <= thr_high_reg[19:12];
-        limit_reg <= {thr_top_reg + {7'd0, thr_mid_reg[12]}, thr_mid_reg[11:0], thr_sum_low_reg};
-    end
-
     // CANDIDATE TESTS
-    // In the first test cycle every compare is split into halves, in the second they join.
-    reg  [    4*4-1:0] cur_low_reg;  // value against the previous cell
-    reg  [    4*4-1:0] pend_low_reg;  // pending value against its previous cell
-    reg  [    4*4-1:0] pend_high_reg;  // pending value against this cell
-    reg  [    4*4-1:0] detect_reg;  // 16 value against mean times THR, per half of 32 bits
-    reg  [        3:0] cur_cand_reg;
-    reg  [        3:0] pend_cand_reg;
-    reg  [        3:0] detected_reg;
-
-    wire [4*ACC_W-1:0] pend_value;
-    wire [   4*17-1:0] pend_phase;
-    wire [        3:0] pend_detected;
-    wire [4*ACC_W-1:0] pend_low;
+    wire [ 4*ACC_W-1:0] pend_value;
+    wire [4*CODE_W-1:0] pend_phase;
+    wire [         3:0] pend_detected;
+    wire [ 4*ACC_W-1:0] pend_low;
+    wire [         3:0] cur_cand;
+    wire [         3:0] pend_cand;
+    wire [         3:0] detected;
 
     generate
-        for (peak = 0; peak < 4; peak = peak + 1) begin : g_test
-            wire [PEAK_W-1:0] record = pend_reg[30+peak*PEAK_W+:PEAK_W];
-            wire [ACC_W-1:0] value = kept_value_reg[peak*ACC_W+:ACC_W];
-            wire [31:0] scaled = {4'd0, value, 4'd0};
+        for (peak = 0; peak < 4; peak = peak + 1) begin : g_record
+            wire [PEAK_W-1:0] record = pend_reg[HEAD_W+peak*PEAK_W+:PEAK_W];
 
-            assign pend_value[peak*ACC_W+:ACC_W] = record[23:0];
-            assign pend_phase[peak*17+:17]       = record[40:24];
-            assign pend_detected[peak]           = record[41];
-            assign pend_low[peak*ACC_W+:ACC_W]   = record[65:42];
-
-            always @(posedge clk) begin
-                if (state_reg == S_TEST && step_reg == 4'd0) begin
-                    cur_low_reg[peak*4+:4] <= halves(value, low_reg[peak*ACC_W+:ACC_W]);
-                    pend_low_reg[peak*4+:4] <= halves(record[23:0], record[65:42]);
-                    pend_high_reg[peak*4+:4] <= halves(record[23:0], high_reg[peak*ACC_W+:ACC_W]);
-                    detect_reg[peak*4+:4] <= {
-                        scaled[31:16] > limit_reg[31:16],
-                        scaled[31:16] == limit_reg[31:16],
-                        scaled[15:0] > limit_reg[15:0],
-                        scaled[15:0] == limit_reg[15:0]
-                    };
-                end
-                if (state_reg == S_TEST && step_reg == 4'd1) begin
-                    cur_cand_reg[peak] <= kept_valid_reg[peak] && (!prev_reg || wins(
-                        cur_low_reg[peak*4+:4], 1'b0
-                    ));
-                    pend_cand_reg[peak] <= prev_reg && prev_peak_reg[peak] && (pend_dlo || wins(
-                        pend_low_reg[peak*4+:4], 1'b0
-                    )) && wins(
-                        pend_high_reg[peak*4+:4], 1'b1
-                    );
-                    detected_reg[peak] <= wins(detect_reg[peak*4+:4], 1'b0);
-                end
-            end
+            assign pend_value[peak*ACC_W+:ACC_W]   = record[P_VALUE+:ACC_W];
+            assign pend_phase[peak*CODE_W+:CODE_W] = record[P_PHASE+:CODE_W];
+            assign pend_detected[peak]             = record[P_DET];
+            assign pend_low[peak*ACC_W+:ACC_W]     = record[P_LOW+:ACC_W];
         end
     endgenerate
+
+    brq_det_test u_test (
+        .clk       (clk),
+        .mean      (mean_reg),
+        .thr       (thr_reg),
+        .compare   (state_reg == S_TEST && step_reg == 4'd0),
+        .decide    (state_reg == S_TEST && step_reg == 4'd1),
+        .kept_valid(kept_valid_reg),
+        .kept_value(kept_value_reg),
+        .low       (low_reg),
+        .prev      (prev_reg),
+        .prev_peak (prev_peak_reg),
+        .pend_dlo  (pend_dlo),
+        .pend_value(pend_value),
+        .pend_low  (pend_low),
+        .high      (high_reg),
+        .cur_cand  (cur_cand),
+        .pend_cand (pend_cand),
+        .detected  (detected)
+    );
 
     // REFINEMENT
     // Divisions 0 to 3 give the pending candidates' Doppler offsets, 4 to 7 the code phase
@@ -468,11 +424,11 @@ module brq_det_back #(
     wire div_pend = !step_reg[2];
     wire [1:0] div_peak = step_reg[1:0];
     wire       div_issue = state_reg == S_DIVIDE && (div_pend ?
-        (pend_cand_reg[div_peak] && !pend_dlo) : kept_valid_reg[div_peak]);
+        (pend_cand[div_peak] && !pend_dlo) : kept_valid_reg[div_peak]);
 
     wire div_valid;
     wire [2:0] div_tag;
-    wire [6:0] div_frac;
+    wire [OFFSET_W-1:0] div_frac;
 
     brq_det_div #(
         .TAG_W(3)
@@ -491,8 +447,8 @@ module brq_det_back #(
 
     reg [3:0] issued_reg;
     reg [3:0] returned_reg;
-    reg [4*7-1:0] doppler_reg;
-    reg [4*7-1:0] code_reg;
+    reg [4*OFFSET_W-1:0] doppler_reg;
+    reg [4*OFFSET_W-1:0] code_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -514,153 +470,112 @@ module brq_det_back #(
     always @(posedge clk) begin
         if (div_valid) begin
             if (div_tag[2]) begin
-                code_reg[div_tag[1:0]*7+:7] <= div_frac;
+                code_reg[div_tag[1:0]*OFFSET_W+:OFFSET_W] <= div_frac;
             end else begin
-                doppler_reg[div_tag[1:0]*7+:7] <= div_frac;
+                doppler_reg[div_tag[1:0]*OFFSET_W+:OFFSET_W] <= div_frac;
             end
         end
     end
 
     // ENTRIES
-    // {index, mean, valid, edge, detected, Doppler, ordinal, phase, value}; an empty entry is zero.
+    // An entry holds peak word 0, the mean and the grid index. An empty entry is zero.
+    function [ENTRY_W-1:0] make_entry;
+        input [PHASE_W-1:0] grid_index;
+        input [ACC_W-1:0] mean;
+        input edge_flag;
+        input detect_bit;
+        input [OFFSET_W-1:0] doppler;
+        input [CELL_W-1:0] ordinal;
+        input [CODE_W-1:0] phase;
+        input [ACC_W-1:0] value;
+        begin
+            make_entry                           = {ENTRY_W{1'b0}};
+            make_entry[`BRQ_P0_VALUE]            = value;
+            make_entry[`BRQ_P0_PHASE]            = phase;
+            make_entry[`BRQ_P0_ORD]              = ordinal;
+            make_entry[`BRQ_P0_DFRAC]            = doppler;
+            make_entry[`BRQ_P0_DET]              = detect_bit;
+            make_entry[`BRQ_P0_EDGE]             = edge_flag;
+            make_entry[`BRQ_P0_VALID]            = 1'b1;
+            make_entry[`BRQ_AREA_MEAN+:ACC_W]    = mean;
+            make_entry[`BRQ_AREA_INDEX+:PHASE_W] = grid_index;
+        end
+    endfunction
+
     reg [8*ENTRY_W-1:0] fresh;
-    reg [     4*17-1:0] code_phase;
+    reg [ 4*CODE_W-1:0] code_phase;
 
     always @(*) begin
         for (index = 0; index < 4; index = index + 1) begin
-            code_phase[index*17+:17] = {
-                kept_index_reg[index*PHASE_W+:PHASE_W] + {PHASE_W{code_reg[index*7+6]}},
-                code_reg[index*7+:6]
+            code_phase[index*CODE_W+:CODE_W] = {
+                kept_index_reg[index*PHASE_W+:PHASE_W] +
+                    {PHASE_W{code_reg[index*OFFSET_W+OFFSET_W-1]}},
+                code_reg[index*OFFSET_W+:OFFSET_W-1]
             };
             fresh[index*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
-            if (pend_cand_reg[index]) begin
-                fresh[index*ENTRY_W+:ENTRY_W] = {
+            if (pend_cand[index]) begin
+                fresh[index*ENTRY_W+:ENTRY_W] = make_entry(
                     prev_index_reg[index*PHASE_W+:PHASE_W],
                     pend_mean,
-                    1'b1,
                     pend_dlo,
                     pend_detected[index],
-                    pend_dlo ? 7'd0 : doppler_reg[index*7+:7],
+                    pend_dlo ? {OFFSET_W{1'b0}} : doppler_reg[index*OFFSET_W+:OFFSET_W],
                     pend_ord,
-                    pend_phase[index*17+:17],
+                    pend_phase[index*CODE_W+:CODE_W],
                     pend_value[index*ACC_W+:ACC_W]
-                };
+                );
             end
             fresh[(4+index)*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
-            if (dhi_reg && cur_cand_reg[index]) begin
-                fresh[(4+index)*ENTRY_W+:ENTRY_W] = {
+            if (dhi_reg && cur_cand[index]) begin
+                fresh[(4+index)*ENTRY_W+:ENTRY_W] = make_entry(
                     kept_index_reg[index*PHASE_W+:PHASE_W],
                     mean_reg,
                     1'b1,
-                    1'b1,
-                    detected_reg[index],
-                    7'd0,
+                    detected[index],
+                    {OFFSET_W{1'b0}},
                     ord_reg,
-                    code_phase[index*17+:17],
+                    code_phase[index*CODE_W+:CODE_W],
                     kept_value_reg[index*ACC_W+:ACC_W]
-                };
+                );
             end
         end
         pend_wdata = {PEND_W{1'b0}};
-        pend_wdata[29:0] = {mean_reg, dlo_reg, ord_reg};
+        pend_wdata[R_ORD+:CELL_W] = ord_reg;
+        pend_wdata[R_DLO] = dlo_reg;
+        pend_wdata[R_MEAN+:ACC_W] = mean_reg;
         for (index = 0; index < 4; index = index + 1) begin
-            pend_wdata[30+index*PEAK_W+:PEAK_W] = {
-                low_reg[index*ACC_W+:ACC_W],
-                detected_reg[index],
-                code_phase[index*17+:17],
-                kept_value_reg[index*ACC_W+:ACC_W]
-            };
+            pend_wdata[HEAD_W+index*PEAK_W+P_VALUE+:ACC_W] = kept_value_reg[index*ACC_W+:ACC_W];
+            pend_wdata[HEAD_W+index*PEAK_W+P_PHASE+:CODE_W] = code_phase[index*CODE_W+:CODE_W];
+            pend_wdata[HEAD_W+index*PEAK_W+P_DET] = detected[index];
+            pend_wdata[HEAD_W+index*PEAK_W+P_LOW+:ACC_W] = low_reg[index*ACC_W+:ACC_W];
         end
     end
 
     // SATELLITE LIST
     // The list of the satellite lives in its slot of the job's result area: loaded, ranked
     // against the pending candidates and then this cell's, and stored back.
-    reg  [4*ENTRY_W-1:0] list_reg;
-    wire [4*ENTRY_W-1:0] ranked;
-    wire [ 4*SORT_W-1:0] ranked_key;
-    reg  [8*ENTRY_W-1:0] rank_data;
-    reg  [ 8*SORT_W-1:0] rank_key;
+    wire busy_area = state_reg == S_LOAD || state_reg == S_STORE;
 
-    always @(*) begin
-        for (index = 0; index < 4; index = index + 1) begin
-            rank_data[index*ENTRY_W+:ENTRY_W] = list_reg[index*ENTRY_W+:ENTRY_W];
-            rank_data[(4+index)*ENTRY_W+:ENTRY_W] = step_reg[3] ?
-                fresh[(4+index)*ENTRY_W+:ENTRY_W] : fresh[index*ENTRY_W+:ENTRY_W];
-        end
-        for (index = 0; index < 8; index = index + 1) begin
-            rank_key[index*SORT_W+:SORT_W] = {
-                rank_data[index*ENTRY_W+55],
-                rank_data[index*ENTRY_W+:ACC_W],
-                ~rank_data[index*ENTRY_W+41+:5],
-                ~rank_data[index*ENTRY_W+80+:PHASE_W]
-            };
-            if (!rank_data[index*ENTRY_W+55]) begin
-                rank_key[index*SORT_W+:SORT_W] = {SORT_W{1'b0}};
-            end
-        end
-    end
-
-    wire unused_ranked_key = ^ranked_key;
-
-    brq_det_top4 #(
-        .KEY_W (SORT_W),
-        .DATA_W(ENTRY_W)
+    brq_det_rank #(
+        .AREAS(AREAS)
     ) u_rank (
-        .clk   (clk),
-        .s_key (rank_key),
-        .s_data(rank_data),
-        .m_key (ranked_key),
-        .m_data(ranked)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (start),
+        .load         (state_reg == S_LOAD && step_reg < 4'd4 && !dlo_reg),
+        .store        (state_reg == S_STORE && !killed_reg),
+        .busy         (busy_area),
+        .slot         (step_reg[1:0]),
+        .rank_cell    (step_reg[3]),
+        .rank_take    (state_reg == S_RANK && (step_reg == 4'd2 || step_reg == 4'd10)),
+        .area         (area_reg),
+        .sat          (sat_index_reg),
+        .fresh        (fresh),
+        .area_rd_valid(area_rd_valid),
+        .area_rd_addr (area_rd_addr),
+        .area_rd_grant(area_rd_grant),
+        .area_rd_data (area_rd_data)
     );
-
-    // RESULT AREAS
-    // Address {area, satellite, rank}. Loads and stores of the list come first, and the hand-off
-    // reads in any other cycle.
-    localparam AREA_DEPTH = AREAS * 64;
-
-    wire        list_read = state_reg == S_LOAD && step_reg < 4'd4 && !dlo_reg;
-    wire        list_write = state_reg == S_STORE && !killed_reg;
-    wire        busy_area = state_reg == S_LOAD || state_reg == S_STORE;
-    wire [ 9:0] list_addr = {area_reg, sat_index_reg, step_reg[1:0]};
-    wire [90:0] area_rdata;
-
-    brq_ram_sp #(
-        .DEPTH(AREA_DEPTH),
-        .WIDTH(ENTRY_W)
-    ) u_area (
-        .clk  (clk),
-        .en   (list_read || list_write || (area_rd_valid && !busy_area)),
-        .we   (list_write),
-        .addr (busy_area ? list_addr : area_rd_addr),
-        .wdata(list_reg[step_reg[1:0]*ENTRY_W+:ENTRY_W]),
-        .rdata(area_rdata)
-    );
-
-    assign area_rd_grant = area_rd_valid && !busy_area;
-    assign area_rd_data  = area_rdata[79:0];
-
-    reg       list_load_reg;
-    reg [1:0] list_slot_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            list_load_reg <= 1'b0;
-        end else begin
-            list_load_reg <= list_read;
-        end
-        list_slot_reg <= step_reg[1:0];
-    end
-
-    always @(posedge clk) begin
-        if (start) begin
-            list_reg <= {(4 * ENTRY_W) {1'b0}};
-        end else if (list_load_reg) begin
-            list_reg[list_slot_reg*ENTRY_W+:ENTRY_W] <= area_rdata;
-        end else if (state_reg == S_RANK && (step_reg == 4'd2 || step_reg == 4'd10)) begin
-            list_reg <= ranked;
-        end
-    end
 
     // SEQUENCE
     wire reads_done = !prev_reg || (answers_reg == 3'd4 && !read_reg);

@@ -9,7 +9,7 @@ module brq_det_out #(
 
     // FINISHED JOBS
     input wire                   job_valid,
-    input wire [            3:0] job_area,
+    input wire [`BRQ_AREA_W-1:0] job_area,
     input wire [ `BRQ_CTX_W-1:0] job_ctx,
     input wire [ `BRQ_JOB_W-1:0] job_job,
     input wire                   job_gen,
@@ -23,12 +23,12 @@ module brq_det_out #(
     input wire [`BRQ_JOB_W-1:0] reserve_job,
 
     // RESULT AREAS
-    output wire        area_rd_valid,
-    output wire [ 9:0] area_rd_addr,
-    input  wire        area_rd_grant,
-    input  wire [79:0] area_rd_data,
-    output wire        free_valid,
-    output wire [ 3:0] free_area,
+    output wire                        area_rd_valid,
+    output wire [    `BRQ_AREA_AW-1:0] area_rd_addr,
+    input  wire                        area_rd_grant,
+    input  wire [`BRQ_PEAK_DATA_W-1:0] area_rd_data,
+    output wire                        free_valid,
+    output wire [     `BRQ_AREA_W-1:0] free_area,
 
     // JOB KILL
     input wire                           kill_valid,
@@ -59,7 +59,9 @@ module brq_det_out #(
     localparam Q_JOB = Q_GEN + 1;
     localparam Q_CTX = Q_JOB + `BRQ_JOB_W;
     localparam Q_AREA = Q_CTX + `BRQ_CTX_W;
-    localparam QUEUE_W = Q_AREA + 4;
+    localparam QUEUE_W = Q_AREA + `BRQ_AREA_W;
+    localparam ENTRY_AW = `BRQ_AREA_AW - `BRQ_AREA_W;  // {satellite, rank} in an area
+    localparam WORD0_W = `BRQ_AREA_MEAN;
 
     localparam [2:0] O_IDLE = 3'd0;
     localparam [2:0] O_SUMMARY = 3'd1;
@@ -97,7 +99,7 @@ module brq_det_out #(
         job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp
     };
     wire [QUEUE_W-1:0] head_entry = head_entry_reg;
-    wire [3:0] head_area = head_entry[Q_AREA+:4];
+    wire [`BRQ_AREA_W-1:0] head_area = head_entry[Q_AREA+:`BRQ_AREA_W];
     wire [`BRQ_CTX_W-1:0] head_ctx = head_entry[Q_CTX+:`BRQ_CTX_W];
     wire [`BRQ_JOB_W-1:0] head_job = head_entry[Q_JOB+:`BRQ_JOB_W];
     wire head_gen = head_entry[Q_GEN];
@@ -107,12 +109,12 @@ module brq_det_out #(
     wire head_valid = count_reg != {SPACE_W{1'b0}};
 
     reg [2:0] state_reg;
-    reg [5:0] entry_reg;
-    reg [79:0] words_reg;
+    reg [ENTRY_AW-1:0] entry_reg;
+    reg [`BRQ_PEAK_DATA_W-1:0] words_reg;
 
     wire accept = m_res_valid && m_res_ready;
-    wire [3:0] sat_last = head_nsat[3:0] - 4'd1;
-    wire [5:0] entry_last = {sat_last, 2'b11};
+    wire [`BRQ_SAT_W-1:0] sat_last = head_nsat[`BRQ_SAT_W-1:0] - 1'b1;
+    wire [ENTRY_AW-1:0] entry_last = {sat_last, 2'b11};
     wire done = state_reg == O_WORD1 && accept && entry_reg == entry_last;
 
     // A kill marks every queued job of the pair dead, and a dead job is dropped once it reaches
@@ -179,7 +181,7 @@ module brq_det_out #(
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg     <= O_IDLE;
-            entry_reg     <= 6'd0;
+            entry_reg     <= {ENTRY_AW{1'b0}};
             committed_reg <= 1'b0;
         end else if (pop) begin
             state_reg     <= O_IDLE;
@@ -187,7 +189,7 @@ module brq_det_out #(
         end else begin
             case (state_reg)
                 O_IDLE: begin
-                    entry_reg <= 6'd0;
+                    entry_reg <= {ENTRY_AW{1'b0}};
                     if (head_valid) begin
                         state_reg <= O_SUMMARY;
                     end
@@ -213,7 +215,7 @@ module brq_det_out #(
                 end
                 O_WORD1: begin
                     if (accept) begin
-                        entry_reg <= entry_reg + 6'd1;
+                        entry_reg <= entry_reg + 1'b1;
                         state_reg <= O_READ;
                     end
                 end
@@ -227,21 +229,34 @@ module brq_det_out #(
     // An empty rank is written as two zero words.
     always @(posedge clk) begin
         if (state_reg == O_DATA) begin
-            words_reg <= area_rd_data[55] ? area_rd_data[79:0] : 80'd0;
+            words_reg <= area_rd_data[`BRQ_P0_VALID] ? area_rd_data : {`BRQ_PEAK_DATA_W{1'b0}};
         end
     end
 
     assign area_rd_valid = state_reg == O_READ;
     assign area_rd_addr  = {head_area, entry_reg};
 
-    wire [`BRQ_AXI_DW-1:0] summary = {head_aexp, 3'd0, head_nsat, 7'd0, head_sat, 8'd0, 32'd0};
+    // RESULT WORDS
+    reg [`BRQ_AXI_DW-1:0] summary;
+    reg [`BRQ_AXI_DW-1:0] word0;
+    reg [`BRQ_AXI_DW-1:0] word1;
+
+    always @(*) begin
+        summary               = {`BRQ_AXI_DW{1'b0}};
+        summary[`BRQ_R0_AEXP] = head_aexp;
+        summary[`BRQ_R0_NSAT] = head_nsat;
+        summary[`BRQ_R0_SAT]  = head_sat;
+        word0                 = {`BRQ_AXI_DW{1'b0}};
+        word0[WORD0_W-1:0]    = words_reg[WORD0_W-1:0];
+        word1                 = {`BRQ_AXI_DW{1'b0}};
+        word1[`BRQ_P1_MEAN]   = words_reg[`BRQ_AREA_MEAN+:`BRQ_ACC_W];
+    end
 
     assign m_res_valid = state_reg == O_SUMMARY || state_reg == O_WORD0 || state_reg == O_WORD1;
-    assign m_res_data = state_reg == O_SUMMARY ? summary :
-        state_reg == O_WORD0 ? {8'd0, words_reg[55:0]} : {40'd0, words_reg[79:56]};
-    assign m_res_last = state_reg == O_WORD1 && entry_reg == entry_last;
-    assign m_res_ctx = head_ctx;
-    assign m_res_job = head_job;
+    assign m_res_data  = state_reg == O_SUMMARY ? summary : state_reg == O_WORD0 ? word0 : word1;
+    assign m_res_last  = state_reg == O_WORD1 && entry_reg == entry_last;
+    assign m_res_ctx   = head_ctx;
+    assign m_res_job   = head_job;
 
     // SPACE
     // Space counts the buffers less the queued jobs, dead ones included until they are dropped,
