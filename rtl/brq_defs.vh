@@ -185,4 +185,13 @@
 `define BRQ_AREA_INDEX    `BRQ_PEAK_DATA_W
 `define BRQ_AREA_DATA_W   (`BRQ_PEAK_DATA_W + `BRQ_PHASE_W)
 
+// FOLD BUFFERS
+// A ring word enters in quarters of sixteen 2-bit I and Q samples. A buffer row holds the
+// 32 folded samples of two quarters, and a buffer holds the rows of one millisecond.
+`define BRQ_QUARTER_W     (`BRQ_RING_WORD_W / 4)
+`define BRQ_WIPE_LANES    (`BRQ_QUARTER_W / 4)
+`define BRQ_WIPE_W        7
+`define BRQ_FOLD_ROW_W    (4 * `BRQ_WIPE_LANES * `BRQ_FOLD_W)
+`define BRQ_FOLD_ROWS_AW  ($clog2(`BRQ_WORDS_PER_MS) + 1)
+
 `endif

@@ -71,9 +71,11 @@ module brq_fold (
     localparam NENT = 4;  // command slots
     localparam ENT_W = 2;
     localparam [NENT-1:0] ONE_HOT = {{(NENT - 1) {1'b0}}, 1'b1};
-    localparam ROW_W = 6;
-    localparam BUF_W = 768;
-    localparam WORDS_W = 5;  // ring words of one millisecond, as a power of two
+    localparam ROW_W = `BRQ_FOLD_ROWS_AW;
+    localparam BUF_W = `BRQ_FOLD_ROW_W;
+    localparam WORDS_W = ROW_W - 1;  // ring words of one millisecond, as a power of two
+    localparam QUARTER_W = `BRQ_QUARTER_W;
+    localparam WIPED_W = `BRQ_WIPE_LANES * `BRQ_WIPE_W;
 
     // SIDEBAND OF A QUARTER WORD
     localparam SIDE_ROW = 0;
@@ -484,13 +486,13 @@ module brq_fold (
     end
 
     // WIPE-OFF
-    wire [       1:0] quarter = feed_quarter_reg;
-    wire              look_next_valid;
-    wire [SIDE_W-1:0] look_next_side;
-    wire              wiped_valid;
-    wire [SIDE_W-1:0] wiped_side;
-    wire [  16*7-1:0] wiped_i;
-    wire [  16*7-1:0] wiped_q;
+    wire [        1:0] quarter = feed_quarter_reg;
+    wire               look_next_valid;
+    wire [ SIDE_W-1:0] look_next_side;
+    wire               wiped_valid;
+    wire [ SIDE_W-1:0] wiped_side;
+    wire [WIPED_W-1:0] wiped_i;
+    wire [WIPED_W-1:0] wiped_q;
 
     brq_fold_wipe #(
         .SIDE_W(SIDE_W)
@@ -503,7 +505,7 @@ module brq_fold (
         .prep_done      (prep_done),
         .block_start    (fold_start),
         .s_valid        (feed_step),
-        .s_data         (rd_data[quarter*64+:64]),
+        .s_data         (rd_data[quarter*QUARTER_W+:QUARTER_W]),
         .s_side         (feed_side),
         .look_next_valid(look_next_valid),
         .look_next_side (look_next_side),

@@ -7,36 +7,37 @@ module brq_fold_acc (
     input wire squash,
 
     // QUARTER IN THE LAST WIPE STAGE IN THE NEXT CYCLE
-    input wire       look_next_valid,
-    input wire [5:0] look_next_row,
-    input wire       look_next_half,
-    input wire       look_next_first,
+    input wire                         look_next_valid,
+    input wire [`BRQ_FOLD_ROWS_AW-1:0] look_next_row,
+    input wire                         look_next_half,
+    input wire                         look_next_first,
 
     // WIPED SAMPLES
-    input wire            s_valid,
-    input wire [     5:0] s_row,
-    input wire            s_half,
-    input wire            s_first,  // first millisecond of the span
-    input wire            s_last,   // last millisecond of the span
-    input wire            s_sigma,  // millisecond is negated
-    input wire            s_end,    // last quarter of the block
-    input wire [16*7-1:0] s_yi,
-    input wire [16*7-1:0] s_yq,
+    input wire                                   s_valid,
+    input wire [          `BRQ_FOLD_ROWS_AW-1:0] s_row,
+    input wire                                   s_half,
+    input wire                                   s_first,  // first millisecond of the span
+    input wire                                   s_last,   // last millisecond of the span
+    input wire                                   s_sigma,  // millisecond is negated
+    input wire                                   s_end,    // last quarter of the block
+    input wire [`BRQ_WIPE_LANES*`BRQ_WIPE_W-1:0] s_yi,
+    input wire [`BRQ_WIPE_LANES*`BRQ_WIPE_W-1:0] s_yq,
 
     // FOLD BUFFER PORT
-    output wire         ram_en_next,    // port of the next cycle
-    output wire         ram_we_next,
-    output wire [  5:0] ram_addr_next,
-    output wire [767:0] ram_wdata,
-    input  wire [767:0] ram_rdata,
+    output wire                         ram_en_next,    // port of the next cycle
+    output wire                         ram_we_next,
+    output wire [`BRQ_FOLD_ROWS_AW-1:0] ram_addr_next,
+    output wire [  `BRQ_FOLD_ROW_W-1:0] ram_wdata,
+    input  wire [  `BRQ_FOLD_ROW_W-1:0] ram_rdata,
 
     // BLOCK RESULT
     output wire                  done_valid,
     output wire [`BRQ_EXP_W-1:0] done_sf
 );
 
-    localparam LANES = 16;
-    localparam Y_W = 7;
+    localparam LANES = `BRQ_WIPE_LANES;
+    localparam Y_W = `BRQ_WIPE_W;
+    localparam ROW_W = `BRQ_FOLD_ROWS_AW;
     localparam F_W = `BRQ_FOLD_W;
     localparam CPLX_W = 2 * F_W;
     localparam HALF_ROW_W = LANES * CPLX_W;
@@ -52,7 +53,7 @@ module brq_fold_acc (
 
     // SUM STAGE
     reg                   sum_valid_reg;
-    reg  [           5:0] sum_row_reg;
+    reg  [     ROW_W-1:0] sum_row_reg;
     reg                   sum_last_reg;
     reg                   sum_end_reg;
     reg  [HALF_ROW_W-1:0] sum_reg;
@@ -100,8 +101,8 @@ module brq_fold_acc (
     end
 
     // ROW WRITE
-    wire       write_next = rst_n && !squash && s_valid && s_half;
-    wire [5:0] sum_row_next = s_valid ? s_row : sum_row_reg;
+    wire             write_next = rst_n && !squash && s_valid && s_half;
+    wire [ROW_W-1:0] sum_row_next = s_valid ? s_row : sum_row_reg;
 
     assign ram_en_next   = read_next || write_next;
     assign ram_we_next   = write_next;

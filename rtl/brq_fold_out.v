@@ -21,15 +21,15 @@ module brq_fold_out (
 
     // FOLD BUFFER READS
     // The ports are registered outside, so the reads of the next cycle are given here.
-    output wire         pre_en_next,
-    output wire [  5:0] pre_addr_next,
-    output wire         out_en_next,
-    output wire         out_buf_next,
-    output wire [  5:0] out_addr_next,
-    output wire         out_buf,
-    output wire         out_reading,    // the launched buffer still has reads to come
-    input  wire [767:0] rdata0,
-    input  wire [767:0] rdata1,
+    output wire pre_en_next,
+    output wire [`BRQ_FOLD_ROWS_AW-1:0] pre_addr_next,
+    output wire out_en_next,
+    output wire out_buf_next,
+    output wire [`BRQ_FOLD_ROWS_AW-1:0] out_addr_next,
+    output wire out_buf,
+    output wire out_reading,  // the launched buffer still has reads to come
+    input wire [`BRQ_FOLD_ROW_W-1:0] rdata0,
+    input wire [`BRQ_FOLD_ROW_W-1:0] rdata1,
 
     // CHAIN STREAM
     output wire                        m_first,
@@ -169,14 +169,14 @@ module brq_fold_out (
     assign out_reading   = seq_active_reg && slot_block_reg && seq_t_reg <= T_LAST_READ;
 
     // GROUP REGISTERS
-    reg                      rsp_valid_reg;
-    reg                      rsp_buf_reg;
-    reg  [              1:0] rsp_lane_reg;
-    reg  [              2:0] rsp_slice_reg;
-    reg  [LANES*GROUP_W-1:0] next_reg;
-    reg  [LANES*GROUP_W-1:0] group_reg;
+    reg                        rsp_valid_reg;
+    reg                        rsp_buf_reg;
+    reg  [                1:0] rsp_lane_reg;
+    reg  [                2:0] rsp_slice_reg;
+    reg  [  LANES*GROUP_W-1:0] next_reg;
+    reg  [  LANES*GROUP_W-1:0] group_reg;
 
-    wire [            767:0] rsp_rdata = rsp_buf_reg ? rdata1 : rdata0;
+    wire [`BRQ_FOLD_ROW_W-1:0] rsp_rdata = rsp_buf_reg ? rdata1 : rdata0;
 
     always @(posedge clk) begin
         if (!rst_n) begin

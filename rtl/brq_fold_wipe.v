@@ -14,28 +14,29 @@ module brq_fold_wipe #(
     output wire                  prep_done,
 
     // QUARTER WORDS
-    input wire              block_start,
-    input wire              s_valid,
-    input wire [      63:0] s_data,
-    input wire [SIDE_W-1:0] s_side,
+    input wire                      block_start,
+    input wire                      s_valid,
+    input wire [`BRQ_QUARTER_W-1:0] s_data,
+    input wire [        SIDE_W-1:0] s_side,
 
     // QUARTER IN THE LAST STAGE IN THE NEXT CYCLE
     output wire              look_next_valid,
     output wire [SIDE_W-1:0] look_next_side,
 
     // WIPED SAMPLES
-    output wire              m_valid,
-    output wire [SIDE_W-1:0] m_side,
-    output wire [  16*7-1:0] m_yi,
-    output wire [  16*7-1:0] m_yq
+    output wire                                   m_valid,
+    output wire [                     SIDE_W-1:0] m_side,
+    output wire [`BRQ_WIPE_LANES*`BRQ_WIPE_W-1:0] m_yi,
+    output wire [`BRQ_WIPE_LANES*`BRQ_WIPE_W-1:0] m_yq
 );
 
-    localparam LANES = 16;
+    localparam LANES = `BRQ_WIPE_LANES;
+    localparam QUARTER_W = `BRQ_QUARTER_W;
     localparam HALF_W = 16;
     localparam LANE_IDX_W = 4;
     localparam INDEX_W = 6;
     localparam TRIG_W = 4;
-    localparam Y_W = 7;
+    localparam Y_W = `BRQ_WIPE_W;
     localparam [LANE_IDX_W-1:0] LAST_LANE = {LANE_IDX_W{1'b1}};
 
     // LANE OFFSETS
@@ -120,17 +121,17 @@ module brq_fold_wipe #(
 
     // STAGE REGISTERS
     reg                      lane_valid_reg;
-    reg  [             63:0] lane_data_reg;
+    reg  [    QUARTER_W-1:0] lane_data_reg;
     reg  [       SIDE_W-1:0] lane_side_reg;
     reg  [        LANES-1:0] lane_carry_reg;
 
     reg                      index_valid_reg;
-    reg  [             63:0] index_data_reg;
+    reg  [    QUARTER_W-1:0] index_data_reg;
     reg  [       SIDE_W-1:0] index_side_reg;
     reg  [LANES*INDEX_W-1:0] index_reg;
 
     reg                      trig_valid_reg;
-    reg  [             63:0] trig_data_reg;
+    reg  [    QUARTER_W-1:0] trig_data_reg;
     reg  [       SIDE_W-1:0] trig_side_reg;
     reg  [ LANES*TRIG_W-1:0] cos_reg;
     reg  [ LANES*TRIG_W-1:0] sin_reg;

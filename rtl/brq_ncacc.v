@@ -50,7 +50,12 @@ module brq_ncacc (
     localparam PAIRS = `BRQ_NCTX * NJOB;
     localparam KILL_W = 1 + CTX_W + NJOB;
     localparam LINE_W = 8 * `BRQ_LANE_ACC_W;
-    localparam [`BRQ_SLOT_W-1:0] SLOT_END = {`BRQ_SLOT_W{1'b1}};
+    localparam SLOT_W = `BRQ_SLOT_W;
+    localparam [SLOT_W-1:0] SLOT_END = {SLOT_W{1'b1}};
+    localparam SHIFT_W = AEXP_W + 1;  // signed shift A - 2 E
+    localparam [AEXP_W-1:0] AEXP_BIAS = 6;  // A = 2 E0 + 6 + NCLOG
+    localparam BANK_W = 2;  // bank from the low bits of the cell
+    localparam BANK_AW = `BRQ_CELL_W - BANK_W + SLOT_W - 4;  // {cell, row} within a bank
 
     // Stages: 0 input, 1-3 delay, 4-11 lane datapath, 12 lane to quarter, 13-14 accumulate,
     // 15 final pass. The row cache has nine cycles from stage 0 to load a row.
@@ -167,7 +172,8 @@ module brq_ncacc (
 
     wire [PAIR_W-1:0] new_pair = {tag_reg[`BRQ_TAG_CTX], tag_reg[`BRQ_TAG_JOB]};
     wire [`BRQ_EXP_W-1:0] new_exp = tag_reg[`BRQ_TAG_EXP];
-    wire [AEXP_W-1:0] first_aexp = {new_exp, 1'b0} + 8'd6 + {4'd0, tag_reg[`BRQ_TAG_NCLOG]};
+    wire [AEXP_W-1:0] first_aexp = {new_exp, 1'b0} + AEXP_BIAS +
+        {{(AEXP_W - 4) {1'b0}}, tag_reg[`BRQ_TAG_NCLOG]};
 
     always @(posedge clk) begin
         if (new_reg) begin
@@ -202,12 +208,12 @@ module brq_ncacc (
     reg ctl_clast_reg[0:STAGES-1];
     reg ctl_jfirst_reg[0:STAGES-1];
     reg [PAIR_W-1:0] ctl_pair_reg[0:STAGES-1];
-    reg [10:0] ctl_offset_reg[0:STAGES-1];
-    reg [8:0] ctl_shift_reg[0:STAGES-1];
+    reg [PHASE_W-1:0] ctl_offset_reg[0:STAGES-1];
+    reg [SHIFT_W-1:0] ctl_shift_reg[0:STAGES-1];
     reg ctl_left_reg[0:STAGES-1];
-    reg [7:0] ctl_amount_reg[0:STAGES-1];
+    reg [AEXP_W-1:0] ctl_amount_reg[0:STAGES-1];
 
-    wire [ 8:0] shift_now = {slot_aexp_reg[AEXP_W-1], slot_aexp_reg} -
+    wire [SHIFT_W-1:0] shift_now = {slot_aexp_reg[AEXP_W-1], slot_aexp_reg} -
         {slot_exp_reg[`BRQ_EXP_W-1], slot_exp_reg, 1'b0};
 
     always @(posedge clk) begin
@@ -240,9 +246,9 @@ module brq_ncacc (
         ctl_jfirst_reg[0] <= new_slot ? tag_jfirst : slot_jfirst_reg;
         ctl_pair_reg[0]   <= pair_now;
         ctl_offset_reg[0] <= offset_now;
-        ctl_shift_reg[0]  <= 9'd0;
+        ctl_shift_reg[0]  <= {SHIFT_W{1'b0}};
         ctl_left_reg[0]   <= 1'b0;
-        ctl_amount_reg[0] <= 8'd0;
+        ctl_amount_reg[0] <= {AEXP_W{1'b0}};
         for (index = 1; index < STAGES; index = index + 1) begin
             ctl_cfirst_reg[index] <= ctl_cfirst_reg[index-1];
             ctl_clast_reg[index]  <= ctl_clast_reg[index-1];
@@ -256,9 +262,9 @@ module brq_ncacc (
 
         // Shift from the job exponent in stage 1, then its direction and size.
         ctl_shift_reg[2] <= shift_now;
-        ctl_left_reg[3] <= ctl_shift_reg[2][8];
-        ctl_amount_reg[3] <= ctl_shift_reg[2][8] ? (~ctl_shift_reg[2][7:0] + 8'd1) :
-            ctl_shift_reg[2][7:0];
+        ctl_left_reg[3] <= ctl_shift_reg[2][AEXP_W];
+        ctl_amount_reg[3] <= ctl_shift_reg[2][AEXP_W] ? (~ctl_shift_reg[2][AEXP_W-1:0] + 1'b1) :
+            ctl_shift_reg[2][AEXP_W-1:0];
     end
 
     // INPUT AND DELAY
@@ -291,8 +297,8 @@ module brq_ncacc (
     endgenerate
 
     // LANES TO QUARTERS
-    // Lane l holds grid index 512 l + offset, which lies in quarter l + offset[10:9].
-    wire [                1:0] rotate_in = ctl_offset_reg[ROTATE_STAGE][10:9];
+    // Lane l holds grid index 512 l + offset, which lies in quarter l + the top offset bits.
+    wire [                1:0] rotate_in = ctl_offset_reg[ROTATE_STAGE][PHASE_W-1:SLOT_W];
 
     reg  [`BRQ_LANE_ACC_W-1:0] quarter_value;
     reg  [          LANES-1:0] quarter_round;
@@ -320,8 +326,8 @@ module brq_ncacc (
     // ROW CACHES
     wire [                  1:0] op_valid;
     wire [                  1:0] op_we;
-    wire [                  3:0] op_bank;
-    wire [                 15:0] op_addr;
+    wire [         2*BANK_W-1:0] op_bank;
+    wire [        2*BANK_AW-1:0] op_addr;
     wire [                  1:0] op_grant;
     wire [         2*LINE_W-1:0] wb_data;
     wire [         2*LINE_W-1:0] ld_data;
@@ -344,7 +350,7 @@ module brq_ncacc (
                 .la_start (ctl_block_reg[0] && la_start),
                 .la_end   (ctl_block_reg[0] && la_end),
                 .la_cell  (slot_cell_reg),
-                .la_offset(ctl_offset_reg[0][8:0]),
+                .la_offset(ctl_offset_reg[0][SLOT_W-1:0]),
                 .x1_valid (ctl_valid_reg[ACC_STAGE]),
                 .x1_first (ctl_cfirst_reg[ACC_STAGE]),
                 .x1_value (quarter_value_reg),
@@ -355,8 +361,8 @@ module brq_ncacc (
                 .x2_clamp (rows_clamp[parity*LANES+:LANES]),
                 .op_valid (op_valid[parity]),
                 .op_we    (op_we[parity]),
-                .op_bank  (op_bank[parity*2+:2]),
-                .op_addr  (op_addr[parity*8+:8]),
+                .op_bank  (op_bank[parity*BANK_W+:BANK_W]),
+                .op_addr  (op_addr[parity*BANK_AW+:BANK_AW]),
                 .op_grant (op_grant[parity]),
                 .wb_data  (wb_data[parity*LINE_W+:LINE_W]),
                 .ld_data  (ld_data[parity*LINE_W+:LINE_W])
@@ -388,7 +394,7 @@ module brq_ncacc (
         (rows_result[`BRQ_LANE_ACC_W+:`BRQ_LANE_ACC_W] & {`BRQ_LANE_ACC_W{rows_valid[1]}});
     wire any_clamp = |rows_clamp;
     wire [PAIR_W-1:0] out_pair = ctl_pair_reg[OUT_STAGE];
-    wire [1:0] rotate_out = ctl_offset_reg[OUT_STAGE][10:9];
+    wire [1:0] rotate_out = ctl_offset_reg[OUT_STAGE][PHASE_W-1:SLOT_W];
     wire out_valid = ctl_valid_reg[OUT_STAGE] && !kill_hit(out_pair, kill);
     wire out_open = ctl_tfirst_reg[OUT_STAGE] && ctl_jfirst_reg[OUT_STAGE];
     wire sat_next = (!out_open && sat_reg[out_pair]) || any_clamp;
@@ -411,7 +417,7 @@ module brq_ncacc (
         for (index = 0; index < LANES; index = index + 1) begin
             quarter = index[1:0] + rotate_out;
             lane_sums[index*ACC_W+:ACC_W] = sums[quarter*ACC_W+:ACC_W];
-            lane_phases[index*PHASE_W+:PHASE_W] = {quarter, ctl_offset_reg[OUT_STAGE][8:0]};
+            lane_phases[index*PHASE_W+:PHASE_W] = {quarter, ctl_offset_reg[OUT_STAGE][SLOT_W-1:0]};
         end
     end
 
