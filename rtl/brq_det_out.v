@@ -115,7 +115,7 @@ module brq_det_out #(
     wire accept = m_res_valid && m_res_ready;
     wire [`BRQ_SAT_W-1:0] sat_last = head_nsat[`BRQ_SAT_W-1:0] - 1'b1;
     wire [ENTRY_AW-1:0] entry_last = {sat_last, 2'b11};
-    wire done = state_reg == O_WORD1 && accept && entry_reg == entry_last;
+    wire word_last = state_reg == O_WORD1 && entry_reg == entry_last;
 
     // A kill marks every queued job of the pair dead, and a dead job is dropped once it reaches
     // the head unless its summary has been taken, which is its commit point. A job that finished
@@ -133,8 +133,15 @@ module brq_det_out #(
 
     wire head_stale = hits(head_ctx, head_job, kill) || head_gen != pair_gen[{head_ctx, head_job}];
     wire head_live = live_reg[head_reg] && !head_stale;
-    wire drop_head = head_valid && !committed_reg && !head_live && !accept;
-    wire pop = done || drop_head;
+    wire drop_ready = head_valid && !committed_reg && !head_live;
+
+    // POP
+    // The ready comes late from the scheduler, so the pop is formed for either value of it
+    // and the queue updates are chosen by it last.
+    wire pop_if_ready = (m_res_valid && word_last) || (drop_ready && !m_res_valid);
+    wire pop = m_res_ready ? pop_if_ready : drop_ready;
+    wire [SPACE_W-1:0] count_up = count_reg + 1'b1;
+    wire [SPACE_W-1:0] count_down = count_reg - 1'b1;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -151,8 +158,9 @@ module brq_det_out #(
             if (pop) begin
                 head_reg <= head_reg + 1'b1;
             end
-            count_reg <= count_reg + {{(SPACE_W - 1) {1'b0}}, job_valid} -
-                {{(SPACE_W - 1) {1'b0}}, pop};
+            if (pop != job_valid) begin
+                count_reg <= pop ? count_down : count_up;
+            end
         end
     end
 
@@ -161,16 +169,14 @@ module brq_det_out #(
     // entry waits.
     wire [PTR_W-1:0] head_after = head_reg + 1'b1;
     wire last_one = count_reg == {{(SPACE_W - 1) {1'b0}}, 1'b1};
+    wire [QUEUE_W-1:0] entry_popped = last_one ? incoming : queue_reg[head_after];
+    wire [QUEUE_W-1:0] entry_held = head_valid ? head_entry_reg : incoming;
 
     always @(posedge clk) begin
         if (job_valid) begin
             queue_reg[tail_reg] <= incoming;
         end
-        if (pop) begin
-            head_entry_reg <= last_one ? incoming : queue_reg[head_after];
-        end else if (!head_valid) begin
-            head_entry_reg <= incoming;
-        end
+        head_entry_reg <= pop ? entry_popped : entry_held;
     end
 
     // AREA RELEASE
