@@ -175,4 +175,23 @@
 `define BRQ_P1_MEAN       23:0
 `define BRQ_PEAKS         4
 
+// DETECTION RESULT AREAS
+// One area per context and one per result buffer, each with the ranked peaks of every
+// satellite. An area entry holds peak word 0, the mean of word 1 and the grid index.
+`define BRQ_AREA_W        4
+`define BRQ_AREA_AW       (`BRQ_AREA_W + `BRQ_SAT_W + 2)
+`define BRQ_PEAK_DATA_W   (`BRQ_P0_VALID + 1 + `BRQ_ACC_W)
+`define BRQ_AREA_MEAN     (`BRQ_P0_VALID + 1)
+`define BRQ_AREA_INDEX    `BRQ_PEAK_DATA_W
+`define BRQ_AREA_DATA_W   (`BRQ_PEAK_DATA_W + `BRQ_PHASE_W)
+
+// FOLD BUFFERS
+// A ring word enters in quarters of sixteen 2-bit I and Q samples. A buffer row holds the
+// 32 folded samples of two quarters, and a buffer holds the rows of one millisecond.
+`define BRQ_QUARTER_W     (`BRQ_RING_WORD_W / 4)
+`define BRQ_WIPE_LANES    (`BRQ_QUARTER_W / 4)
+`define BRQ_WIPE_W        7
+`define BRQ_FOLD_ROW_W    (4 * `BRQ_WIPE_LANES * `BRQ_FOLD_W)
+`define BRQ_FOLD_ROWS_AW  ($clog2(`BRQ_WORDS_PER_MS) + 1)
+
 `endif

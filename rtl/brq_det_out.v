@@ -9,9 +9,9 @@ module brq_det_out #(
 
     // FINISHED JOBS
     input wire                   job_valid,
-    input wire [            3:0] job_area,
+    input wire [`BRQ_AREA_W-1:0] job_area,
     input wire [ `BRQ_CTX_W-1:0] job_ctx,
-    input wire                   job_job,
+    input wire [ `BRQ_JOB_W-1:0] job_job,
     input wire                   job_gen,
     input wire [   `BRQ_SAT_W:0] job_nsat,
     input wire                   job_sat,
@@ -20,36 +20,48 @@ module brq_det_out #(
     // LAST CELLS ON THEIR WAY
     input wire                  reserve_valid,  // a job's last final pass has begun
     input wire [`BRQ_CTX_W-1:0] reserve_ctx,
-    input wire                  reserve_job,
+    input wire [`BRQ_JOB_W-1:0] reserve_job,
 
     // RESULT AREAS
-    output wire        area_rd_valid,
-    output wire [ 9:0] area_rd_addr,
-    input  wire        area_rd_grant,
-    input  wire [79:0] area_rd_data,
-    output wire        free_valid,
-    output wire [ 3:0] free_area,
+    output wire                        area_rd_valid,
+    output wire [    `BRQ_AREA_AW-1:0] area_rd_addr,
+    input  wire                        area_rd_grant,
+    input  wire [`BRQ_PEAK_DATA_W-1:0] area_rd_data,
+    output wire                        free_valid,
+    output wire [     `BRQ_AREA_W-1:0] free_area,
 
     // JOB KILL
-    input wire                   kill_valid,
-    input wire [ `BRQ_CTX_W-1:0] kill_ctx,
-    input wire [            1:0] kill_jobs,
-    input wire [2*`BRQ_NCTX-1:0] pair_gen,
+    input wire                           kill_valid,
+    input wire [         `BRQ_CTX_W-1:0] kill_ctx,
+    input wire [          `BRQ_NJOB-1:0] kill_jobs,
+    input wire [`BRQ_NCTX*`BRQ_NJOB-1:0] pair_gen,
 
     // RESULTS
-    output wire                   m_res_valid,
-    input  wire                   m_res_ready,
-    output wire [`BRQ_AXI_DW-1:0] m_res_data,
-    output wire                   m_res_last,
-    output wire [ `BRQ_CTX_W-1:0] m_res_ctx,
-    output wire                   m_res_job,
-    output wire [            3:0] res_space
+    output wire                     m_res_valid,
+    input  wire                     m_res_ready,
+    output wire [  `BRQ_AXI_DW-1:0] m_res_data,
+    output wire                     m_res_last,
+    output wire [   `BRQ_CTX_W-1:0] m_res_ctx,
+    output wire [   `BRQ_JOB_W-1:0] m_res_job,
+    output wire [`BRQ_RESBUF_W-1:0] res_space
 );
 
-    localparam JOB_W = 4 + `BRQ_CTX_W + 2 + `BRQ_SAT_W + 1 + 1 + `BRQ_AEXP_W;
     localparam PTR_W = $clog2(RESULTS);
-    localparam SPACE_W = $clog2(RESULTS + 1);
-    localparam PAIR_W = `BRQ_CTX_W + 1;
+    localparam SPACE_W = `BRQ_RESBUF_W;
+    localparam PAIR_W = `BRQ_CTX_W + `BRQ_JOB_W;  // {ctx, job}
+    localparam KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
+
+    // QUEUE ENTRY FIELDS
+    localparam Q_AEXP = 0;
+    localparam Q_SAT = Q_AEXP + `BRQ_AEXP_W;
+    localparam Q_NSAT = Q_SAT + 1;
+    localparam Q_GEN = Q_NSAT + `BRQ_SAT_W + 1;
+    localparam Q_JOB = Q_GEN + 1;
+    localparam Q_CTX = Q_JOB + `BRQ_JOB_W;
+    localparam Q_AREA = Q_CTX + `BRQ_CTX_W;
+    localparam QUEUE_W = Q_AREA + `BRQ_AREA_W;
+    localparam ENTRY_AW = `BRQ_AREA_AW - `BRQ_AREA_W;  // {satellite, rank} in an area
+    localparam WORD0_W = `BRQ_AREA_MEAN;
 
     localparam [2:0] O_IDLE = 3'd0;
     localparam [2:0] O_SUMMARY = 3'd1;
@@ -62,45 +74,48 @@ module brq_det_out #(
 
     function hits;
         input [`BRQ_CTX_W-1:0] ctx;
-        input job;
-        input [`BRQ_CTX_W+2:0] request;  // {valid, ctx, jobs}
+        input [`BRQ_JOB_W-1:0] job;
+        input [KILL_W-1:0] request;  // {valid, ctx, jobs}
+        reg [`BRQ_NJOB-1:0] jobs;
         begin
-            hits = request[`BRQ_CTX_W+2] && request[`BRQ_CTX_W+1:2] == ctx &&
-                (job ? request[1] : request[0]);
+            jobs = request[`BRQ_NJOB-1:0];
+            hits = request[KILL_W-1] && request[`BRQ_NJOB+:`BRQ_CTX_W] == ctx && jobs[job];
         end
     endfunction
 
-    wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
+    wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // RESULT QUEUE
     // Fields: {area, ctx, job, gen, nsat, sat, aexp}. Jobs leave in the order they finished.
-    reg [JOB_W-1:0] queue_reg[0:RESULTS-1];
+    reg [QUEUE_W-1:0] queue_reg[0:RESULTS-1];
     reg [RESULTS-1:0] live_reg;
     reg [PTR_W-1:0] head_reg;
     reg [PTR_W-1:0] tail_reg;
     reg [SPACE_W-1:0] count_reg;
-    reg [JOB_W-1:0] head_entry_reg;  // copy of the head entry
+    reg [QUEUE_W-1:0] head_entry_reg;  // copy of the head entry
     reg committed_reg;
 
-    wire [JOB_W-1:0] incoming = {job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp};
-    wire [JOB_W-1:0] head_entry = head_entry_reg;
-    wire [3:0] head_area = head_entry[JOB_W-1-:4];
-    wire [`BRQ_CTX_W-1:0] head_ctx = head_entry[JOB_W-5-:`BRQ_CTX_W];
-    wire head_job = head_entry[JOB_W-5-`BRQ_CTX_W];
-    wire head_gen = head_entry[JOB_W-6-`BRQ_CTX_W];
-    wire [`BRQ_SAT_W:0] head_nsat = head_entry[`BRQ_AEXP_W+1+:`BRQ_SAT_W+1];
-    wire head_sat = head_entry[`BRQ_AEXP_W];
-    wire [`BRQ_AEXP_W-1:0] head_aexp = head_entry[`BRQ_AEXP_W-1:0];
+    wire [QUEUE_W-1:0] incoming = {
+        job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp
+    };
+    wire [QUEUE_W-1:0] head_entry = head_entry_reg;
+    wire [`BRQ_AREA_W-1:0] head_area = head_entry[Q_AREA+:`BRQ_AREA_W];
+    wire [`BRQ_CTX_W-1:0] head_ctx = head_entry[Q_CTX+:`BRQ_CTX_W];
+    wire [`BRQ_JOB_W-1:0] head_job = head_entry[Q_JOB+:`BRQ_JOB_W];
+    wire head_gen = head_entry[Q_GEN];
+    wire [`BRQ_SAT_W:0] head_nsat = head_entry[Q_NSAT+:`BRQ_SAT_W+1];
+    wire head_sat = head_entry[Q_SAT];
+    wire [`BRQ_AEXP_W-1:0] head_aexp = head_entry[Q_AEXP+:`BRQ_AEXP_W];
     wire head_valid = count_reg != {SPACE_W{1'b0}};
 
     reg [2:0] state_reg;
-    reg [5:0] entry_reg;
-    reg [79:0] words_reg;
+    reg [ENTRY_AW-1:0] entry_reg;
+    reg [`BRQ_PEAK_DATA_W-1:0] words_reg;
 
     wire accept = m_res_valid && m_res_ready;
-    wire [3:0] sat_last = head_nsat[3:0] - 4'd1;
-    wire [5:0] entry_last = {sat_last, 2'b11};
-    wire done = state_reg == O_WORD1 && accept && entry_reg == entry_last;
+    wire [`BRQ_SAT_W-1:0] sat_last = head_nsat[`BRQ_SAT_W-1:0] - 1'b1;
+    wire [ENTRY_AW-1:0] entry_last = {sat_last, 2'b11};
+    wire word_last = state_reg == O_WORD1 && entry_reg == entry_last;
 
     // A kill marks every queued job of the pair dead, and a dead job is dropped once it reaches
     // the head unless its summary has been taken, which is its commit point. A job that finished
@@ -110,16 +125,23 @@ module brq_det_out #(
 
     always @(*) begin
         for (index = 0; index < RESULTS; index = index + 1) begin
-            stale[index] = hits(queue_reg[index][JOB_W-5-:`BRQ_CTX_W],
-                                queue_reg[index][JOB_W-5-`BRQ_CTX_W], kill) ||
-                queue_reg[index][JOB_W-6-`BRQ_CTX_W] != pair_gen[queue_reg[index][JOB_W-5-:PAIR_W]];
+            stale[index] = hits(queue_reg[index][Q_CTX+:`BRQ_CTX_W],
+                                queue_reg[index][Q_JOB+:`BRQ_JOB_W], kill) ||
+                queue_reg[index][Q_GEN] != pair_gen[queue_reg[index][Q_JOB+:PAIR_W]];
         end
     end
 
     wire head_stale = hits(head_ctx, head_job, kill) || head_gen != pair_gen[{head_ctx, head_job}];
     wire head_live = live_reg[head_reg] && !head_stale;
-    wire drop_head = head_valid && !committed_reg && !head_live && !accept;
-    wire pop = done || drop_head;
+    wire drop_ready = head_valid && !committed_reg && !head_live;
+
+    // POP
+    // The ready comes late from the scheduler, so the pop is formed for either value of it
+    // and the queue updates are chosen by it last.
+    wire pop_if_ready = (m_res_valid && word_last) || (drop_ready && !m_res_valid);
+    wire pop = m_res_ready ? pop_if_ready : drop_ready;
+    wire [SPACE_W-1:0] count_up = count_reg + 1'b1;
+    wire [SPACE_W-1:0] count_down = count_reg - 1'b1;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -136,8 +158,9 @@ module brq_det_out #(
             if (pop) begin
                 head_reg <= head_reg + 1'b1;
             end
-            count_reg <= count_reg + {{(SPACE_W - 1) {1'b0}}, job_valid} -
-                {{(SPACE_W - 1) {1'b0}}, pop};
+            if (pop != job_valid) begin
+                count_reg <= pop ? count_down : count_up;
+            end
         end
     end
 
@@ -146,16 +169,14 @@ module brq_det_out #(
     // entry waits.
     wire [PTR_W-1:0] head_after = head_reg + 1'b1;
     wire last_one = count_reg == {{(SPACE_W - 1) {1'b0}}, 1'b1};
+    wire [QUEUE_W-1:0] entry_popped = last_one ? incoming : queue_reg[head_after];
+    wire [QUEUE_W-1:0] entry_held = head_valid ? head_entry_reg : incoming;
 
     always @(posedge clk) begin
         if (job_valid) begin
             queue_reg[tail_reg] <= incoming;
         end
-        if (pop) begin
-            head_entry_reg <= last_one ? incoming : queue_reg[head_after];
-        end else if (!head_valid) begin
-            head_entry_reg <= incoming;
-        end
+        head_entry_reg <= pop ? entry_popped : entry_held;
     end
 
     // AREA RELEASE
@@ -166,7 +187,7 @@ module brq_det_out #(
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg     <= O_IDLE;
-            entry_reg     <= 6'd0;
+            entry_reg     <= {ENTRY_AW{1'b0}};
             committed_reg <= 1'b0;
         end else if (pop) begin
             state_reg     <= O_IDLE;
@@ -174,7 +195,7 @@ module brq_det_out #(
         end else begin
             case (state_reg)
                 O_IDLE: begin
-                    entry_reg <= 6'd0;
+                    entry_reg <= {ENTRY_AW{1'b0}};
                     if (head_valid) begin
                         state_reg <= O_SUMMARY;
                     end
@@ -200,7 +221,7 @@ module brq_det_out #(
                 end
                 O_WORD1: begin
                     if (accept) begin
-                        entry_reg <= entry_reg + 6'd1;
+                        entry_reg <= entry_reg + 1'b1;
                         state_reg <= O_READ;
                     end
                 end
@@ -214,21 +235,34 @@ module brq_det_out #(
     // An empty rank is written as two zero words.
     always @(posedge clk) begin
         if (state_reg == O_DATA) begin
-            words_reg <= area_rd_data[55] ? area_rd_data[79:0] : 80'd0;
+            words_reg <= area_rd_data[`BRQ_P0_VALID] ? area_rd_data : {`BRQ_PEAK_DATA_W{1'b0}};
         end
     end
 
     assign area_rd_valid = state_reg == O_READ;
     assign area_rd_addr  = {head_area, entry_reg};
 
-    wire [`BRQ_AXI_DW-1:0] summary = {head_aexp, 3'd0, head_nsat, 7'd0, head_sat, 8'd0, 32'd0};
+    // RESULT WORDS
+    reg [`BRQ_AXI_DW-1:0] summary;
+    reg [`BRQ_AXI_DW-1:0] word0;
+    reg [`BRQ_AXI_DW-1:0] word1;
+
+    always @(*) begin
+        summary               = {`BRQ_AXI_DW{1'b0}};
+        summary[`BRQ_R0_AEXP] = head_aexp;
+        summary[`BRQ_R0_NSAT] = head_nsat;
+        summary[`BRQ_R0_SAT]  = head_sat;
+        word0                 = {`BRQ_AXI_DW{1'b0}};
+        word0[WORD0_W-1:0]    = words_reg[WORD0_W-1:0];
+        word1                 = {`BRQ_AXI_DW{1'b0}};
+        word1[`BRQ_P1_MEAN]   = words_reg[`BRQ_AREA_MEAN+:`BRQ_ACC_W];
+    end
 
     assign m_res_valid = state_reg == O_SUMMARY || state_reg == O_WORD0 || state_reg == O_WORD1;
-    assign m_res_data = state_reg == O_SUMMARY ? summary :
-        state_reg == O_WORD0 ? {8'd0, words_reg[55:0]} : {40'd0, words_reg[79:56]};
-    assign m_res_last = state_reg == O_WORD1 && entry_reg == entry_last;
-    assign m_res_ctx = head_ctx;
-    assign m_res_job = head_job;
+    assign m_res_data  = state_reg == O_SUMMARY ? summary : state_reg == O_WORD0 ? word0 : word1;
+    assign m_res_last  = state_reg == O_WORD1 && entry_reg == entry_last;
+    assign m_res_ctx   = head_ctx;
+    assign m_res_job   = head_job;
 
     // SPACE
     // Space counts the buffers less the queued jobs, dead ones included until they are dropped,
@@ -240,10 +274,10 @@ module brq_det_out #(
     wire [PAIR_W-1:0] job_pair = {job_ctx, job_job};
     wire [PAIR_W-1:0] new_pair = {reserve_ctx, reserve_job};
     wire stay0 = coming_reg[0] && !(job_valid && coming_pair_reg[0] == job_pair) && !hits(
-        coming_pair_reg[0][PAIR_W-1:1], coming_pair_reg[0][0], kill
+        coming_pair_reg[0][`BRQ_JOB_W+:`BRQ_CTX_W], coming_pair_reg[0][`BRQ_JOB_W-1:0], kill
     );
     wire stay1 = coming_reg[1] && !(job_valid && coming_pair_reg[1] == job_pair) && !hits(
-        coming_pair_reg[1][PAIR_W-1:1], coming_pair_reg[1][0], kill
+        coming_pair_reg[1][`BRQ_JOB_W+:`BRQ_CTX_W], coming_pair_reg[1][`BRQ_JOB_W-1:0], kill
     );
     wire one = stay0 || stay1;
     wire [PAIR_W-1:0] first_pair = stay0 ? coming_pair_reg[0] : coming_pair_reg[1];

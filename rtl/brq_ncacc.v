@@ -14,7 +14,7 @@ module brq_ncacc (
     // JOB KILL
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
-    input wire [           1:0] kill_jobs,
+    input wire [ `BRQ_NJOB-1:0] kill_jobs,
 
     // FINAL PASS
     output wire                         m_valid,
@@ -43,13 +43,23 @@ module brq_ncacc (
     localparam CPLX_W = `BRQ_CPLX_W;
     localparam PHASE_W = `BRQ_PHASE_W;
     localparam AEXP_W = `BRQ_AEXP_W;
-    localparam PAIRS = 2 * `BRQ_NCTX;
+    localparam CTX_W = `BRQ_CTX_W;
+    localparam JOB_W = `BRQ_JOB_W;
+    localparam NJOB = `BRQ_NJOB;
+    localparam PAIR_W = CTX_W + JOB_W;  // {ctx, job}
+    localparam PAIRS = `BRQ_NCTX * NJOB;
+    localparam KILL_W = 1 + CTX_W + NJOB;
     localparam LINE_W = 8 * `BRQ_LANE_ACC_W;
-    localparam [`BRQ_SLOT_W-1:0] SLOT_END = {`BRQ_SLOT_W{1'b1}};
+    localparam SLOT_W = `BRQ_SLOT_W;
+    localparam [SLOT_W-1:0] SLOT_END = {SLOT_W{1'b1}};
+    localparam SHIFT_W = AEXP_W + 1;  // signed shift A - 2 E
+    localparam [AEXP_W-1:0] AEXP_BIAS = 6;  // A = 2 E0 + 6 + NCLOG
+    localparam BANK_W = 2;  // bank from the low bits of the cell
+    localparam BANK_AW = `BRQ_CELL_W - BANK_W + SLOT_W - 4;  // {cell, row} within a bank
 
-    // Stages: 0 input, 1-4 delay, 5-11 lane datapath, 12 lane to quarter, 13-14 accumulate,
-    // 15 final pass. The delay stages give the row cache nine cycles to load a row.
-    localparam DELAY = 4;
+    // Stages: 0 input, 1-3 delay, 4-11 lane datapath, 12 lane to quarter, 13-14 accumulate,
+    // 15 final pass. The row cache has nine cycles from stage 0 to load a row.
+    localparam DELAY = 3;
     localparam STAGES = 15;
     localparam SHIFT_STAGE = 9;
     localparam ROTATE_STAGE = 11;
@@ -61,15 +71,17 @@ module brq_ncacc (
 
     // KILL MATCH
     function kill_hit;
-        input [3:0] pair;
-        input [`BRQ_CTX_W+2:0] request;  // {valid, ctx, jobs}
+        input [PAIR_W-1:0] pair;
+        input [KILL_W-1:0] request;  // {valid, ctx, jobs}
+        reg [NJOB-1:0] jobs;
         begin
-            kill_hit = request[`BRQ_CTX_W+2] && request[`BRQ_CTX_W+1:2] == pair[3:1] &&
-                (pair[0] ? request[1] : request[0]);
+            jobs = request[NJOB-1:0];
+            kill_hit = request[KILL_W-1] && request[NJOB+:CTX_W] == pair[JOB_W+:CTX_W] &&
+                jobs[pair[JOB_W-1:0]];
         end
     endfunction
 
-    wire [`BRQ_CTX_W+2:0] kill = {kill_valid, kill_ctx, kill_jobs};
+    wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // PER-JOB TABLES
     reg [PAIRS-1:0] gen_reg;
@@ -79,17 +91,15 @@ module brq_ncacc (
 
     always @(*) begin
         for (index = 0; index < PAIRS; index = index + 1) begin
-            flip[index] = kill_hit(index[3:0], kill);
+            flip[index] = kill_hit(index[PAIR_W-1:0], kill);
         end
     end
 
     // SLOT ARRIVAL
     wire new_slot = s_valid && s_first;
-    wire [3:0] tag_pair = {s_tag[`BRQ_TAG_CTX], s_tag[`BRQ_TAG_JOB]};
+    wire [PAIR_W-1:0] tag_pair = {s_tag[`BRQ_TAG_CTX], s_tag[`BRQ_TAG_JOB]};
     wire tag_block = s_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK;
     wire tag_jfirst = s_tag[`BRQ_TAG_JFIRST];
-    wire [`BRQ_EXP_W-1:0] tag_exp = s_tag[`BRQ_TAG_EXP];
-    wire [AEXP_W-1:0] first_aexp = {tag_exp, 1'b0} + 8'd6 + {4'd0, s_tag[`BRQ_TAG_NCLOG]};
     // A slot is stale when its generation is behind the pair's or a kill of the pair lands with
     // its first sample. A kill later in the slot drops the rest of it through slot_drop_reg.
     wire tag_drop = s_tag[`BRQ_TAG_GEN] != gen_reg[tag_pair] || flip[tag_pair];
@@ -97,20 +107,20 @@ module brq_ncacc (
 
     reg slot_block_reg;
     reg slot_drop_reg;
-    reg [3:0] slot_pair_reg;
+    reg [PAIR_W-1:0] slot_pair_reg;
     reg [`BRQ_CELL_W-1:0] slot_cell_reg;
     reg slot_cfirst_reg;
     reg slot_clast_reg;
     reg slot_jfirst_reg;
-    reg [`BRQ_TAG_W-1:0] slot_tag_reg;
-    reg [AEXP_W-1:0] slot_aexp_reg;
-    reg [`BRQ_EXP_W-1:0] slot_exp_reg;
+    reg [`BRQ_TAG_W-1:0] slot_tag_reg;  // from the second cycle of the slot
+    reg [AEXP_W-1:0] slot_aexp_reg;  // from the second cycle of the slot
+    reg [`BRQ_EXP_W-1:0] slot_exp_reg;  // from the second cycle of the slot
     reg [`BRQ_SLOT_W-1:0] slot_time_reg;
     reg [PHASE_W-1:0] slot_offset_reg;
 
     wire block_now = new_slot ? tag_block : slot_block_reg;
     wire drop_now = new_slot ? tag_drop : (slot_drop_reg || kill_hit(slot_pair_reg, kill));
-    wire [3:0] pair_now = new_slot ? tag_pair : slot_pair_reg;
+    wire [PAIR_W-1:0] pair_now = new_slot ? tag_pair : slot_pair_reg;
     wire [`BRQ_SLOT_W-1:0] time_now = new_slot ? {`BRQ_SLOT_W{1'b0}} : slot_time_reg + 1'b1;
     wire [      PHASE_W-1:0]  offset_now = new_slot ? (~s_tag[`BRQ_TAG_SLIDE] + 1'b1) :
         slot_offset_reg + 1'b1;
@@ -119,7 +129,7 @@ module brq_ncacc (
         if (!rst_n) begin
             slot_block_reg  <= 1'b0;
             slot_drop_reg   <= 1'b0;
-            slot_pair_reg   <= 4'd0;
+            slot_pair_reg   <= {PAIR_W{1'b0}};
             slot_time_reg   <= {`BRQ_SLOT_W{1'b0}};
             slot_offset_reg <= {PHASE_W{1'b0}};
         end else begin
@@ -139,21 +149,52 @@ module brq_ncacc (
             slot_cfirst_reg <= s_tag[`BRQ_TAG_CFIRST];
             slot_clast_reg  <= s_tag[`BRQ_TAG_CLAST];
             slot_jfirst_reg <= tag_jfirst;
-            slot_tag_reg    <= s_tag;
-            slot_aexp_reg   <= tag_jfirst ? first_aexp : aexp_reg[tag_pair*AEXP_W+:AEXP_W];
-            slot_exp_reg    <= tag_exp;
+        end
+    end
+
+    // SLOT FIELDS OF THE SECOND CYCLE
+    // The tag is taken whole in every cycle and the slot fields that are not needed in stage 0
+    // are loaded from it one cycle later, to keep the load of the first sample off s_valid.
+    reg new_reg;
+    reg open_reg;
+    reg [`BRQ_TAG_W-1:0] tag_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            new_reg  <= 1'b0;
+            open_reg <= 1'b0;
+        end else begin
+            new_reg  <= new_slot;
+            open_reg <= new_slot && tag_open;
+        end
+        tag_reg <= s_tag;
+    end
+
+    wire [PAIR_W-1:0] new_pair = {tag_reg[`BRQ_TAG_CTX], tag_reg[`BRQ_TAG_JOB]};
+    wire [`BRQ_EXP_W-1:0] new_exp = tag_reg[`BRQ_TAG_EXP];
+    wire [AEXP_W-1:0] first_aexp = {new_exp, 1'b0} + AEXP_BIAS +
+        {{(AEXP_W - 4) {1'b0}}, tag_reg[`BRQ_TAG_NCLOG]};
+
+    always @(posedge clk) begin
+        if (new_reg) begin
+            slot_tag_reg <= tag_reg;
+            slot_aexp_reg <= tag_reg[`BRQ_TAG_JFIRST] ? first_aexp :
+                aexp_reg[new_pair*AEXP_W+:AEXP_W];
+            slot_exp_reg <= new_exp;
         end
     end
 
     // JOB EXPONENT AND GENERATIONS
+    // The next slot of a pair comes at least a slot later, so the exponent may be written in the
+    // second cycle.
     always @(posedge clk) begin
         if (!rst_n) begin
             gen_reg  <= {PAIRS{1'b0}};
             aexp_reg <= {(PAIRS * AEXP_W) {1'b0}};
         end else begin
             gen_reg <= gen_reg ^ flip;
-            if (new_slot && tag_open) begin
-                aexp_reg[tag_pair*AEXP_W+:AEXP_W] <= first_aexp;
+            if (open_reg) begin
+                aexp_reg[new_pair*AEXP_W+:AEXP_W] <= first_aexp;
             end
         end
     end
@@ -166,13 +207,13 @@ module brq_ncacc (
     reg ctl_cfirst_reg[0:STAGES-1];
     reg ctl_clast_reg[0:STAGES-1];
     reg ctl_jfirst_reg[0:STAGES-1];
-    reg [3:0] ctl_pair_reg[0:STAGES-1];
-    reg [10:0] ctl_offset_reg[0:STAGES-1];
-    reg [8:0] ctl_shift_reg[0:STAGES-1];
+    reg [PAIR_W-1:0] ctl_pair_reg[0:STAGES-1];
+    reg [PHASE_W-1:0] ctl_offset_reg[0:STAGES-1];
+    reg [SHIFT_W-1:0] ctl_shift_reg[0:STAGES-1];
     reg ctl_left_reg[0:STAGES-1];
-    reg [7:0] ctl_amount_reg[0:STAGES-1];
+    reg [AEXP_W-1:0] ctl_amount_reg[0:STAGES-1];
 
-    wire [ 8:0] shift_now = {slot_aexp_reg[AEXP_W-1], slot_aexp_reg} -
+    wire [SHIFT_W-1:0] shift_now = {slot_aexp_reg[AEXP_W-1], slot_aexp_reg} -
         {slot_exp_reg[`BRQ_EXP_W-1], slot_exp_reg, 1'b0};
 
     always @(posedge clk) begin
@@ -205,9 +246,9 @@ module brq_ncacc (
         ctl_jfirst_reg[0] <= new_slot ? tag_jfirst : slot_jfirst_reg;
         ctl_pair_reg[0]   <= pair_now;
         ctl_offset_reg[0] <= offset_now;
-        ctl_shift_reg[0]  <= 9'd0;
+        ctl_shift_reg[0]  <= {SHIFT_W{1'b0}};
         ctl_left_reg[0]   <= 1'b0;
-        ctl_amount_reg[0] <= 8'd0;
+        ctl_amount_reg[0] <= {AEXP_W{1'b0}};
         for (index = 1; index < STAGES; index = index + 1) begin
             ctl_cfirst_reg[index] <= ctl_cfirst_reg[index-1];
             ctl_clast_reg[index]  <= ctl_clast_reg[index-1];
@@ -219,11 +260,11 @@ module brq_ncacc (
             ctl_amount_reg[index] <= ctl_amount_reg[index-1];
         end
 
-        // Shift from the job exponent, then its direction and size.
-        ctl_shift_reg[1] <= shift_now;
-        ctl_left_reg[2] <= ctl_shift_reg[1][8];
-        ctl_amount_reg[2] <= ctl_shift_reg[1][8] ? (~ctl_shift_reg[1][7:0] + 8'd1) :
-            ctl_shift_reg[1][7:0];
+        // Shift from the job exponent in stage 1, then its direction and size.
+        ctl_shift_reg[2] <= shift_now;
+        ctl_left_reg[3] <= ctl_shift_reg[2][AEXP_W];
+        ctl_amount_reg[3] <= ctl_shift_reg[2][AEXP_W] ? (~ctl_shift_reg[2][AEXP_W-1:0] + 1'b1) :
+            ctl_shift_reg[2][AEXP_W-1:0];
     end
 
     // INPUT AND DELAY
@@ -256,8 +297,8 @@ module brq_ncacc (
     endgenerate
 
     // LANES TO QUARTERS
-    // Lane l holds grid index 512 l + offset, which lies in quarter l + offset[10:9].
-    wire [                1:0] rotate_in = ctl_offset_reg[ROTATE_STAGE][10:9];
+    // Lane l holds grid index 512 l + offset, which lies in quarter l + the top offset bits.
+    wire [                1:0] rotate_in = ctl_offset_reg[ROTATE_STAGE][PHASE_W-1:SLOT_W];
 
     reg  [`BRQ_LANE_ACC_W-1:0] quarter_value;
     reg  [          LANES-1:0] quarter_round;
@@ -285,8 +326,8 @@ module brq_ncacc (
     // ROW CACHES
     wire [                  1:0] op_valid;
     wire [                  1:0] op_we;
-    wire [                  3:0] op_bank;
-    wire [                 15:0] op_addr;
+    wire [         2*BANK_W-1:0] op_bank;
+    wire [        2*BANK_AW-1:0] op_addr;
     wire [                  1:0] op_grant;
     wire [         2*LINE_W-1:0] wb_data;
     wire [         2*LINE_W-1:0] ld_data;
@@ -309,7 +350,7 @@ module brq_ncacc (
                 .la_start (ctl_block_reg[0] && la_start),
                 .la_end   (ctl_block_reg[0] && la_end),
                 .la_cell  (slot_cell_reg),
-                .la_offset(ctl_offset_reg[0][8:0]),
+                .la_offset(ctl_offset_reg[0][SLOT_W-1:0]),
                 .x1_valid (ctl_valid_reg[ACC_STAGE]),
                 .x1_first (ctl_cfirst_reg[ACC_STAGE]),
                 .x1_value (quarter_value_reg),
@@ -320,8 +361,8 @@ module brq_ncacc (
                 .x2_clamp (rows_clamp[parity*LANES+:LANES]),
                 .op_valid (op_valid[parity]),
                 .op_we    (op_we[parity]),
-                .op_bank  (op_bank[parity*2+:2]),
-                .op_addr  (op_addr[parity*8+:8]),
+                .op_bank  (op_bank[parity*BANK_W+:BANK_W]),
+                .op_addr  (op_addr[parity*BANK_AW+:BANK_AW]),
                 .op_grant (op_grant[parity]),
                 .wb_data  (wb_data[parity*LINE_W+:LINE_W]),
                 .ld_data  (ld_data[parity*LINE_W+:LINE_W])
@@ -352,8 +393,8 @@ module brq_ncacc (
         (rows_result[0+:`BRQ_LANE_ACC_W] & {`BRQ_LANE_ACC_W{rows_valid[0]}}) |
         (rows_result[`BRQ_LANE_ACC_W+:`BRQ_LANE_ACC_W] & {`BRQ_LANE_ACC_W{rows_valid[1]}});
     wire any_clamp = |rows_clamp;
-    wire [3:0] out_pair = ctl_pair_reg[OUT_STAGE];
-    wire [1:0] rotate_out = ctl_offset_reg[OUT_STAGE][10:9];
+    wire [PAIR_W-1:0] out_pair = ctl_pair_reg[OUT_STAGE];
+    wire [1:0] rotate_out = ctl_offset_reg[OUT_STAGE][PHASE_W-1:SLOT_W];
     wire out_valid = ctl_valid_reg[OUT_STAGE] && !kill_hit(out_pair, kill);
     wire out_open = ctl_tfirst_reg[OUT_STAGE] && ctl_jfirst_reg[OUT_STAGE];
     wire sat_next = (!out_open && sat_reg[out_pair]) || any_clamp;
@@ -376,7 +417,7 @@ module brq_ncacc (
         for (index = 0; index < LANES; index = index + 1) begin
             quarter = index[1:0] + rotate_out;
             lane_sums[index*ACC_W+:ACC_W] = sums[quarter*ACC_W+:ACC_W];
-            lane_phases[index*PHASE_W+:PHASE_W] = {quarter, ctl_offset_reg[OUT_STAGE][8:0]};
+            lane_phases[index*PHASE_W+:PHASE_W] = {quarter, ctl_offset_reg[OUT_STAGE][SLOT_W-1:0]};
         end
     end
 
