@@ -4,7 +4,9 @@ Braemar-ACQ design review
 The architecture plan was reviewed against the requirements before any RTL was
 written. Each finding is a concrete case that the plan got wrong, worked through step
 by step. A second review of the interface specification added five cases (R16 to
-R20). The fix of every row is now part of ``doc/interface.rst`` and
+R20). A review of the revised plan (eight jobs per context, reservation per
+satellite, several bursts outstanding and collective detection in detail) added
+R21 to R25, whose tests are planned and named here as they will be written. The fix of every row is now part of ``doc/interface.rst`` and
 ``doc/microarchitecture.rst``.
 
 The last column names the tests that exercise the fix in the RTL, with the suite of
@@ -212,6 +214,59 @@ A row marked partly names the part of the failing case that still has no test.
        least one slot without a minimum rule.
      - ``configuration_ranges`` (top) for weights outside 1 to 32;
        ``test_fairness`` (sched unit) at random weights up to 32
+   * - R21
+     - Two CD jobs in one context: the second job's geometry, read at its acceptance,
+       overwrote the context's one store while the first job scanned, and an abort
+       just after acceptance could write the aborted record with the geometry burst
+       still outstanding, so a late SLVERR asked for a second, failed record.
+     - serious
+     - Two scan states per context, used in turn, each filled once its job is being
+       granted and reused only after its scan has ended. Every end of a CD job waits
+       for its geometry read, and late data or errors for an ended job are
+       discarded.
+     - planned: ``cd_jobs_back_to_back`` (top, two and three CD jobs in one context
+       with different geometry), ``cd_abort_geometry_outstanding`` (top, burst held
+       by the memory model, then SLVERR on it, exactly one record)
+   * - R22
+     - A CD context with K = 4 beside one-block jobs at 1:1 sat idle for about four
+       slots after each last block and got about 105 slots per window against 128. A
+       context whose two jobs needed 16 new spectra each held all 32 entries and
+       stalled a one-satellite job of another context.
+     - serious
+     - Scan slots are granted directly behind the last block, and the first budget
+       starts after the last mean and weight are ready. Spectrum entries are reserved
+       per satellite.
+     - planned: ``fairness_cd_beside_short_jobs`` (top, weights 1:1 and 3:1),
+       ``fairness_sixteen_satellite_jobs`` (top, three contexts beside a
+       one-satellite context)
+   * - R23
+     - A context disabled during a CD scan was never granted again, so the job got
+       no record, its configuration stayed locked and its pinned window stopped
+       continuous capture for every context.
+     - serious
+     - A context that is disabled or draining keeps its quota while it has an
+       accepted job with a slot left, scan slots included.
+     - planned: ``disable_during_scan`` and ``disable_during_job_with_next`` (top),
+       each ending with one record within the bound and capture running on
+   * - R24
+     - cd's usable cycles in a scan slot varied with det's reads and ncacc's write
+       tail from another context's slot before it, so a scan-slot count fixed at
+       acceptance could fall short and a CD result could depend on other traffic.
+     - serious
+     - A fixed budget in every scan slot, cycles 96 to 511 at ncacc, after the
+       latest write and det read of the slot before.
+     - planned: ``cd_scan_beside_other_context`` (top, a two-cell job of another
+       context granted before each scan slot, result bit-identical to the job run
+       alone)
+   * - R25
+     - ``2K / ceil(K/4)`` gives 2 at K = 1, and a bias step over 7 samples gives one
+       candidate per read, so K = 1, 2 and 5 fell to 1, 2 and 2.5 evaluations per
+       cycle.
+     - serious
+     - Validation rejects a CD job with K below 2 or a bias step over 7 samples with
+       cause COUNT. Such a step would also step over the correlation peak.
+     - planned: ``cd_rate`` (top, K = 2, 5, 9 and 16 at bias step 7),
+       ``cd_refused_descriptors`` (top)
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

@@ -380,7 +380,8 @@ Descriptors
 -----------
 
 Each descriptor is a slot of 64 words of 64 bits (512 bytes) in the context's
-descriptor ring. The engine reads words 0 to ``1 + NSAT + NCELL``.
+descriptor ring. The engine reads words 0 to ``1 + NSAT + NCELL``, and in the CD
+build the three words after them when ``CD`` is set (see `CD descriptor words`_).
 
 Word 0:
 
@@ -444,7 +445,10 @@ result.
      - 1
      - ``S`` in 1 to 20, ``N`` at least 1, ``NCELL`` in 1 to 32, ``NSAT`` in 1 to 16,
        ``N S`` at most 128, every ``RATE`` in 0x75555556 to 0x8AAAAAAA (nominal
-       rate within 8 %)
+       rate within 8 %); in the CD build with ``CD`` set also ``NSAT`` at least 2,
+       ``NTOP`` in 1 to 8, ``THLOG`` at most 8, ``NRHO`` in 1 to 64, ``BSTEP`` in 1
+       to 7, ``NBIAS`` even and in 2 to 256, ``FBSTEP`` in 1 to 56, and the scan
+       length ``C`` at most 2\ :sup:`20` cycles
    * - CD
      - 8
      - ``CD`` set in the base build
@@ -452,7 +456,9 @@ result.
      - 7
      - every cell's satellite index is below ``NSAT``; satellite indices never
        decrease along the cell list; every satellite has a cell; no accumulator cell
-       appears twice; no code index appears twice
+       appears twice; no code index appears twice; in the CD build with ``CD`` set
+       also ``NCELL`` equal to ``NSAT`` and cell word ``k`` naming accumulator cell
+       ``c0 + k``, where ``c0`` is the cell of cell word 0
    * - REGION
      - 2
      - every accumulator cell lies in the context's region
@@ -485,7 +491,8 @@ record slot that is not already reserved. The slot is reserved for that descript
 so every accepted job's record can be written. The next descriptor is fetched and
 validated while the current job runs.
 
-Commit point. A job reaches its commit point when detection hands its result over.
+Commit point. A job reaches its commit point when detection hands its result over,
+or for a CD job when cd hands its collective result over.
 From then on it completes normally even if aborted. An abort that reaches the
 scheduler in the cycle of the hand-over comes first, and the job ends aborted.
 
@@ -528,8 +535,9 @@ A record is two words at ``RRING_BASE + 16 (i mod 2``\ :sup:`n`\ ``)``.
      - descriptor index (the ``DRING_TAIL`` value at which it was fetched)
 
 A rejected record is written when validation fails. A failed record (cause SPAN, 9)
-is written when the ring refuses a span after acceptance, and a failed record
-(cause RESULT, 10) when a result write gets a bus error. An aborted record has
+is written when the ring refuses a span after acceptance, a failed record
+(cause RESULT, 10) when a result write gets a bus error, and a failed record (cause
+GEOMETRY, 11) when a geometry read gets a bus error. An aborted record has
 cause 0.
 
 Result block
@@ -712,6 +720,338 @@ Refinement of a candidate uses ``f(a, b, c) = floor((64 (c - a) + den) / (2 den)
 ``den`` is positive for every candidate and ``f`` lies in [-32, 32]. The detected bit is
 set when ``16 G > mu THR``.
 
+Collective detection
+--------------------
+
+In the CD build a descriptor with ``CD`` set is a collective detection job. It names
+``K = NSAT`` satellites (2 to 16) with exactly one cell each, and first runs its
+blocks like any other job, so that every cell holds its noncoherent grid and det
+reports its peaks as usual. The engine then scans a grid of candidate receiver
+positions and clock biases. The horizontal position is searched on a polar grid of
+range ``rho`` and bearing ``theta`` around the assistance position. For each candidate
+the engine predicts every satellite's code phase from linearized geometry, reads the
+satellite's grid at that phase with linear interpolation, scales it by the
+satellite's weight over its cell mean, and sums over the satellites. The coarse grid
+is scanned first, and a fine grid is then scanned around its best candidate. The
+method follows "New Methods and Architectures for High Sensitivity Hybrid GNSS
+Receivers in Challenging Environments", chapter 5 (Collective Detection of
+Multi-GNSS Signals).
+
+Satellite ``k`` (0 to ``K - 1``) is the satellite of descriptor satellite word ``k``,
+and its cell is cell word ``k``.
+
+CD descriptor words
+~~~~~~~~~~~~~~~~~~~
+
+A CD job has three more words right after its cell words, G0 to G2 at words
+``2 + NSAT + NCELL`` to ``4 + NSAT + NCELL`` of the slot, and the engine reads them
+with the rest of the descriptor. A job without ``CD`` has no such words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - G0
+     - 31:0
+     - ``GEOADDR``
+     - byte address of the geometry table; bits 6:0 are taken as zero
+   * - G0
+     - 35:32
+     - ``NTOP``
+     - candidates reported, ``T``, 1 to 8
+   * - G0
+     - 43:40
+     - ``THLOG``
+     - theta count ``NTH = 2``\ :sup:`THLOG`, ``THLOG`` 0 to 8
+   * - G0
+     - 55:48
+     - ``NRHO``
+     - rho count, 1 to 64
+   * - G1
+     - 15:0
+     - ``RSTEP``
+     - coarse rho step, rho units
+   * - G1
+     - 23:16
+     - ``BSTEP``
+     - coarse bias step in samples, 1 to 7
+   * - G1
+     - 40:32
+     - ``NBIAS``
+     - bias count, even, 2 to 256
+   * - G2
+     - 15:0
+     - ``FRSTEP``
+     - fine rho step, rho units
+   * - G2
+     - 18:16
+     - ``FRN``
+     - fine rho extent, 0 to 7
+   * - G2
+     - 31:24
+     - ``FTSTEP``
+     - fine theta step in table steps (1/1,024 turn)
+   * - G2
+     - 34:32
+     - ``FTN``
+     - fine theta extent, 0 to 7
+   * - G2
+     - 45:40
+     - ``FBSTEP``
+     - fine bias step in 1/8 sample, 1 to 56
+   * - G2
+     - 50:48
+     - ``FBN``
+     - fine bias extent, 0 to 7
+
+Other bits are ignored. The rho unit is the host's choice, and the geometry
+coefficients below are given per rho unit.
+
+Geometry table
+~~~~~~~~~~~~~~
+
+The geometry table holds one 64-bit word per satellite, word ``k`` at ``GEOADDR + 8 k``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 23:0
+     - ``TAUREF``
+     - code phase predicted at the assistance position with zero bias, unsigned, 11
+       integer and 13 fraction bits, in samples
+   * - 39:24
+     - ``HN``
+     - north coefficient ``h_N``, signed, 14 fraction bits, samples of code phase per
+       rho unit
+   * - 55:40
+     - ``HE``
+     - east coefficient ``h_E``, same format
+   * - 63:56
+     - ``WGT``
+     - weight, unsigned, 4 fraction bits (16 is unity)
+
+Predicted code phase
+~~~~~~~~~~~~~~~~~~~~
+
+Bearings are indices ``t`` (0 to 1,023) of a constant table
+``SIN[t] = round(32767 sin(2 pi t / 1024))``, rounded half away from zero, with
+``COS[t] = SIN[(t + 256) mod 1024]``. The projection of satellite ``k`` at bearing
+``t`` is
+
+``p_k(t) = (HN COS[t] + HE SIN[t] + 128) >> 8``
+
+a signed value with 21 fraction bits that fits in 24 bits. A candidate is a rho
+``rho`` (signed integer, rho units), a bearing ``t`` and a bias ``b`` (signed integer,
+1/8 sample). Its predicted code phase for satellite ``k`` is the 32-bit word
+
+``tau_k = (TAUREF 2``\ :sup:`8` ``+ rho p_k(t) + b 2``\ :sup:`18`\ ``) mod 2``\ :sup:`32`
+
+with 11 integer and 21 fraction bits, so the phase wraps modulo 2,048 samples.
+The engine steps ``tau_k`` by additions modulo 2\ :sup:`32`, which gives exactly
+the same bits. Along the coarse rho loop the step is
+``d_k = (RSTEP p_k(t)) mod 2``\ :sup:`32` from the start value ``TAUREF 2``\ :sup:`8`,
+and along the bias loop it is ``BSTEP 2``\ :sup:`21`.
+
+Metric
+~~~~~~
+
+The grid value of satellite ``k`` at ``tau_k`` is read with ``i = tau_k[31:21]`` and
+``f = tau_k[20:13]`` from the satellite's cell ``G`` as
+
+``Gi = G[i] + ((f (G[(i + 1) mod 2048] - G[i]) + 128) >> 8)``
+
+which lies between the two values read. The weight uses the cell mean ``mu`` of
+Detection. For ``mu = 0`` the weight is ``w = 0``. Otherwise, with ``e = bitlen(mu)``,
+the reciprocal is
+
+``R = floor((2``\ :sup:`e+15` ``- 1) / mu)``
+
+which lies in 32,767 to 65,535 and is the quotient of a 16-bit restoring division.
+The weight is ``w = (WGT R + 128) >> 8`` (16 bits), and the contribution of the
+satellite is
+
+``c_k = min((Gi w + 2``\ :sup:`s-1`\ ``) >> s, 65535)`` with ``s = e + 7``
+
+which is the weighted ratio ``WGT Gi / mu`` with 4 fraction bits. A satellite whose
+weight is zero contributes 0. The metric of a candidate is ``M = sum over k of c_k``.
+It is 20 bits wide and cannot overflow.
+
+Coarse grid
+~~~~~~~~~~~
+
+The coarse candidates are, in scan order:
+
+* bearing index ``m`` from 0 to ``NTH - 1`` (outer loop), with ``t = m 2``\ :sup:`10 - THLOG`;
+* rho index ``n`` from 0 to ``NRHO - 1``, with ``rho = n RSTEP``;
+* bias index ``j`` from 0 to ``NBIAS - 1`` (inner loop), with ``b = 8 j BSTEP``.
+
+The coarse grid starts at rho 0 and bias 0, so the host places the start of its
+bias search in ``TAUREF``. Bearing counts are powers of two, which makes the bearings
+equally spaced table indices over the full turn. At rho 0 every bearing gives the
+same candidate, and the tie rule below keeps the one at bearing 0.
+
+Candidate lists
+~~~~~~~~~~~~~~~
+
+The engine keeps the ``T`` best coarse candidates by sorted insertion. A candidate
+enters the list ahead of every entry with a smaller metric and behind every entry
+with an equal or larger one, so that among equal metrics the earlier candidate in
+scan order ranks first. A candidate that would rank ``T`` or lower is dropped.
+
+The fine grid is centred on the first coarse candidate ``(rho*, t*, b*)``. Its
+candidates are, in scan order:
+
+* ``v`` from ``-FTN`` to ``FTN`` (outer loop), with ``t = (t* + v FTSTEP) mod 1024``;
+* ``u`` from ``-FRN`` to ``FRN``, with ``rho = rho* + u FRSTEP``;
+* ``w`` from ``-FBN`` to ``FBN`` (inner loop), with ``b = b* + w FBSTEP``.
+
+Bearings wrap modulo the full turn. A candidate with ``rho`` below zero is scanned
+but not entered in the list, so the scan length does not depend on the best
+candidate. The fine list is kept by the same insertion rule and is the final
+ranking. It always holds the centre, whose metric equals that of the best coarse
+candidate.
+
+Scan slots
+~~~~~~~~~~
+
+The scan reads the accumulator cells in scan slots. A scan slot is a slot of kind
+SCAN that passes fold and the transforms as a bubble and carries the job's context,
+job number and generation in its tag. Cycle ``c`` of a slot at ncacc is counted
+from the cycle in which ncacc takes the slot's first sample. In every scan slot cd
+owns the four bank ports in the budget, cycles 96 to 511, which is 416 cycles. By
+cycle 96 the last bank write of the slot before and det's previous-cell reads after
+it are done, and the slot after a scan slot writes no bank before cycle 512. No
+other access meets cd's reads, so a scan never depends on other traffic.
+
+Each lane reads rows ``r`` and ``r + 1`` (16 consecutive phases from ``8 r``) of one
+cell per cycle, so one read serves two consecutive bias candidates of the
+satellite. With ``Q = ceil(K/4)`` a pair of bias candidates takes ``Q`` budget
+cycles, which gives ``2K / Q`` evaluations per budget cycle. A bearing always takes
+at least 32 budget cycles, because the projections of the next bearing are made
+meanwhile. In the fine grid the ``2 FBN + 1`` bias candidates of a row take ``FBN +
+1`` pairs, and the second candidate of the last pair is discarded. The scan takes
+
+``C = NTH max(NRHO NBIAS Q / 2, 32) + 64 + (2 FTN + 1) max((2 FRN + 1)(FBN + 1) Q, 32)``
+
+budget cycles, where the 64 cycles lie between the coarse and the fine grid, and the
+job has ``ceil(C / 416)`` scan slots. A descriptor whose ``C`` exceeds 2\ :sup:`20`
+is rejected.
+
+Sched grants the scan slots from the context's own share, in order, directly behind
+the job's last block, so they count against the context's quota like blocks and the
+job is backlogged from its last block to its last scan slot. Scan slots of different
+contexts interleave in whatever order arbitration gives, and each scan continues
+where it stopped. The first scan slot's budget starts at cycle 96 like every other.
+Det delivers the mean of the job's last cell by cycle 40 of that slot, and cd has
+the last weight by cycle 80.
+
+The job's cells belong to it until its last scan slot. A later job of the context
+that names one of them may be granted a block in any slot after that scan slot,
+because that block writes no bank before cycle 512 of the scan slot.
+
+Result block of a CD job
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CD job writes the peaks of its satellites as every job does, and behind them, from
+``RESADDR + 64 NSAT``, the collective result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - byte offset from ``RESADDR + 64 NSAT``
+     - content
+   * - ``16 r`` (``r`` = 0 to 7)
+     - fine candidate of rank ``r``
+   * - ``128 + 16 r``
+     - coarse candidate of rank ``r``
+   * - ``256 + 8 k``
+     - satellite ``k`` at the first fine candidate
+
+Candidate entry (two words):
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 19:0
+     - metric ``M``
+   * - 0
+     - 29:20
+     - bearing index ``t``
+   * - 0
+     - 55:32
+     - ``rho``, signed
+   * - 0
+     - 63
+     - valid: the rank holds a candidate
+   * - 1
+     - 15:0
+     - bias ``b``, signed, 1/8 sample
+
+A rank of ``T`` or more, or one that the list did not fill, is two zero words.
+
+Satellite word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 18:0
+     - predicted code phase ``tau_k[31:13]`` (11 integer and 8 fraction bits)
+   * - 35:20
+     - contribution ``c_k``
+   * - 63:40
+     - interpolated value ``Gi``
+
+The record is written after the whole block has been written, as for every job.
+
+Commit, geometry reads and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The commit point of a CD job is cd's hand-off of the collective result after the
+fine grid. Det's hand-off of the job's peaks is not a commit point, and the peaks
+may be written before it. If the job then ends without completing, the result block
+holds whatever was written and the record tells the outcome.
+
+Each context has two scan states, which its CD jobs use in turn in acceptance order.
+A state stays with its job until the job's hand-off or end. Once the job's first
+block has been granted and its state is free, the geometry table is read over the
+master into the state as one burst of ``K`` beats. The first scan slot is granted
+only when the geometry has arrived, and the context is not backlogged while it
+waits. The wait does not occur in ordinary operation. The first block is granted at
+least ``K`` slots before the first scan slot, and the state's previous job had its
+last scan slot at least six slots before that, which leaves its hand-off several
+hundred cycles to spare. The wait binds only while host memory or the result writes
+fall behind the chain, and it ends at most one host read after that hand-off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+   * - bus error on a geometry read
+     - the job ends before its scan with a failed record, cause GEOMETRY (11)
+   * - abort with a geometry read outstanding
+     - the aborted record waits until the read's last beat has returned. Data and
+       errors of a read whose job has ended are discarded.
+   * - abort or result write error during the scan
+     - cd drops the scan state, no later scan slot of the job is launched, and the
+       job gets one record as in `Errors`_
+   * - context disabled or draining during the scan
+     - no effect; the job keeps its quota and completes
+   * - abort in the cycle of cd's hand-off
+     - the abort comes first and the job ends aborted
+
 Abort and drain
 ---------------
 
@@ -779,6 +1119,8 @@ Errors
        accepted jobs end without records; error interrupt
    * - span refused after acceptance
      - failed record, cause SPAN
+   * - bus error on a geometry read
+     - failed record, cause GEOMETRY
    * - code load of a code in use
      - refused; ``CODE_STATUS`` bit 2; interrupt
    * - bus error during a code load

@@ -42,6 +42,9 @@ Units
    * - ``brq_det``
      - mean, code peaks, Doppler neighbours, merge, interpolation, threshold,
        result hand-off
+   * - ``brq_cd``
+     - weights, geometry read, collective scan of the job's cells in scan slots,
+       candidate lists, result hand-off (CD build)
    * - ``brq_sched``
      - descriptor fetch and validation, spectrum reservation, arbitration, grants,
        slot launch, abort and drain, result and record writes
@@ -265,6 +268,153 @@ det
 * ``kill`` drops the job's state and any result not yet handed off. A finished job
   of the pair stays in the result queue, marked dead, until it reaches the head,
   where it is dropped unless its summary has already been accepted.
+
+cd
+~~
+
+cd exists in the CD build only. It computes each CD job's weights from det's cell
+means, reads the job's geometry over read client 2 of axim, and scans the job's
+cells in the budget of its scan slots (cycles 96 to 511 at ncacc, see the interface
+specification). It hands the collective result to sched, which writes it behind
+the peaks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from / to
+     - meaning
+   * - ``job_valid``, ``job_ctx``, ``job_job``, ``job_state``, ``job_k``,
+       ``job_cell``, ``job_grid``
+     - sched
+     - a CD job's first block has been granted: its scan state (0 or 1 of the
+       context), ``K``, first cell ``c0`` and the three CD descriptor words
+   * - ``geo_done_valid``, ``geo_done_ctx``, ``geo_done_state``, ``geo_done_err``
+     - to sched
+     - exactly one pulse per ``job_valid``: the geometry has arrived, or it had a
+       bus error, or the job was killed and no beat of its read is still owed
+   * - ``state_busy[15:0]``
+     - to sched
+     - scan state ``2 c + s`` holds a job that has not handed off or been killed
+   * - ``mean_valid``, ``mean_ctx``, ``mean_job``, ``mean_ord``, ``mean_value``
+     - det
+     - cell mean ``mu`` of each cell of a CD job, by cycle 40 of the slot after the
+       cell's last block
+   * - ``scan_first``, ``scan_tag``
+     - ncacc
+     - a scan slot's first sample enters ncacc (cycle 0)
+   * - ``bank_rd_*``
+     - ncacc
+     - four lane ports, each a cell and a row pair; 16 words of 24 bits return
+       three cycles later
+   * - ``geo_rd_*``
+     - axim client 2
+     - one burst of ``K`` beats per job
+   * - ``m_res_valid``, ``m_res_ready``, ``m_res_data``, ``m_res_last``,
+       ``m_res_ctx``, ``m_res_job``
+     - to sched
+     - the collective result in result-block order; acceptance of the first word is
+       the job's commit point
+   * - ``kill_valid``, ``kill_ctx``, ``kill_jobs``
+     - sched
+     - drop the scan state of every named job
+
+Scan tag. Sched launches a scan slot with kind SCAN, the job's ``CTX``, ``JOB``
+and ``GEN``, and three of the spare bits: ``SFIRST`` (65) and ``SLAST`` (66) on the
+job's first and last scan slot and ``SSTATE`` (67) naming the scan state. The other
+fields are zero. ncacc writes nothing for a scan slot and grants cd its bank ports
+in the budget. A checker asserts that no stream write or det read meets the budget.
+A scan slot whose ``GEN`` is stale is ignored by cd, like a killed block.
+
+Scan states. There are 16 states, two per context. A state keeps the geometry, the
+reciprocal, exponent and weight of each satellite, the scan position, the partial
+metric of the pair in progress, the current ``tau`` base and step of each satellite,
+the projections of the next bearing, both candidate lists, and the satellite words
+of the first fine candidate. The states sit in ``brq_ram_sp`` memories. The active
+state is held in registers. It is stored back once the pipeline has drained after
+the budget (about 28 cycles into the next slot), and the next scan slot's state is
+loaded before its cycle 96, so scan slots of different contexts can follow each
+other in any order.
+
+Geometry. cd issues the read as soon as the job's state is free. In ordinary
+operation that is at ``job_valid``. The state is freed by the hand-off of its
+previous job or by the kill of that job after its read is complete. Beats of a read
+whose job has been killed are discarded, and their error does not reach sched as a
+second event.
+
+Weights. A mean is turned into ``e`` and ``R`` by a restoring divider that makes one
+quotient bit per cycle, 18 cycles in all. ``w`` follows two cycles after both ``R``
+and the geometry are present. For the last cell the mean arrives by cycle 40 and the
+weight is ready by cycle 80, ahead of the first budget cycle.
+
+Scan pipeline. A pair of bias candidates takes ``Q = ceil(K/4)`` cycles. In cycle
+``q`` of a pair, lane ``l`` serves satellite ``k = 4q + ((l - c0) mod 4)`` when it
+is below ``K``, whose cell lies in bank ``l``, and is idle otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stages
+     - work
+   * - 2
+     - ``tau`` of both candidates from the satellite's base and the bias offset, as
+       16-bit halves with a registered carry
+   * - 1
+     - rows ``r = i >> 3`` and ``r + 1`` (mod 256) of cell ``c0 + k``, read issued
+   * - 3
+     - bank read
+   * - 1
+     - four values selected: ``G[i]``, ``G[i+1]`` of each candidate; the second
+       candidate's ``i`` is at most 7 above the first, so all four lie in the 16
+       phases read
+   * - 4
+     - interpolation: difference, product with ``f`` in two halves, rounding add
+   * - 4
+     - ``Gi w`` in 16x16 halves, rounding, shift by ``s`` and clamp
+   * - 3
+     - sum over the four lanes and over the ``Q`` cycles of the pair, 20 bits in two
+       halves
+   * - 2 per candidate
+     - sorted insertion: all eight entries compared at once, 20-bit compares split
+       with a registered carry; the first candidate of a pair is inserted a stage
+       ahead of the second, so equal metrics keep scan order
+
+Projection. One projection unit serves the active state, one satellite per cycle:
+``HN COS[t]`` and ``HE SIN[t]`` as two halves each, the rounded sum, then the step
+``RSTEP p`` (or ``FRSTEP p`` and the fine row start ``(TAUREF 2``\ :sup:`8` ``+
+rho_0 p) mod 2``\ :sup:`32`). It works on the next bearing while the current one
+is scanned, which is why a bearing takes at least 32 budget cycles. The 64 cycles
+between the grids let the last coarse insertions settle and the first fine bearing
+be projected from the best coarse candidate. ``SIN`` is a generated quarter-wave
+table of 257 entries in ``rtl/gen/``.
+
+Satellite words. While a fine candidate is evaluated its ``tau``, ``c_k`` and
+``Gi`` are kept per satellite until its metric is known, and they replace the
+state's satellite words when it takes rank 0. The hand-off then needs no bank read.
+
+Hand-off. After the last fine insertion cd offers the result on ``m_res``: 16
+words of the fine list, 16 of the coarse list and ``K`` satellite words, ``last`` on
+the final one. The state stays busy until the last word is accepted.
+
+Sched for CD jobs:
+
+* At acceptance it computes the scan length ``C`` and the scan-slot count by an
+  iterative multiply and a restoring division by 416, and rejects the job when
+  ``C`` exceeds 2\ :sup:`20`. The context's CD jobs take states 0 and 1 in turn.
+* ``job_valid`` goes out with the grant of the job's first block.
+* The scan slots are granted behind the job's last block. The first one waits for
+  ``geo_done_valid`` without error and for the state's previous job to have handed
+  off, and the context is not backlogged while it waits.
+* Det's peaks are written when det hands them off. cd's words follow at
+  ``RESADDR + 64 NSAT``, and the record waits for every write response of both.
+* A geometry bus error kills the job like a span failure and gives a failed record
+  with cause GEOMETRY. Every end of a CD job waits for its ``geo_done_valid`` before
+  the record is written and the state is counted free.
+
+Rate. In every scan slot the budget holds 416 cycles, so ``2K / Q`` evaluations per
+budget cycle give at least 3.25 per slot cycle for any ``K`` from 2 to 16. The
+bearing minimum, the gap and the last partial slot take the rest of the margin over
+3 on grids of a few thousand candidates and more.
 
 sched
 ~~~~~

@@ -175,4 +175,84 @@
 `define BRQ_P1_MEAN       23:0
 `define BRQ_PEAKS         4
 
+// COLLECTIVE DETECTION
+`define BRQ_CAUSE_GEOMETRY  4'd11
+
+// Tag spare bits used by scan slots
+`define BRQ_TAG_SFIRST    65
+`define BRQ_TAG_SLAST     66
+`define BRQ_TAG_SSTATE    67
+
+// CD descriptor words, placed right after the cell words
+`define BRQ_CD_DESC_WORDS 3
+`define BRQ_G0_GEOADDR    31:0
+`define BRQ_G0_NTOP       35:32
+`define BRQ_G0_THLOG      43:40
+`define BRQ_G0_NRHO       55:48
+`define BRQ_G1_RSTEP      15:0
+`define BRQ_G1_BSTEP      23:16
+`define BRQ_G1_NBIAS      40:32
+`define BRQ_G2_FRSTEP     15:0
+`define BRQ_G2_FRN        18:16
+`define BRQ_G2_FTSTEP     31:24
+`define BRQ_G2_FTN        34:32
+`define BRQ_G2_FBSTEP     45:40
+`define BRQ_G2_FBN        50:48
+`define BRQ_GEOADDR_ALIGN 7
+
+// Grid limits
+`define BRQ_CD_KMIN       2
+`define BRQ_CD_NTOP       8
+`define BRQ_CD_THLOG_MAX  8
+`define BRQ_CD_NRHO_MAX   64
+`define BRQ_CD_BSTEP_MAX  7
+`define BRQ_CD_NBIAS_MAX  256
+`define BRQ_CD_FBSTEP_MAX 56
+`define BRQ_CD_SCAN_MAX   (1 << 20)
+`define BRQ_CD_SCAN_W     21
+
+// Geometry word
+`define BRQ_GEO_TAUREF    23:0
+`define BRQ_GEO_HN        39:24
+`define BRQ_GEO_HE        55:40
+`define BRQ_GEO_WGT       63:56
+
+// Scan arithmetic
+`define BRQ_CD_SIN_N      1024
+`define BRQ_CD_SIN_W      16
+`define BRQ_CD_THETA_W    10
+`define BRQ_CD_PROJ_W     24
+`define BRQ_CD_TAU_W      32
+`define BRQ_CD_TAU_FRAC   21
+`define BRQ_CD_INTERP_W   8
+`define BRQ_CD_RECIP_W    16
+`define BRQ_CD_MEXP_W     5
+`define BRQ_CD_W_W        16
+`define BRQ_CD_CONTRIB_W  16
+`define BRQ_CD_METRIC_W   20
+`define BRQ_CD_RHO_W      24
+`define BRQ_CD_BIAS_W     16
+`define BRQ_CD_NSTATE     2
+
+// Scan slot budget in cycles at ncacc, and the scan's fixed overheads
+`define BRQ_CD_BUDGET_START 96
+`define BRQ_CD_BUDGET       416
+`define BRQ_CD_BEARING_MIN  32
+`define BRQ_CD_GRID_GAP     64
+// Latest cycle of the slot after a cell's last block by which det delivers its mean
+`define BRQ_CD_MEAN_BY      40
+
+// CD result, byte offsets from RESADDR + 64 NSAT
+`define BRQ_CD_RES_FINE   0
+`define BRQ_CD_RES_COARSE 128
+`define BRQ_CD_RES_SAT    256
+`define BRQ_C0_METRIC     19:0
+`define BRQ_C0_THETA      29:20
+`define BRQ_C0_RHO        55:32
+`define BRQ_C0_VALID      63
+`define BRQ_C1_BIAS       15:0
+`define BRQ_CS_PHASE      18:0
+`define BRQ_CS_CONTRIB    35:20
+`define BRQ_CS_VALUE      63:40
+
 `endif
