@@ -757,7 +757,7 @@ with the rest of the descriptor. A job without ``CD`` has no such words.
    * - G0
      - 31:0
      - ``GEOADDR``
-     - byte address of the geometry table; bits 6:0 are taken as zero
+     - byte address of the geometry table, with bits 6:0 taken as zero
    * - G0
      - 35:32
      - ``NTOP``
@@ -853,8 +853,8 @@ a signed value with 21 fraction bits that fits in 24 bits. A candidate is a rho
 ``tau_k = (TAUREF 2``\ :sup:`8` ``+ rho p_k(t) + b 2``\ :sup:`18`\ ``) mod 2``\ :sup:`32`
 
 with 11 integer and 21 fraction bits, so the phase wraps modulo 2,048 samples.
-The engine steps ``tau_k`` by additions modulo 2\ :sup:`32`, which gives exactly
-the same bits. Along the coarse rho loop the step is
+The engine steps ``tau_k`` by additions modulo 2\ :sup:`32`, which gives the same
+bits. Along the coarse rho loop the step is
 ``d_k = (RSTEP p_k(t)) mod 2``\ :sup:`32` from the start value ``TAUREF 2``\ :sup:`8`,
 and along the bias loop it is ``BSTEP 2``\ :sup:`21`.
 
@@ -878,7 +878,7 @@ satellite is
 
 ``c_k = min((Gi w + 2``\ :sup:`s-1`\ ``) >> s, 65535)`` with ``s = e + 7``
 
-which is the weighted ratio ``WGT Gi / mu`` with 4 fraction bits. A satellite whose
+which is the ratio ``Gi / mu`` times the weight ``WGT / 16``, with 4 fraction bits. A satellite whose
 weight is zero contributes 0. The metric of a candidate is ``M = sum over k of c_k``.
 It is 20 bits wide and cannot overflow.
 
@@ -935,7 +935,8 @@ satellite. With ``Q = ceil(K/4)`` a pair of bias candidates takes ``Q`` budget
 cycles, which gives ``2K / Q`` evaluations per budget cycle. A bearing always takes
 at least 32 budget cycles, because the projections of the next bearing are made
 meanwhile. In the fine grid the ``2 FBN + 1`` bias candidates of a row take ``FBN +
-1`` pairs, and the second candidate of the last pair is discarded. The scan takes
+1`` pairs, and the second candidate of the last pair is discarded. In the coarse
+grid bias indices ``2 i`` and ``2 i + 1`` form a pair. The scan takes
 
 ``C = NTH max(NRHO NBIAS Q / 2, 32) + 64 + (2 FTN + 1) max((2 FRN + 1)(FBN + 1) Q, 32)``
 

@@ -287,12 +287,12 @@ the peaks.
    * - ``job_valid``, ``job_ctx``, ``job_job``, ``job_state``, ``job_k``,
        ``job_cell``, ``job_grid``
      - sched
-     - a CD job's first block has been granted: its scan state (0 or 1 of the
+     - a CD job's first block has been granted, with its scan state (0 or 1 of the
        context), ``K``, first cell ``c0`` and the three CD descriptor words
    * - ``geo_done_valid``, ``geo_done_ctx``, ``geo_done_state``, ``geo_done_err``
      - to sched
-     - exactly one pulse per ``job_valid``: the geometry has arrived, or it had a
-       bus error, or the job was killed and no beat of its read is still owed
+     - one pulse per ``job_valid`` when the geometry has arrived, when it had a bus
+       error, or when the job was killed and no beat of its read is still owed
    * - ``state_busy[15:0]``
      - to sched
      - scan state ``2 c + s`` holds a job that has not handed off or been killed
@@ -364,20 +364,20 @@ is below ``K``, whose cell lies in bank ``l``, and is idle otherwise.
    * - 3
      - bank read
    * - 1
-     - four values selected: ``G[i]``, ``G[i+1]`` of each candidate; the second
-       candidate's ``i`` is at most 7 above the first, so all four lie in the 16
-       phases read
+     - ``G[i]`` and ``G[i+1]`` of each candidate selected from the 16 phases read,
+       which hold all four because the second candidate's ``i`` is at most 7 above
+       the first
    * - 4
-     - interpolation: difference, product with ``f`` in two halves, rounding add
+     - interpolation (difference, product with ``f`` in two halves, rounding add)
    * - 4
      - ``Gi w`` in 16x16 halves, rounding, shift by ``s`` and clamp
    * - 3
      - sum over the four lanes and over the ``Q`` cycles of the pair, 20 bits in two
        halves
    * - 2 per candidate
-     - sorted insertion: all eight entries compared at once, 20-bit compares split
-       with a registered carry; the first candidate of a pair is inserted a stage
-       ahead of the second, so equal metrics keep scan order
+     - sorted insertion against all eight entries at once, with 20-bit compares
+       split by a registered carry. The first candidate of a pair is inserted a
+       stage ahead of the second, so equal metrics keep scan order.
 
 Projection. One projection unit serves the active state, one satellite per cycle:
 ``HN COS[t]`` and ``HE SIN[t]`` as two halves each, the rounded sum, then the step
