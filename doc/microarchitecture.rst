@@ -282,42 +282,170 @@ the peaks.
    :header-rows: 1
 
    * - signal
+     - width
      - from / to
      - meaning
-   * - ``job_valid``, ``job_ctx``, ``job_job``, ``job_state``, ``job_k``,
-       ``job_cell``, ``job_grid``
+   * - ``job_valid``
+     - 1
      - sched
-     - a CD job's first block has been granted, with its scan state (0 or 1 of the
-       context), ``K``, first cell ``c0`` and the three CD descriptor words
-   * - ``geo_done_valid``, ``geo_done_ctx``, ``geo_done_state``, ``geo_done_err``
+     - pulse: a CD job's first block has been granted
+   * - ``job_ctx``, ``job_job``
+     - ``BRQ_CTX_W``, ``BRQ_JOB_W``
+     - sched
+     - context and job number of the job
+   * - ``job_state``
+     - 1
+     - sched
+     - scan state of the context (0 or 1) that the job uses
+   * - ``job_k``
+     - ``BRQ_SAT_W + 1``
+     - sched
+     - ``K``, 2 to 16
+   * - ``job_cell``
+     - ``BRQ_CELL_W``
+     - sched
+     - first cell ``c0``, with satellite ``k`` in cell ``c0 + k``
+   * - ``job_grid``
+     - ``3 BRQ_AXI_DW``
+     - sched
+     - CD descriptor words ``{G2, G1, G0}``, G0 in bits 63:0
+   * - ``geo_done_valid``
+     - 1
      - to sched
-     - one pulse per ``job_valid`` when the geometry has arrived, when it had a bus
-       error, or when the job was killed and no beat of its read is still owed
-   * - ``state_busy[15:0]``
+     - pulse: the job's geometry has arrived, failed, or is no longer owed
+   * - ``geo_done_ctx``, ``geo_done_state``
+     - ``BRQ_CTX_W``, 1
      - to sched
-     - scan state ``2 c + s`` holds a job that has not handed off or been killed
-   * - ``mean_valid``, ``mean_ctx``, ``mean_job``, ``mean_ord``, ``mean_value``
+     - context and scan state of that job
+   * - ``geo_done_err``
+     - 1
+     - to sched
+     - a beat of the geometry read had ``err`` set
+   * - ``state_busy``
+     - ``2 BRQ_NCTX``
+     - to sched
+     - bit ``2 c + s``: scan state ``s`` of context ``c`` holds a job
+   * - ``mean_valid``
+     - 1
      - det
-     - cell mean ``mu`` of each cell of a CD job, by cycle 40 of the slot after the
-       cell's last block
-   * - ``scan_first``, ``scan_tag``
+     - pulse: cell mean of one satellite of a CD job
+   * - ``mean_ctx``, ``mean_job``
+     - ``BRQ_CTX_W``, ``BRQ_JOB_W``
+     - det
+     - context and job number of the cell's job
+   * - ``mean_ord``
+     - ``BRQ_SAT_W``
+     - det
+     - satellite ``k`` (the cell's ``ORD``)
+   * - ``mean_value``
+     - ``BRQ_ACC_W``
+     - det
+     - ``mu``
+   * - ``scan_first``
+     - 1
      - ncacc
-     - a scan slot's first sample enters ncacc (cycle 0)
-   * - ``bank_rd_*``
+     - pulse: a slot's first sample enters ncacc (cycle 0 of the slot)
+   * - ``scan_tag``
+     - ``BRQ_TAG_W``
      - ncacc
-     - four lane ports, each a cell and a row pair; 16 words of 24 bits return
-       three cycles later
-   * - ``geo_rd_*``
+     - tag of that slot
+   * - ``bank_rd_valid``
+     - ``BRQ_LANES``
+     - to ncacc
+     - bit ``l``: read of bank ``l`` in this cycle
+   * - ``bank_rd_cell``
+     - ``BRQ_LANES BRQ_CELL_W``
+     - to ncacc
+     - cell of lane ``l`` in bits ``[5 l +: 5]``, always a cell of bank ``l`` (cell mod 4 is ``l``)
+   * - ``bank_rd_row``
+     - ``BRQ_LANES (BRQ_PHASE_W - 3)``
+     - to ncacc
+     - row ``r`` of lane ``l`` in bits ``[8 l +: 8]``, and the read covers rows ``r`` and ``(r + 1) mod 256``
+   * - ``bank_rd_data``
+     - ``16 BRQ_LANES BRQ_ACC_W``
+     - ncacc
+     - word ``j`` (0 to 15) of lane ``l`` in bits ``[384 l + 24 j +: 24]`` is ``G[(8 r + j) mod 2048]``
+   * - ``geo_rd_req_valid``, ``geo_rd_req_ready``
+     - 1, 1
      - axim client 2
-     - one burst of ``K`` beats per job
-   * - ``m_res_valid``, ``m_res_ready``, ``m_res_data``, ``m_res_last``,
-       ``m_res_ctx``, ``m_res_job``
+     - geometry read request
+   * - ``geo_rd_req_addr``, ``geo_rd_req_len``
+     - ``BRQ_AXI_AW``, 4
+     - axim client 2
+     - ``GEOADDR`` with bits 6:0 cleared, and ``K - 1``
+   * - ``geo_rd_valid``, ``geo_rd_ready``
+     - 1, 1
+     - axim client 2
+     - geometry beats
+   * - ``geo_rd_data``, ``geo_rd_last``, ``geo_rd_err``
+     - ``BRQ_AXI_DW``, 1, 1
+     - axim client 2
+     - geometry word ``k`` on beat ``k``, last beat, bus error of the beat
+   * - ``m_res_valid``, ``m_res_ready``
+     - 1, 1
      - to sched
-     - the collective result in result-block order; acceptance of the first word is
-       the job's commit point
-   * - ``kill_valid``, ``kill_ctx``, ``kill_jobs``
+     - collective result words
+   * - ``m_res_data``, ``m_res_last``
+     - ``BRQ_AXI_DW``, 1
+     - to sched
+     - result word, ``last`` on the final word of a job
+   * - ``m_res_ctx``, ``m_res_job``
+     - ``BRQ_CTX_W``, ``BRQ_JOB_W``
+     - to sched
+     - context and job number, constant over a job's words
+   * - ``kill_valid``
+     - 1
      - sched
-     - drop the scan state of every named job
+     - pulse: drop every named job
+   * - ``kill_ctx``, ``kill_jobs``
+     - ``BRQ_CTX_W``, ``BRQ_NJOB``
+     - sched
+     - context, and the mask of its job numbers
+
+Port timing. Cycle ``c`` of a slot is counted from the cycle of its ``scan_first``
+pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
+
+* Jobs. ``job_valid`` names the state that sched assigned, alternating per context.
+  It may arrive while the state still holds the previous job of that state. The new
+  job then waits, at most one per state, and the state stays busy throughout.
+  ``state_busy`` rises in the cycle after ``job_valid``. It falls in the cycle after
+  the last result word of the state's job is accepted, or in the cycle after a kill
+  of that job once no geometry beat is owed, unless a waiting job takes the state.
+* Geometry. ``geo_rd_req_valid`` rises in the cycle after the job's state is free,
+  which is the cycle after ``job_valid`` when the state holds no other job. cd has at
+  most one read outstanding and issues the next request only after the last beat of
+  the previous read. Jobs wait for their reads in the order of their ``job_valid``.
+  A request once offered is held until accepted, even when its job is killed, and
+  its beats are then owed. ``geo_rd_ready`` can be low for up to 32 cycles while a
+  state is loaded.
+* ``geo_done_valid`` pulses exactly once per ``job_valid``: in the cycle after the
+  job's last beat is accepted, with ``geo_done_err`` set when any beat of the read had
+  ``err``, or, for a job killed before that, in the cycle after the kill when no beat
+  is owed and otherwise in the cycle after the last owed beat, with
+  ``geo_done_err`` low.
+* Means. det sends exactly one mean per satellite of the job, after the job's
+  ``job_valid``, and at most one mean in any 64 cycles. The job's last mean must
+  arrive no later than cycle 40 of its first scan slot. Means of a job that holds
+  no state are ignored.
+* Scan slots. ``scan_first`` may pulse for every slot, and cd acts only on kind
+  SCAN with the job's current ``GEN``. Pulses are at least 512 cycles apart. A job's
+  scan slots carry ``SFIRST`` on the first, ``SLAST`` on the last and the job's state
+  in ``SSTATE``, number exactly ``ceil(C / 416)`` and start only after the job's
+  ``geo_done_valid`` without error. Other slots may lie between them.
+* Bank reads. ``bank_rd_valid`` is high only in cycles 96 to 511 of a scan slot. The
+  data of a read in cycle ``n`` must be on ``bank_rd_data`` in cycle ``n + 3``, in
+  request order. There is no valid with the data.
+* Results. A job's words are 16 words of the fine list, 16 of the coarse list and
+  ``K`` satellite words, in result-block order, with ``last`` on the final one. They
+  are offered no earlier than cycle 512 of the job's last scan slot, and no later
+  than cycle 1,024 of it when the hand-off of an earlier job is not still waiting on
+  ``m_res_ready``. Jobs hand off in the order of their last scan slots, never
+  interleaved, and ``m_res_valid`` can be low between the words of a job.
+* Kill. A kill takes effect in its own cycle: the named jobs, running or waiting,
+  lose their state, and a hand-off of a named job stops, with ``m_res_valid`` low from
+  the next cycle. A word accepted in the cycle of the kill is the last one sched sees.
+  Scan slots of a killed job that are still in the chain are ignored because of their
+  stale ``GEN``.
 
 Scan tag. Sched launches a scan slot with kind SCAN, the job's ``CTX``, ``JOB``
 and ``GEN``, and three of the spare bits: ``SFIRST`` (65) and ``SLAST`` (66) on the
