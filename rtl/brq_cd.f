@@ -16,6 +16,18 @@ rtl/macros/fakeram_64x20.v
 rtl/macros/fakeram_64x22.v
 rtl/brq_axim.v
 rtl/brq_axim_slice.v
+rtl/brq_cd.v
+rtl/brq_cd_delay.v
+rtl/brq_cd_jobs.v
+rtl/brq_cd_lane.v
+rtl/brq_cd_list.v
+rtl/brq_cd_out.v
+rtl/brq_cd_proj.v
+rtl/brq_cd_scan.v
+rtl/brq_cd_sin.v
+rtl/brq_cd_sum.v
+rtl/brq_cd_tail.v
+rtl/brq_cd_weight.v
 rtl/brq_code.v
 rtl/brq_code_cache.v
 rtl/brq_code_lane.v

@@ -1,0 +1,486 @@
+// Job table of the scan states, geometry reads and their completion events.
+`include "brq_defs.vh"
+
+module brq_cd_jobs (
+    input wire clk,
+    input wire rst_n,
+
+    // JOB START
+    input wire                     job_valid,
+    input wire [   `BRQ_CTX_W-1:0] job_ctx,
+    input wire [   `BRQ_JOB_W-1:0] job_job,
+    input wire                     job_state,
+    input wire [     `BRQ_SAT_W:0] job_k,
+    input wire [  `BRQ_CELL_W-1:0] job_cell,
+    input wire [3*`BRQ_AXI_DW-1:0] job_grid,
+
+    // JOB KILL
+    input wire                  kill_valid,
+    input wire [`BRQ_CTX_W-1:0] kill_ctx,
+    input wire [ `BRQ_NJOB-1:0] kill_jobs,
+
+    // STATES
+    input  wire        handoff_done,   // last result word of a state accepted
+    input  wire [ 3:0] handoff_state,
+    output wire [15:0] state_busy,
+    output wire [15:0] state_ready,    // geometry present, job alive
+    output wire [15:0] state_killed,   // occupant killed in this cycle
+    output wire [15:0] clear_states,   // a job takes the state
+
+    // JOB FIELDS BY STATE
+    output wire [16*`BRQ_JOB_W-1:0] table_job,
+    output wire [16*(`BRQ_SAT_W+1)-1:0] table_k,
+    output wire [16*`BRQ_CELL_W-1:0] table_cell,
+    output wire [16*3*`BRQ_AXI_DW-1:0] table_grid,
+
+    // MEAN LOOKUP
+    input  wire                  mean_valid,
+    input  wire [`BRQ_CTX_W-1:0] mean_ctx,
+    input  wire [`BRQ_JOB_W-1:0] mean_job,
+    output wire                  mean_hit,
+    output wire [           3:0] mean_state,
+
+    // SCAN SLOT CHECK
+    input  wire [`BRQ_TAG_W-1:0] scan_tag,
+    output wire                  scan_ok,
+    output wire [           3:0] scan_state,
+
+    // GEOMETRY READ CLIENT
+    output wire                   geo_rd_req_valid,
+    input  wire                   geo_rd_req_ready,
+    output wire [`BRQ_AXI_AW-1:0] geo_rd_req_addr,
+    output wire [            3:0] geo_rd_req_len,
+    input  wire                   geo_rd_valid,
+    output wire                   geo_rd_ready,
+    input  wire                   geo_rd_last,
+    input  wire                   geo_rd_err,
+    input  wire                   geo_mem_block,
+    output wire                   geo_mem_we,
+    output wire [            7:0] geo_mem_addr,
+
+    // GEOMETRY DONE
+    output wire                  geo_done_valid,
+    output wire [`BRQ_CTX_W-1:0] geo_done_ctx,
+    output wire                  geo_done_state,
+    output wire                  geo_done_err
+);
+
+    localparam JW = `BRQ_JOB_W;
+    localparam KW = `BRQ_SAT_W + 1;
+    localparam CELLW = `BRQ_CELL_W;
+    localparam GRID_W = 3 * `BRQ_AXI_DW;
+    localparam PAIRS = `BRQ_NCTX * `BRQ_NJOB;
+
+    localparam [1:0] QUEUED = 2'd0;
+    localparam [1:0] READING = 2'd1;
+    localparam [1:0] ARRIVED = 2'd2;
+    localparam [1:0] FAILED = 2'd3;
+
+    integer index;
+
+    // The grid is kept without the bits that no field uses.
+    wire [112:0] job_packed = {
+        job_grid[31:7],
+        job_grid[35:32],
+        job_grid[43:40],
+        job_grid[55:48],
+        job_grid[64+:16],
+        job_grid[80+:8],
+        job_grid[96+:9],
+        job_grid[128+:16],
+        job_grid[144+:3],
+        job_grid[152+:8],
+        job_grid[160+:3],
+        job_grid[168+:6],
+        job_grid[176+:3]
+    };
+    wire unused_bits = ^{
+        job_grid[191:179],
+        job_grid[175:174],
+        job_grid[167:163],
+        job_grid[151:147],
+        job_grid[127:105],
+        job_grid[95:88],
+        job_grid[63:56],
+        job_grid[47:44],
+        job_grid[39:36],
+        job_grid[6:0],
+        scan_tag[71:68],
+        scan_tag[66:65],
+        scan_tag[63:8]
+    };
+
+    function [GRID_W-1:0] unpack_grid;
+        input [112:0] packed_grid;
+        begin
+            unpack_grid = {
+                13'd0,
+                packed_grid[2:0],
+                2'd0,
+                packed_grid[8:3],
+                5'd0,
+                packed_grid[11:9],
+                packed_grid[19:12],
+                5'd0,
+                packed_grid[22:20],
+                packed_grid[38:23],
+                23'd0,
+                packed_grid[47:39],
+                8'd0,
+                packed_grid[55:48],
+                packed_grid[71:56],
+                8'd0,
+                packed_grid[79:72],
+                4'd0,
+                packed_grid[83:80],
+                4'd0,
+                packed_grid[87:84],
+                packed_grid[112:88],
+                7'd0
+            };
+        end
+    endfunction
+
+    // GENERATIONS
+    reg [PAIRS-1:0] gen_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            gen_reg <= {PAIRS{1'b0}};
+        end else if (kill_valid) begin
+            gen_reg[kill_ctx*`BRQ_NJOB+:`BRQ_NJOB] <= gen_reg[kill_ctx*`BRQ_NJOB+:`BRQ_NJOB] ^ kill_jobs;
+        end
+    end
+
+    // TABLE
+    reg [15:0] occ_valid_reg;
+    reg [15:0] occ_alive_reg;
+    reg [1:0] occ_geo_reg[0:15];
+    reg [JW-1:0] occ_job_reg[0:15];
+    reg [KW-1:0] occ_k_reg[0:15];
+    reg [CELLW-1:0] occ_cell_reg[0:15];
+    reg [112:0] occ_grid_reg[0:15];
+    reg [15:0] pend_valid_reg;
+    reg [JW-1:0] pend_job_reg[0:15];
+    reg [KW-1:0] pend_k_reg[0:15];
+    reg [CELLW-1:0] pend_cell_reg[0:15];
+    reg [112:0] pend_grid_reg[0:15];
+
+    wire [3:0] new_state = {job_ctx, job_state};
+    reg [15:0] occ_hit;
+    reg [15:0] pend_hit;
+    reg [15:0] freed;
+    reg [15:0] promote;
+
+    // Read engine, declared here for the table updates
+    reg [1:0] rd_phase_reg;
+    reg [3:0] rd_state_reg;
+    reg rd_err_reg;
+    reg [3:0] rd_beat_reg;
+
+    localparam [1:0] RD_IDLE = 2'd0;
+    localparam [1:0] RD_REQ = 2'd1;
+    localparam [1:0] RD_DATA = 2'd2;
+
+    wire beat = rd_phase_reg == RD_DATA && geo_rd_valid && !geo_mem_block;
+    wire read_end = beat && geo_rd_last;
+
+    always @(*) begin
+        for (index = 0; index < 16; index = index + 1) begin
+            occ_hit[index] = kill_valid && kill_ctx == index[3:1] && occ_valid_reg[index] &&
+                occ_alive_reg[index] && kill_jobs[occ_job_reg[index]];
+            pend_hit[index] = kill_valid && kill_ctx == index[3:1] && pend_valid_reg[index] &&
+                kill_jobs[pend_job_reg[index]];
+            freed[index] = occ_valid_reg[index] && (
+                handoff_done && handoff_state == index[3:0] ||
+                occ_hit[index] && occ_geo_reg[index] != READING ||
+                read_end && rd_state_reg == index[3:0] && !(occ_alive_reg[index] && !occ_hit[index]));
+            promote[index] = freed[index] && pend_valid_reg[index] && !pend_hit[index];
+        end
+    end
+
+    // READ QUEUE
+    // A promoted job waits in a flag until the queue takes it, at most one per cycle, because
+    // a kill and a hand-off can free several states at once.
+    reg [3:0] queue_reg[0:15];
+    reg [4:0] queue_head_reg;
+    reg [4:0] queue_tail_reg;
+    reg [15:0] push_reg;
+    reg [3:0] push_state;
+    reg push_any;
+
+    always @(*) begin
+        push_any   = 1'b0;
+        push_state = 4'd0;
+        for (index = 15; index >= 0; index = index - 1) begin
+            if (push_reg[index]) begin
+                push_any   = 1'b1;
+                push_state = index[3:0];
+            end
+        end
+    end
+
+    // A new job goes straight in when its state is free, also when the state is freed in the
+    // same cycle without a waiting job.
+    wire take_now = job_valid && !pend_valid_reg[new_state] &&
+        (!occ_valid_reg[new_state] || freed[new_state]);
+    wire wait_now = job_valid && !take_now;
+    wire queue_empty = queue_head_reg == queue_tail_reg;
+    wire pop = rd_phase_reg == RD_IDLE && !queue_empty;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            queue_head_reg <= 5'd0;
+            queue_tail_reg <= 5'd0;
+            push_reg       <= 16'd0;
+        end else begin
+            push_reg <= (push_reg & ~(push_any ? 16'd1 << push_state : 16'd0)) | promote;
+            if (take_now && push_any) begin
+                queue_reg[queue_tail_reg[3:0]] <= new_state;
+                queue_reg[queue_tail_reg[3:0]+4'd1] <= push_state;
+                queue_tail_reg <= queue_tail_reg + 5'd2;
+            end else if (take_now) begin
+                queue_reg[queue_tail_reg[3:0]] <= new_state;
+                queue_tail_reg <= queue_tail_reg + 5'd1;
+            end else if (push_any) begin
+                queue_reg[queue_tail_reg[3:0]] <= push_state;
+                queue_tail_reg <= queue_tail_reg + 5'd1;
+            end
+            if (pop) begin
+                queue_head_reg <= queue_head_reg + 5'd1;
+            end
+        end
+    end
+
+    wire [3:0] head_state = queue_reg[queue_head_reg[3:0]];
+    wire head_live = occ_valid_reg[head_state] && occ_alive_reg[head_state] &&
+        !occ_hit[head_state] && occ_geo_reg[head_state] == QUEUED;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            occ_valid_reg  <= 16'd0;
+            occ_alive_reg  <= 16'd0;
+            pend_valid_reg <= 16'd0;
+        end else begin
+            for (index = 0; index < 16; index = index + 1) begin
+                if (occ_hit[index]) begin
+                    occ_alive_reg[index] <= 1'b0;
+                end
+                if (pend_hit[index]) begin
+                    pend_valid_reg[index] <= 1'b0;
+                end
+                if (freed[index]) begin
+                    occ_valid_reg[index] <= promote[index];
+                    occ_alive_reg[index] <= promote[index];
+                    pend_valid_reg[index] <= 1'b0;
+                    occ_geo_reg[index] <= QUEUED;
+                    occ_job_reg[index] <= pend_job_reg[index];
+                    occ_k_reg[index] <= pend_k_reg[index];
+                    occ_cell_reg[index] <= pend_cell_reg[index];
+                    occ_grid_reg[index] <= pend_grid_reg[index];
+                end
+            end
+            if (take_now) begin
+                occ_valid_reg[new_state] <= 1'b1;
+                occ_alive_reg[new_state] <= 1'b1;
+                occ_geo_reg[new_state]   <= QUEUED;
+                occ_job_reg[new_state]   <= job_job;
+                occ_k_reg[new_state]     <= job_k;
+                occ_cell_reg[new_state]  <= job_cell;
+                occ_grid_reg[new_state]  <= job_packed;
+            end
+            if (wait_now) begin
+                pend_valid_reg[new_state] <= 1'b1;
+                pend_job_reg[new_state]   <= job_job;
+                pend_k_reg[new_state]     <= job_k;
+                pend_cell_reg[new_state]  <= job_cell;
+                pend_grid_reg[new_state]  <= job_packed;
+            end
+            if (pop && head_live) begin
+                occ_geo_reg[head_state] <= READING;
+            end
+            if (read_end && occ_valid_reg[rd_state_reg] && !freed[rd_state_reg]) begin
+                occ_geo_reg[rd_state_reg] <= (rd_err_reg || geo_rd_err) ? FAILED : ARRIVED;
+            end
+        end
+    end
+
+    // READ ENGINE
+    reg [`BRQ_AXI_AW-1:0] rd_addr_reg;
+    reg [3:0] rd_len_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_phase_reg <= RD_IDLE;
+        end else begin
+            case (rd_phase_reg)
+                RD_IDLE: begin
+                    if (pop && head_live) begin
+                        rd_phase_reg <= RD_REQ;
+                    end
+                end
+                RD_REQ: begin
+                    if (geo_rd_req_ready) begin
+                        rd_phase_reg <= RD_DATA;
+                    end
+                end
+                RD_DATA: begin
+                    if (read_end) begin
+                        rd_phase_reg <= RD_IDLE;
+                    end
+                end
+                default: rd_phase_reg <= RD_IDLE;
+            endcase
+        end
+    end
+
+    wire [KW-1:0] head_k_less = occ_k_reg[head_state] - {{(KW - 1) {1'b0}}, 1'b1};
+    wire [112:0] head_grid = occ_grid_reg[head_state];
+
+    wire unused_head = ^{head_k_less[4], head_grid[87:0]};
+
+    always @(posedge clk) begin
+        if (pop) begin
+            rd_state_reg <= head_state;
+            rd_addr_reg  <= {head_grid[112:88], 7'd0};
+            rd_len_reg   <= head_k_less[3:0];
+            rd_err_reg   <= 1'b0;
+            rd_beat_reg  <= 4'd0;
+        end else if (beat) begin
+            rd_err_reg  <= rd_err_reg || geo_rd_err;
+            rd_beat_reg <= rd_beat_reg + 4'd1;
+        end
+    end
+
+    assign geo_rd_req_valid = rd_phase_reg == RD_REQ;
+    assign geo_rd_req_addr  = rd_addr_reg;
+    assign geo_rd_req_len   = rd_len_reg;
+    assign geo_rd_ready     = rd_phase_reg == RD_DATA && !geo_mem_block;
+    assign geo_mem_we       = beat && occ_alive_reg[rd_state_reg];
+    assign geo_mem_addr     = {rd_state_reg, rd_beat_reg};
+
+    // COMPLETION EVENTS
+    // A job may owe its event as running or as waiting job of a state, so each state has two
+    // flags, sent one per cycle.
+    reg [15:0] owe_run_reg;
+    reg [15:0] owe_err_reg;
+    reg [15:0] owe_wait_reg;
+    reg [15:0] owe_run_next;
+    reg [15:0] owe_err_next;
+    reg [15:0] owe_wait_next;
+    reg send_valid;
+    reg send_wait;
+    reg [3:0] send_state;
+
+    always @(*) begin
+        owe_run_next  = owe_run_reg;
+        owe_err_next  = owe_err_reg;
+        owe_wait_next = owe_wait_reg | pend_hit;
+        for (index = 0; index < 16; index = index + 1) begin
+            if (occ_hit[index] && occ_geo_reg[index] == QUEUED) begin
+                owe_run_next[index] = 1'b1;
+                owe_err_next[index] = 1'b0;
+            end
+        end
+        if (read_end) begin
+            owe_run_next[rd_state_reg] = 1'b1;
+            owe_err_next[rd_state_reg] = occ_alive_reg[rd_state_reg] && !occ_hit[rd_state_reg] &&
+                (rd_err_reg || geo_rd_err);
+        end
+        send_valid = 1'b0;
+        send_wait  = 1'b0;
+        send_state = 4'd0;
+        for (index = 15; index >= 0; index = index - 1) begin
+            if (owe_run_reg[index]) begin
+                send_valid = 1'b1;
+                send_wait  = 1'b0;
+                send_state = index[3:0];
+            end else if (owe_wait_reg[index]) begin
+                send_valid = 1'b1;
+                send_wait  = 1'b1;
+                send_state = index[3:0];
+            end
+        end
+        if (send_valid && !send_wait) begin
+            owe_run_next[send_state] = 1'b0;
+        end
+        if (send_valid && send_wait) begin
+            owe_wait_next[send_state] = 1'b0;
+        end
+    end
+
+    reg done_valid_reg;
+    reg [3:0] done_state_reg;
+    reg done_err_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            owe_run_reg    <= 16'd0;
+            owe_err_reg    <= 16'd0;
+            owe_wait_reg   <= 16'd0;
+            done_valid_reg <= 1'b0;
+        end else begin
+            owe_run_reg    <= owe_run_next;
+            owe_err_reg    <= owe_err_next;
+            owe_wait_reg   <= owe_wait_next;
+            done_valid_reg <= send_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        done_state_reg <= send_state;
+        done_err_reg   <= !send_wait && owe_err_reg[send_state];
+    end
+
+    assign geo_done_valid = done_valid_reg;
+    assign geo_done_ctx   = done_state_reg[3:1];
+    assign geo_done_state = done_state_reg[0];
+    assign geo_done_err   = done_err_reg;
+
+    // LOOKUPS
+    reg [15:0] ready;
+    reg [15:0] busy;
+
+    always @(*) begin
+        for (index = 0; index < 16; index = index + 1) begin
+            ready[index] = occ_valid_reg[index] && occ_alive_reg[index] && occ_geo_reg[index] == ARRIVED;
+            busy[index] = occ_valid_reg[index] || pend_valid_reg[index];
+        end
+    end
+
+    assign state_busy   = busy;
+    assign state_ready  = ready;
+    assign state_killed = occ_hit;
+    assign clear_states = promote | (take_now ? 16'd1 << new_state : 16'd0);
+
+    genvar state;
+    generate
+        for (state = 0; state < 16; state = state + 1) begin : g_table
+            assign table_job[state*JW+:JW] = occ_job_reg[state];
+            assign table_k[state*KW+:KW] = occ_k_reg[state];
+            assign table_cell[state*CELLW+:CELLW] = occ_cell_reg[state];
+            assign table_grid[state*GRID_W+:GRID_W] = unpack_grid(occ_grid_reg[state]);
+        end
+    endgenerate
+
+    wire [3:0] mean_base = {mean_ctx, 1'b0};
+    wire [3:0] mean_other = {mean_ctx, 1'b1};
+    wire mean_first = occ_valid_reg[mean_base] && occ_alive_reg[mean_base] &&
+        occ_job_reg[mean_base] == mean_job || pend_valid_reg[mean_base] &&
+        pend_job_reg[mean_base] == mean_job;
+    wire mean_second = occ_valid_reg[mean_other] && occ_alive_reg[mean_other] &&
+        occ_job_reg[mean_other] == mean_job || pend_valid_reg[mean_other] &&
+        pend_job_reg[mean_other] == mean_job;
+
+    assign mean_hit   = mean_valid && (mean_first || mean_second);
+    assign mean_state = {mean_ctx, !mean_first};
+
+    wire [3:0] tag_state = {scan_tag[`BRQ_TAG_CTX], scan_tag[`BRQ_TAG_SSTATE]};
+    wire [JW-1:0] tag_job = scan_tag[`BRQ_TAG_JOB];
+    wire tag_gen = gen_reg[{scan_tag[`BRQ_TAG_CTX], tag_job}];
+
+    assign scan_ok = scan_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN && scan_tag[`BRQ_TAG_GEN] == tag_gen &&
+        ready[tag_state] && occ_job_reg[tag_state] == tag_job;
+    assign scan_state = tag_state;
+
+endmodule

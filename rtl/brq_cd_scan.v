@@ -1,0 +1,678 @@
+// Scan sequencer of the active state: grid position, projections, tau bases and weights.
+`include "brq_defs.vh"
+
+module brq_cd_scan (
+    input wire clk,
+    input wire rst_n,
+
+    // SLOT CONTROL
+    input  wire                   start,         // cycle 0 of an accepted scan slot
+    input  wire [            3:0] start_state,
+    input  wire [`BRQ_SLOT_W-1:0] slot_cycle,
+    input  wire                   budget,
+    input  wire                   halt,          // the active state's job was killed
+    input  wire [           15:0] clear_states,  // states taken by new jobs
+    output wire [            3:0] active_state,
+    output wire [           15:0] done_states,
+    output wire                   restored,
+
+    // JOB OF THE ACTIVE STATE
+    input wire [     `BRQ_SAT_W:0] job_k,
+    input wire [  `BRQ_CELL_W-1:0] job_cell,
+    input wire [3*`BRQ_AXI_DW-1:0] job_grid,
+
+    // BEST COARSE CANDIDATE
+    input wire [`BRQ_CD_THETA_W-1:0] best_theta,
+    input wire [  `BRQ_CD_RHO_W-1:0] best_rho,
+    input wire [ `BRQ_CD_BIAS_W-1:0] best_bias,
+
+    // GEOMETRY AND WEIGHT MEMORY READS
+    output wire                                      geo_rd_en,
+    output wire [                    `BRQ_SAT_W-1:0] geo_rd_sat,
+    input  wire [                   `BRQ_AXI_DW-1:0] geo_rd_word,
+    output wire                                      weight_busy,
+    output wire                                      weight_rd_en,
+    output wire [                    `BRQ_SAT_W-1:0] weight_rd_sat,
+    input  wire [`BRQ_CD_RECIP_W+`BRQ_CD_MEXP_W-1:0] weight_rd_word,  // {R, e}
+    input  wire                                      patch_valid,
+    input  wire [                    `BRQ_SAT_W-1:0] patch_sat,
+    input  wire [`BRQ_CD_RECIP_W+`BRQ_CD_MEXP_W-1:0] patch_word,
+
+    // ISSUE TO THE LANES
+    output wire issue_valid,
+    output wire issue_first,
+    output wire issue_last,
+    output wire [1:0] issue_q,
+    output wire [`BRQ_CD_BIAS_W-1:0] issue_bias_first,
+    output wire [`BRQ_CD_BIAS_W-1:0] issue_bias_second,
+    output wire issue_fine,
+    output wire issue_discard,  // second candidate of the row's last pair
+    output wire [`BRQ_CD_THETA_W-1:0] issue_theta,
+    output wire [`BRQ_CD_RHO_W-1:0] issue_rho,  // one cycle after the issue
+    output wire [15:0] lane_active,
+    output wire [16*`BRQ_CELL_W-1:0] lane_cell,
+    output wire [16*`BRQ_CD_TAU_W-1:0] lane_base,  // one cycle after the issue
+    output wire [16*`BRQ_CD_W_W-1:0] lane_weight,
+    output wire [16*`BRQ_CD_MEXP_W-1:0] lane_shift
+);
+
+    localparam NSAT = `BRQ_NSAT;
+    localparam SAT_W = `BRQ_SAT_W;
+    localparam TW = `BRQ_CD_THETA_W;
+    localparam RW = `BRQ_CD_RHO_W;
+    localparam BW = `BRQ_CD_BIAS_W;
+    localparam TAU_W = `BRQ_CD_TAU_W;
+    localparam WORD_W = `BRQ_CD_RECIP_W + `BRQ_CD_MEXP_W;
+
+    localparam [1:0] COARSE = 2'd0;
+    localparam [1:0] GAP = 2'd1;
+    localparam [1:0] FINE = 2'd2;
+    localparam [1:0] DONE = 2'd3;
+
+    // Load steps in slot cycles. The gap reads the best coarse candidate once its last
+    // insertion has settled, which leaves the fine projections time before the gap ends.
+    localparam [`BRQ_SLOT_W-1:0] SAVE_AT = 9'd2;
+    localparam [`BRQ_SLOT_W-1:0] RESTORE_AT = 9'd3;
+    localparam [`BRQ_SLOT_W-1:0] GEO_FROM = 9'd4;
+    localparam [`BRQ_SLOT_W-1:0] CURRENT_AT = 9'd22;
+    localparam [`BRQ_SLOT_W-1:0] WEIGHT_FROM = 9'd40;
+    localparam [`BRQ_SLOT_W-1:0] NEXT_AT = 9'd40;
+    localparam [6:0] GAP_LATCH = 7'd30;
+    localparam [6:0] GAP_LAST = `BRQ_CD_GRID_GAP - 1;
+    localparam [5:0] BEARING_LAST = `BRQ_CD_BEARING_MIN - 1;
+
+    localparam POS_W = 2 + 8 + 7 + 7 + 2 + 7 + 1 + 1 + 2 * TW + 2 * RW + 2 * BW;
+    localparam POS_CENTER_RHO = BW;
+    localparam POS_CENTER_THETA = BW + RW;
+    localparam POS_BIAS = BW + RW + TW;
+    localparam POS_RHO = 2 * BW + RW + TW;
+    localparam POS_LATCHED = POS_W - 35;
+
+    integer index;
+    genvar sat;
+
+    // GRID FIELDS
+    wire [63:0] g0 = job_grid[63:0];
+    wire [63:0] g1 = job_grid[127:64];
+    wire [63:0] g2 = job_grid[191:128];
+    wire [3:0] thlog = g0[`BRQ_G0_THLOG];
+    wire [7:0] nrho = g0[`BRQ_G0_NRHO];
+    wire [15:0] rstep = g1[`BRQ_G1_RSTEP];
+    wire [7:0] bstep = g1[`BRQ_G1_BSTEP];
+    wire [8:0] nbias = g1[`BRQ_G1_NBIAS];
+    wire [15:0] frstep = g2[`BRQ_G2_FRSTEP];
+    wire [2:0] frn = g2[`BRQ_G2_FRN];
+    wire [7:0] ftstep = g2[`BRQ_G2_FTSTEP];
+    wire [2:0] ftn = g2[`BRQ_G2_FTN];
+    wire [5:0] fbstep = g2[`BRQ_G2_FBSTEP];
+    wire [2:0] fbn = g2[`BRQ_G2_FBN];
+
+    wire [`BRQ_SAT_W:0] k_less = job_k - 5'd1;
+    wire [1:0] q_last = k_less[3:2];
+    wire [10:0] theta_span = 11'd1024 >> thlog;
+    wire [TW-1:0] coarse_theta_step = theta_span[TW-1:0];
+    wire [8:0] coarse_bearings_last = (9'd1 << thlog) - 9'd1;
+    wire [7:0] fine_count_last = {4'd0, ftn, 1'b0};  // 2 FTN, also for rho
+    wire [7:0] coarse_pairs_less = nbias[8:1] - 8'd1;
+    wire [6:0] coarse_pair_last = coarse_pairs_less[6:0];
+    wire [BW-1:0] coarse_second = {5'd0, bstep[7:0], 3'd0};
+    wire [BW-1:0] coarse_pair_step = {4'd0, bstep[7:0], 4'd0};
+    wire [BW-1:0] fine_second = {10'd0, fbstep};
+    wire [BW-1:0] fine_pair_step = {9'd0, fbstep, 1'b0};
+
+    // POSITION
+    reg [1:0] phase_reg;
+    reg [7:0] bearing_reg;
+    reg [6:0] row_reg;
+    reg [6:0] pair_reg;
+    reg [1:0] q_reg;
+    reg [6:0] count_reg;
+    reg issue_done_reg;
+    reg latched_reg;
+    reg [TW-1:0] theta_reg;
+    reg [BW-1:0] bias_reg;
+    reg [TW-1:0] center_theta_reg;
+    reg [RW-1:0] center_rho_reg;
+    reg [BW-1:0] center_bias_reg;
+    reg [TW-1:0] fine_theta_reg;
+    reg [RW-1:0] start_rho_reg;
+    reg [BW-1:0] start_bias_reg;
+    wire [RW-1:0] rho_now;
+
+    wire fine = phase_reg == FINE;
+    wire [7:0] bearing_last = fine ? fine_count_last : coarse_bearings_last[7:0];
+    wire [6:0] row_last = fine ? {3'd0, frn, 1'b0} : nrho[6:0] - 7'd1;
+    wire [6:0] pair_last = fine ? {4'd0, fbn} : coarse_pair_last;
+    wire [BW-1:0] pair_step = fine ? fine_pair_step : coarse_pair_step;
+    wire [BW-1:0] second_step = fine ? fine_second : coarse_second;
+    wire [BW-1:0] row_bias = fine ? start_bias_reg : {BW{1'b0}};
+    wire [15:0] rho_step = fine ? frstep : rstep;
+    wire [RW-1:0] rho_start = fine ? start_rho_reg : {RW{1'b0}};
+    wire [TW-1:0] theta_step = fine ? {2'b00, ftstep} : coarse_theta_step;
+
+    // POSITION TABLE
+    reg [POS_W-1:0] table_reg[0:15];
+
+    wire [POS_W-1:0] position = {
+        phase_reg,
+        bearing_reg,
+        row_reg,
+        pair_reg,
+        q_reg,
+        count_reg,
+        issue_done_reg,
+        latched_reg,
+        theta_reg,
+        rho_now,
+        bias_reg,
+        center_theta_reg,
+        center_rho_reg,
+        center_bias_reg
+    };
+
+    // SLOT LOAD
+    // The active state's position is saved a few cycles after its budget ends, once the
+    // skewed rho sum has settled, and a state that has a scan slot is restored just after.
+    reg [3:0] state_reg;
+    reg [3:0] load_state_reg;
+    reg loading_reg;
+    reg owner_reg;
+    reg running_reg;
+    reg epoch_reg;
+    reg [15:0] done_reg;
+
+    wire restore = loading_reg && slot_cycle == RESTORE_AT;
+    wire save = owner_reg && slot_cycle == SAVE_AT;
+    wire [POS_W-1:0] stored = table_reg[load_state_reg];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            loading_reg <= 1'b0;
+            owner_reg   <= 1'b0;
+            running_reg <= 1'b0;
+            epoch_reg   <= 1'b0;
+            done_reg    <= 16'd0;
+            for (index = 0; index < 16; index = index + 1) begin
+                table_reg[index] <= {POS_W{1'b0}};
+            end
+        end else begin
+            if (start) begin
+                loading_reg <= 1'b1;
+                epoch_reg   <= !epoch_reg;
+            end else if (halt || slot_cycle == `BRQ_CD_BUDGET_START - 1) begin
+                loading_reg <= 1'b0;
+            end
+            if (save) begin
+                table_reg[state_reg] <= position;
+                done_reg[state_reg]  <= phase_reg == DONE;
+            end
+            for (index = 0; index < 16; index = index + 1) begin
+                if (clear_states[index]) begin
+                    table_reg[index] <= {POS_W{1'b0}};
+                    done_reg[index]  <= 1'b0;
+                end
+            end
+            if (halt || save) begin
+                owner_reg   <= 1'b0;
+                running_reg <= 1'b0;
+            end else if (restore) begin
+                owner_reg   <= 1'b1;
+                running_reg <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (start) begin
+            load_state_reg <= start_state;
+        end
+        if (restore) begin
+            state_reg <= load_state_reg;
+        end
+    end
+
+    assign done_states  = done_reg;
+    assign active_state = state_reg;
+    assign restored     = restore;
+
+    // GEOMETRY OF THE ACTIVE STATE
+    wire geo_read = loading_reg && slot_cycle >= GEO_FROM && slot_cycle < GEO_FROM + NSAT;
+    wire [`BRQ_SLOT_W-1:0] geo_offset = slot_cycle - GEO_FROM;
+    reg geo_read_reg;
+    reg [SAT_W-1:0] geo_sat_reg;
+    reg [NSAT*`BRQ_CD_PROJ_W-1:0] tauref_reg;
+    reg [NSAT*16-1:0] hn_reg;
+    reg [NSAT*16-1:0] he_reg;
+    reg [NSAT*8-1:0] wgt_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            geo_read_reg <= 1'b0;
+        end else begin
+            geo_read_reg <= geo_read;
+        end
+    end
+
+    always @(posedge clk) begin
+        geo_sat_reg <= geo_offset[SAT_W-1:0];
+        if (geo_read_reg) begin
+            tauref_reg[geo_sat_reg*`BRQ_CD_PROJ_W+:`BRQ_CD_PROJ_W] <= geo_rd_word[`BRQ_GEO_TAUREF];
+            hn_reg[geo_sat_reg*16+:16] <= geo_rd_word[`BRQ_GEO_HN];
+            he_reg[geo_sat_reg*16+:16] <= geo_rd_word[`BRQ_GEO_HE];
+            wgt_reg[geo_sat_reg*8+:8] <= geo_rd_word[`BRQ_GEO_WGT];
+        end
+    end
+
+    assign geo_rd_en  = geo_read;
+    assign geo_rd_sat = geo_offset[SAT_W-1:0];
+
+    // WEIGHTS
+    // A mean that arrives after the load reaches the registers as a patch.
+    wire weight_read = loading_reg && slot_cycle >= WEIGHT_FROM && slot_cycle < WEIGHT_FROM + NSAT;
+    wire [`BRQ_SLOT_W-1:0] weight_offset = slot_cycle - WEIGHT_FROM;
+    reg weight_read_reg;
+    reg [SAT_W-1:0] weight_sat_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            weight_read_reg <= 1'b0;
+        end else begin
+            weight_read_reg <= weight_read;
+        end
+    end
+
+    always @(posedge clk) begin
+        weight_sat_reg <= weight_offset[SAT_W-1:0];
+    end
+
+    wire weight_in_valid = weight_read_reg || patch_valid;
+    wire [SAT_W-1:0] weight_in_sat = weight_read_reg ? weight_sat_reg : patch_sat;
+    wire [WORD_W-1:0] weight_in_word = weight_read_reg ? weight_rd_word : patch_word;
+    wire [`BRQ_CD_RECIP_W-1:0] weight_in_recip = weight_in_word[WORD_W-1:`BRQ_CD_MEXP_W];
+    wire [`BRQ_CD_MEXP_W-1:0] weight_in_exp = weight_in_word[`BRQ_CD_MEXP_W-1:0];
+
+    reg weight_prod_valid_reg;
+    reg [SAT_W-1:0] weight_prod_sat_reg;
+    reg [23:0] weight_prod_reg;
+    reg [`BRQ_CD_MEXP_W-1:0] weight_exp_reg;
+    reg [NSAT*`BRQ_CD_W_W-1:0] weight_reg;
+    reg [NSAT*`BRQ_CD_MEXP_W-1:0] shift_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            weight_prod_valid_reg <= 1'b0;
+        end else begin
+            weight_prod_valid_reg <= weight_in_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        weight_prod_sat_reg <= weight_in_sat;
+        weight_prod_reg     <= wgt_reg[weight_in_sat*8+:8] * weight_in_recip;
+        weight_exp_reg      <= weight_in_exp;
+        if (weight_prod_valid_reg) begin
+            weight_reg[weight_prod_sat_reg*`BRQ_CD_W_W+:`BRQ_CD_W_W] <=
+                weight_prod_reg[23:8] + {15'd0, weight_prod_reg[7]};
+            shift_reg[weight_prod_sat_reg*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W] <= weight_exp_reg + 5'd7;
+        end
+    end
+
+    assign weight_busy = loading_reg && slot_cycle >= WEIGHT_FROM - 1 &&
+        slot_cycle <= WEIGHT_FROM + NSAT + 1;
+    assign weight_rd_en = weight_read;
+    assign weight_rd_sat = weight_offset[SAT_W-1:0];
+
+    wire unused_bits = ^{
+        g0[63:56],
+        g0[47:44],
+        g0[39:0],
+        g1[63:41],
+        g1[31:24],
+        g2[63:51],
+        g2[47:46],
+        g2[39:35],
+        g2[23:19],
+        nrho[7],
+        nbias[0],
+        coarse_pairs_less[7],
+        k_less[4],
+        theta_span[10],
+        coarse_bearings_last[8],
+        geo_offset[8:4],
+        weight_offset[8:4],
+        weight_prod_reg[6:0]
+    };
+
+    // SEQUENCER
+    wire seq = running_reg && budget && (phase_reg == COARSE || phase_reg == FINE);
+    wire gap_tick = running_reg && budget && phase_reg == GAP;
+    wire issuing = seq && !issue_done_reg;
+    wire last_q = q_reg == q_last;
+    wire last_pair = pair_reg == pair_last;
+    wire last_row = row_reg == row_last;
+    wire last_bearing = bearing_reg == bearing_last;
+    wire pair_end = issuing && last_q;
+    wire row_end = pair_end && last_pair;
+    wire bearing_issued = row_end && last_row;
+    wire bearing_end = seq && (bearing_issued || issue_done_reg) && count_reg >= {1'b0, BEARING_LAST};
+    wire gap_end = gap_tick && count_reg == GAP_LAST;
+    wire op_step = row_end && !last_row;
+    wire op_next = bearing_end && !last_bearing || gap_end;
+
+    // FINE GRID START
+    reg [18:0] rho_extent_reg;
+    reg [8:0] bias_extent_reg;
+    reg [10:0] theta_extent_reg;
+    reg [16:0] start_rho_low_reg;
+    reg [2:0] starts_delay_reg;
+
+    always @(posedge clk) begin
+        rho_extent_reg <= frn * frstep;
+        bias_extent_reg <= fbn * fbstep;
+        theta_extent_reg <= ftn * ftstep;
+        start_rho_low_reg <= {1'b0, center_rho_reg[15:0]} - {1'b0, rho_extent_reg[15:0]};
+        start_rho_reg <= {
+            center_rho_reg[23:16] - {5'd0, rho_extent_reg[18:16]} - {7'd0, start_rho_low_reg[16]},
+            start_rho_low_reg[15:0]
+        };
+        start_bias_reg <= center_bias_reg - {7'd0, bias_extent_reg};
+        fine_theta_reg <= center_theta_reg - theta_extent_reg[TW-1:0];
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || restore) begin
+            starts_delay_reg <= 3'd0;
+        end else begin
+            starts_delay_reg <= {starts_delay_reg[1:0], latched_reg};
+        end
+    end
+
+    wire starts_ready = starts_delay_reg[2] && latched_reg;
+    wire unused_theta_extent = theta_extent_reg[10];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            phase_reg      <= COARSE;
+            issue_done_reg <= 1'b0;
+            latched_reg    <= 1'b0;
+        end else if (restore) begin
+            {phase_reg, bearing_reg, row_reg, pair_reg, q_reg, count_reg, issue_done_reg,
+             latched_reg, theta_reg} <= stored[POS_W-1-:2+8+7+7+2+7+1+1+TW];
+            bias_reg <= stored[POS_BIAS+:BW];
+            center_theta_reg <= stored[POS_CENTER_THETA+:TW];
+            center_rho_reg <= stored[POS_CENTER_RHO+:RW];
+            center_bias_reg <= stored[BW-1:0];
+        end else if (seq) begin
+            if (issuing) begin
+                q_reg <= last_q ? 2'd0 : q_reg + 2'd1;
+                if (pair_end) begin
+                    pair_reg <= last_pair ? 7'd0 : pair_reg + 7'd1;
+                    bias_reg <= last_pair ? row_bias : bias_reg + pair_step;
+                    if (last_pair) begin
+                        row_reg <= last_row ? 7'd0 : row_reg + 7'd1;
+                    end
+                end
+                if (bearing_issued) begin
+                    issue_done_reg <= 1'b1;
+                end
+            end
+            if (count_reg < {1'b0, BEARING_LAST}) begin
+                count_reg <= count_reg + 7'd1;
+            end
+            if (bearing_end) begin
+                count_reg      <= 7'd0;
+                issue_done_reg <= 1'b0;
+                if (last_bearing) begin
+                    phase_reg <= fine ? DONE : GAP;
+                end else begin
+                    bearing_reg <= bearing_reg + 8'd1;
+                    theta_reg   <= theta_reg + theta_step;
+                end
+            end
+        end else if (gap_tick) begin
+            count_reg <= count_reg + 7'd1;
+            if (count_reg == GAP_LATCH) begin
+                center_theta_reg <= best_theta;
+                center_rho_reg   <= best_rho;
+                center_bias_reg  <= best_bias;
+                latched_reg      <= 1'b1;
+            end
+            if (gap_end) begin
+                phase_reg      <= FINE;
+                bearing_reg    <= 8'd0;
+                row_reg        <= 7'd0;
+                pair_reg       <= 7'd0;
+                q_reg          <= 2'd0;
+                count_reg      <= 7'd0;
+                issue_done_reg <= 1'b0;
+                theta_reg      <= fine_theta_reg;
+                bias_reg       <= start_bias_reg;
+            end
+        end
+    end
+
+    // RHO
+    // Rho and the tau bases step by 32-bit or 24-bit sums with the upper half one cycle
+    // behind, so a value is read two cycles after the step that made it.
+    reg [15:0] rho_low_reg;
+    reg rho_carry_reg;
+    reg [7:0] rho_high_reg;
+    reg [15:0] rho_low_late_reg;
+    reg rho_add_reg;
+    reg rho_set_reg;
+    reg [7:0] rho_set_high_reg;
+
+    wire [RW-1:0] rho_target = restore ? stored[POS_RHO+:RW] :
+        (gap_end ? start_rho_reg : rho_start);
+    wire rho_set = restore || op_next;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rho_add_reg <= 1'b0;
+            rho_set_reg <= 1'b0;
+        end else begin
+            rho_add_reg <= op_step && !rho_set;
+            rho_set_reg <= rho_set;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rho_set) begin
+            rho_low_reg      <= rho_target[15:0];
+            rho_carry_reg    <= 1'b0;
+            rho_set_high_reg <= rho_target[23:16];
+        end else if (op_step) begin
+            {rho_carry_reg, rho_low_reg} <= {1'b0, rho_low_reg} + {1'b0, rho_step};
+        end
+        rho_low_late_reg <= rho_low_reg;
+        if (rho_set_reg) begin
+            rho_high_reg <= rho_set_high_reg;
+        end else if (rho_add_reg) begin
+            rho_high_reg <= rho_high_reg + {7'd0, rho_carry_reg};
+        end
+    end
+
+    assign rho_now = {rho_high_reg, rho_low_late_reg};
+
+    // PROJECTION REQUESTS
+    reg proj_busy_reg;
+    reg [SAT_W-1:0] proj_sat_reg;
+    reg proj_next_reg;
+    reg [TW-1:0] proj_theta_reg;
+    reg [RW-1:0] proj_rho_reg;
+    reg [15:0] proj_step_reg;
+    reg gap_proj_reg;
+    reg switched_reg;
+
+    wire scanning = phase_reg == COARSE || phase_reg == FINE;
+    wire load_current = loading_reg && slot_cycle == CURRENT_AT && owner_reg && scanning;
+    wire load_next = loading_reg && slot_cycle == NEXT_AT && owner_reg &&
+        (scanning && !last_bearing || phase_reg == GAP && latched_reg);
+    wire bearing_next = switched_reg && running_reg && scanning && !last_bearing;
+    wire gap_next = running_reg && phase_reg == GAP && starts_ready && !gap_proj_reg;
+    wire proj_start = load_current || load_next || bearing_next || gap_next;
+    wire [SAT_W-1:0] sat_last = k_less[SAT_W-1:0];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            switched_reg <= 1'b0;
+        end else begin
+            switched_reg <= op_next;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || start) begin
+            proj_busy_reg <= 1'b0;
+        end else if (proj_start) begin
+            proj_busy_reg <= 1'b1;
+        end else if (proj_busy_reg && proj_sat_reg == sat_last) begin
+            proj_busy_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || restore) begin
+            gap_proj_reg <= restore && stored[POS_W-1-:2] == GAP && stored[POS_LATCHED];
+        end else if (gap_next) begin
+            gap_proj_reg <= 1'b1;
+        end else if (phase_reg != GAP) begin
+            gap_proj_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (proj_start) begin
+            proj_sat_reg  <= {SAT_W{1'b0}};
+            proj_next_reg <= !load_current;
+            if (load_current) begin
+                proj_theta_reg <= theta_reg;
+                proj_rho_reg   <= rho_now;
+            end else if (phase_reg == GAP) begin
+                proj_theta_reg <= fine_theta_reg;
+                proj_rho_reg   <= start_rho_reg;
+            end else begin
+                proj_theta_reg <= theta_reg + theta_step;
+                proj_rho_reg   <= rho_start;
+            end
+            proj_step_reg <= phase_reg == COARSE ? rstep : frstep;
+        end else if (proj_busy_reg) begin
+            proj_sat_reg <= proj_sat_reg + {{(SAT_W - 1) {1'b0}}, 1'b1};
+        end
+    end
+
+    wire proj_valid;
+    wire [SAT_W-1:0] proj_sat;
+    wire [1:0] proj_tag;
+    wire [TAU_W-1:0] proj_step;
+    wire [TAU_W-1:0] proj_base;
+
+    brq_cd_proj u_proj (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (proj_busy_reg),
+        .in_sat    (proj_sat_reg),
+        .in_tag    ({epoch_reg, proj_next_reg}),
+        .in_theta  (proj_theta_reg),
+        .in_rho    (proj_rho_reg),
+        .in_step   (proj_step_reg),
+        .geo_tauref(tauref_reg),
+        .geo_hn    (hn_reg),
+        .geo_he    (he_reg),
+        .out_valid (proj_valid),
+        .out_sat   (proj_sat),
+        .out_tag   (proj_tag),
+        .out_step  (proj_step),
+        .out_base  (proj_base)
+    );
+
+    wire proj_current = proj_valid && proj_tag == {epoch_reg, 1'b0};
+    wire proj_upcoming = proj_valid && proj_tag == {epoch_reg, 1'b1};
+
+    // TAU BASES
+    wire [NSAT*TAU_W-1:0] lane_base_by_sat;
+    reg [TAU_W-1:0] next_base_reg[0:NSAT-1];
+    reg [TAU_W-1:0] next_step_reg[0:NSAT-1];
+    reg [TAU_W-1:0] step_reg[0:NSAT-1];
+
+    generate
+        for (sat = 0; sat < NSAT; sat = sat + 1) begin : g_sat
+            reg [15:0] low_reg;
+            reg carry_reg;
+            reg [15:0] high_reg;
+            reg [15:0] low_late_reg;
+            reg add_reg;
+            reg set_reg;
+            reg [15:0] set_high_reg;
+
+            wire set_now = proj_current && proj_sat == sat;
+            wire [TAU_W-1:0] target = set_now ? proj_base : next_base_reg[sat];
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    add_reg <= 1'b0;
+                    set_reg <= 1'b0;
+                end else begin
+                    add_reg <= op_step && !set_now;
+                    set_reg <= set_now || op_next;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (set_now || op_next) begin
+                    low_reg       <= target[15:0];
+                    carry_reg     <= 1'b0;
+                    set_high_reg  <= target[31:16];
+                    step_reg[sat] <= set_now ? proj_step : next_step_reg[sat];
+                end else if (op_step) begin
+                    {carry_reg, low_reg} <= {1'b0, low_reg} + {1'b0, step_reg[sat][15:0]};
+                end
+                if (proj_upcoming && proj_sat == sat) begin
+                    next_base_reg[sat] <= proj_base;
+                    next_step_reg[sat] <= proj_step;
+                end
+                low_late_reg <= low_reg;
+                if (set_reg) begin
+                    high_reg <= set_high_reg;
+                end else if (add_reg) begin
+                    high_reg <= high_reg + step_reg[sat][31:16] + {15'd0, carry_reg};
+                end
+            end
+
+            assign lane_base_by_sat[sat*TAU_W+:TAU_W] = {high_reg, low_late_reg};
+        end
+    endgenerate
+
+    // LANE VECTORS
+    // Lane l serves satellite 4 q + ((l - c0) mod 4) in cycle q of a pair.
+    genvar lane;
+    genvar cycle;
+    generate
+        for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
+            wire [1:0] offset = lane[1:0] - job_cell[1:0];
+            for (cycle = 0; cycle < 4; cycle = cycle + 1) begin : g_cycle
+                wire [SAT_W-1:0] k = {cycle[1:0], offset};
+                assign lane_active[lane*4+cycle] = {1'b0, k} < job_k;
+                assign lane_cell[(lane*4+cycle)*`BRQ_CELL_W+:`BRQ_CELL_W] = job_cell + {1'b0, k};
+                assign lane_base[(lane*4+cycle)*TAU_W+:TAU_W] = lane_base_by_sat[k*TAU_W+:TAU_W];
+                assign lane_weight[(lane*4+cycle)*`BRQ_CD_W_W+:`BRQ_CD_W_W] =
+                    weight_reg[k*`BRQ_CD_W_W+:`BRQ_CD_W_W];
+                assign lane_shift[(lane*4+cycle)*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W] =
+                    shift_reg[k*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
+            end
+        end
+    endgenerate
+
+    // ISSUE
+    assign issue_valid       = issuing;
+    assign issue_first       = q_reg == 2'd0;
+    assign issue_last        = last_q;
+    assign issue_q           = q_reg;
+    assign issue_bias_first  = bias_reg;
+    assign issue_bias_second = bias_reg + second_step;
+    assign issue_fine        = fine;
+    assign issue_discard     = fine && last_pair;
+    assign issue_theta       = theta_reg;
+    assign issue_rho         = rho_now;
+
+endmodule
