@@ -152,7 +152,8 @@ module brq_cd (
     );
 
     // SCAN SLOTS
-    // The budget runs in cycles 96 to 511 of an accepted scan slot, while its job lives.
+    // The sequencer runs two cycles ahead of the bank ports, in cycles 94 to 509 of an accepted
+    // scan slot while its job lives, so that the reads leave in cycles 96 to 511.
     wire start = scan_first && scan_ok && !state_killed[scan_state];
     reg scan_slot_reg;
     reg [3:0] front_state_reg;
@@ -173,8 +174,11 @@ module brq_cd (
         end
     end
 
-    wire budget = scan_slot_reg && !scan_first && slot_cycle >= `BRQ_CD_BUDGET_START &&
-        state_ready[front_state_reg];
+    localparam [`BRQ_SLOT_W-1:0] ISSUE_FIRST = `BRQ_CD_BUDGET_START - 2;
+    localparam [`BRQ_SLOT_W-1:0] ISSUE_LAST = {{(`BRQ_SLOT_W - 2) {1'b1}}, 2'b01};
+
+    wire budget = scan_slot_reg && !scan_first && slot_cycle >= ISSUE_FIRST &&
+        slot_cycle <= ISSUE_LAST && state_ready[front_state_reg];
 
     // WEIGHTS
     wire weight_valid;

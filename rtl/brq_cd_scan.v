@@ -199,7 +199,7 @@ module brq_cd_scan (
             if (start) begin
                 loading_reg <= 1'b1;
                 epoch_reg   <= !epoch_reg;
-            end else if (halt || slot_cycle == `BRQ_CD_BUDGET_START - 1) begin
+            end else if (halt || slot_cycle == `BRQ_CD_BUDGET_START - 3) begin
                 loading_reg <= 1'b0;
             end
             if (save) begin
