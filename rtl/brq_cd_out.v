@@ -68,7 +68,6 @@ module brq_cd_out (
     reg [1:0] sub_reg;
     reg [5:0] left_reg;
     reg [255:0] buffer_reg;
-    reg done_reg;
 
     wire [KW-1:0] head_k = table_k[head_state*KW+:KW];
     wire cut = state_killed[state_reg];
@@ -78,9 +77,7 @@ module brq_cd_out (
     always @(posedge clk) begin
         if (!rst_n) begin
             phase_reg <= IDLE;
-            done_reg  <= 1'b0;
         end else begin
-            done_reg <= 1'b0;
             case (phase_reg)
                 IDLE: begin
                     if (pop && state_live[head_state]) begin
@@ -100,7 +97,6 @@ module brq_cd_out (
                         phase_reg <= IDLE;
                     end else if (take && last) begin
                         phase_reg <= IDLE;
-                        done_reg  <= 1'b1;
                     end else if (take && sub_reg == 2'd3) begin
                         phase_reg <= READ;
                     end
@@ -136,7 +132,7 @@ module brq_cd_out (
     assign m_res_last  = last;
     assign m_res_ctx   = state_reg[3:1];
     assign m_res_job   = table_job[state_reg*`BRQ_JOB_W+:`BRQ_JOB_W];
-    assign done_valid  = done_reg;
+    assign done_valid  = take && last && !cut;
     assign done_state  = state_reg;
 
 endmodule
