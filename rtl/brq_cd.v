@@ -177,6 +177,17 @@ module brq_cd (
     localparam [`BRQ_SLOT_W-1:0] ISSUE_FIRST = `BRQ_CD_BUDGET_START - 2;
     localparam [`BRQ_SLOT_W-1:0] ISSUE_LAST = {{(`BRQ_SLOT_W - 2) {1'b1}}, 2'b01};
 
+    // Job fields of the scan slot's state, a cycle behind the table
+    reg [KW-1:0] front_k_reg;
+    reg [`BRQ_CELL_W-1:0] front_cell_reg;
+    reg [GRID_W-1:0] front_grid_reg;
+
+    always @(posedge clk) begin
+        front_k_reg    <= table_k[front_state_reg*KW+:KW];
+        front_cell_reg <= table_cell[front_state_reg*`BRQ_CELL_W+:`BRQ_CELL_W];
+        front_grid_reg <= table_grid[front_state_reg*GRID_W+:GRID_W];
+    end
+
     wire budget = scan_slot_reg && !scan_first && slot_cycle >= ISSUE_FIRST &&
         slot_cycle <= ISSUE_LAST && state_ready[front_state_reg];
 
@@ -273,9 +284,9 @@ module brq_cd (
         .active_state     (active_state),
         .done_states      (done_states),
         .restored         (restored),
-        .job_k            (table_k[front_state_reg*KW+:KW]),
-        .job_cell         (table_cell[front_state_reg*`BRQ_CELL_W+:`BRQ_CELL_W]),
-        .job_grid         (table_grid[front_state_reg*GRID_W+:GRID_W]),
+        .job_k            (front_k_reg),
+        .job_cell         (front_cell_reg),
+        .job_grid         (front_grid_reg),
         .best_theta       (best_theta),
         .best_rho         (best_rho),
         .best_bias        (best_bias),
@@ -346,7 +357,6 @@ module brq_cd (
     wire [7:0] tail_mem_addr;
     wire [255:0] tail_mem_wdata;
     wire [255:0] result_rdata;
-    wire [3:0] front_ntop = table_grid[front_state_reg*GRID_W+32+:4];
 
     brq_cd_tail u_tail (
         .clk              (clk),
@@ -366,9 +376,9 @@ module brq_cd (
         .budget           (budget),
         .load             (restored),
         .load_state       (front_state_reg),
-        .load_ntop        (front_ntop),
-        .load_k           (table_k[front_state_reg*KW+:KW]),
-        .load_cell        (table_cell[front_state_reg*`BRQ_CELL_W+:`BRQ_CELL_W]),
+        .load_ntop        (front_grid_reg[`BRQ_G0_NTOP]),
+        .load_k           (front_k_reg),
+        .load_cell        (front_cell_reg),
         .kill             (state_killed[tail_state]),
         .clear_states     (clear_states),
         .done_states      (done_states),

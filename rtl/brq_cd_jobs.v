@@ -195,7 +195,7 @@ module brq_cd_jobs (
                 handoff_done && handoff_state == index[3:0] ||
                 occ_hit[index] && occ_geo_reg[index] != READING ||
                 read_end && rd_state_reg == index[3:0] && !(occ_alive_reg[index] && !occ_hit[index]));
-            promote[index] = freed[index] && pend_valid_reg[index] && !pend_hit[index];
+            promote[index] = !occ_valid_reg[index] && pend_valid_reg[index] && !pend_hit[index];
         end
     end
 
@@ -220,10 +220,9 @@ module brq_cd_jobs (
         end
     end
 
-    // A new job goes straight in when its state is free, also when the state is freed in the
-    // same cycle without a waiting job.
-    wire take_now = job_valid && !pend_valid_reg[new_state] &&
-        (!occ_valid_reg[new_state] || freed[new_state]);
+    // A new job goes straight in when its state is free. A waiting job moves in the cycle after
+    // the state is freed.
+    wire take_now = job_valid && !pend_valid_reg[new_state] && !occ_valid_reg[new_state];
     wire wait_now = job_valid && !take_now;
     wire queue_empty = queue_head_reg == queue_tail_reg;
     wire pop = rd_phase_reg == RD_IDLE && !queue_empty;
@@ -270,8 +269,12 @@ module brq_cd_jobs (
                     pend_valid_reg[index] <= 1'b0;
                 end
                 if (freed[index]) begin
-                    occ_valid_reg[index] <= promote[index];
-                    occ_alive_reg[index] <= promote[index];
+                    occ_valid_reg[index] <= 1'b0;
+                    occ_alive_reg[index] <= 1'b0;
+                end
+                if (promote[index]) begin
+                    occ_valid_reg[index] <= 1'b1;
+                    occ_alive_reg[index] <= 1'b1;
                     pend_valid_reg[index] <= 1'b0;
                     occ_geo_reg[index] <= QUEUED;
                     occ_job_reg[index] <= pend_job_reg[index];

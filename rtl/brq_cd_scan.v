@@ -644,7 +644,13 @@ module brq_cd_scan (
     endgenerate
 
     // LANE VECTORS
-    // Lane l serves satellite 4 q + ((l - c0) mod 4) in cycle q of a pair.
+    // Lane l serves satellite 4 q + ((l - c0) mod 4) in cycle q of a pair. Only the tau bases
+    // change during a budget, so the other vectors are registered.
+    reg [15:0] active_reg;
+    reg [16*`BRQ_CELL_W-1:0] cell_reg;
+    reg [16*`BRQ_CD_W_W-1:0] lane_weight_reg;
+    reg [16*`BRQ_CD_MEXP_W-1:0] lane_shift_reg;
+
     genvar lane;
     genvar cycle;
     generate
@@ -652,16 +658,23 @@ module brq_cd_scan (
             wire [1:0] offset = lane[1:0] - job_cell[1:0];
             for (cycle = 0; cycle < 4; cycle = cycle + 1) begin : g_cycle
                 wire [SAT_W-1:0] k = {cycle[1:0], offset};
-                assign lane_active[lane*4+cycle] = {1'b0, k} < job_k;
-                assign lane_cell[(lane*4+cycle)*`BRQ_CELL_W+:`BRQ_CELL_W] = job_cell + {1'b0, k};
+                always @(posedge clk) begin
+                    active_reg[lane*4+cycle] <= {1'b0, k} < job_k;
+                    cell_reg[(lane*4+cycle)*`BRQ_CELL_W+:`BRQ_CELL_W] <= job_cell + {1'b0, k};
+                    lane_weight_reg[(lane*4+cycle)*`BRQ_CD_W_W+:`BRQ_CD_W_W] <=
+                        weight_reg[k*`BRQ_CD_W_W+:`BRQ_CD_W_W];
+                    lane_shift_reg[(lane*4+cycle)*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W] <=
+                        shift_reg[k*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
+                end
                 assign lane_base[(lane*4+cycle)*TAU_W+:TAU_W] = lane_base_by_sat[k*TAU_W+:TAU_W];
-                assign lane_weight[(lane*4+cycle)*`BRQ_CD_W_W+:`BRQ_CD_W_W] =
-                    weight_reg[k*`BRQ_CD_W_W+:`BRQ_CD_W_W];
-                assign lane_shift[(lane*4+cycle)*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W] =
-                    shift_reg[k*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
             end
         end
     endgenerate
+
+    assign lane_active       = active_reg;
+    assign lane_cell         = cell_reg;
+    assign lane_weight       = lane_weight_reg;
+    assign lane_shift        = lane_shift_reg;
 
     // ISSUE
     assign issue_valid       = issuing;
