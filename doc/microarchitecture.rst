@@ -410,19 +410,21 @@ pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
   job then waits, at most one per state, and the state stays busy throughout.
   ``state_busy`` rises in the cycle after ``job_valid``. It falls in the cycle after
   the last result word of the state's job is accepted, or in the cycle after a kill
-  of that job once no geometry beat is owed, unless a waiting job takes the state.
+  of that job once no geometry beat is owed, unless a job waits for the state. The
+  waiting job takes the state one cycle later.
 * Geometry. ``geo_rd_req_valid`` rises in the cycle after the job's state is free,
   which is the cycle after ``job_valid`` when the state holds no other job. cd has at
   most one read outstanding and issues the next request only after the last beat of
   the previous read. Jobs wait for their reads in the order of their ``job_valid``.
   A request once offered is held until accepted, even when its job is killed, and
-  its beats are then owed. ``geo_rd_ready`` can be low for up to 32 cycles while a
-  state is loaded.
-* ``geo_done_valid`` pulses exactly once per ``job_valid``: in the cycle after the
+  its beats are then owed. ``geo_rd_ready`` is low for 16 cycles (cycles 4 to 19 of
+  an accepted scan slot) while the slot's geometry is loaded.
+* ``geo_done_valid`` pulses exactly once per ``job_valid``: two cycles after the
   job's last beat is accepted, with ``geo_done_err`` set when any beat of the read had
-  ``err``, or, for a job killed before that, in the cycle after the kill when no beat
-  is owed and otherwise in the cycle after the last owed beat, with
-  ``geo_done_err`` low.
+  ``err``, or, for a job killed before that, two cycles after the kill when no beat
+  is owed and otherwise two cycles after the last owed beat, with ``geo_done_err``
+  low. Events that fall due together are sent one per cycle, so a kill that names
+  several jobs of a context can delay some of them by a few cycles.
 * Means. det sends exactly one mean per satellite of the job, after the job's
   ``job_valid``, and at most one mean in any 64 cycles. The job's last mean must
   arrive no later than cycle 40 of its first scan slot. Means of a job that holds
@@ -454,39 +456,92 @@ fields are zero. ncacc writes nothing for a scan slot and grants cd its bank por
 in the budget. A checker asserts that no stream write or det read meets the budget.
 A scan slot whose ``GEN`` is stale is ignored by cd, like a killed block.
 
-Scan states. There are 16 states, two per context. A state keeps the geometry, the
-reciprocal, exponent and weight of each satellite, the scan position, the partial
-metric of the pair in progress, the current ``tau`` base and step of each satellite,
-the projections of the next bearing, both candidate lists, and the satellite words
-of the first fine candidate. The states sit in ``brq_ram_sp`` memories. The active
-state is held in registers. It is stored back once the pipeline has drained after
-the budget (about 28 cycles into the next slot), and the next scan slot's state is
-loaded before its cycle 96, so scan slots of different contexts can follow each
-other in any order.
+Scan states. There are 16 states, two per context, and one active state whose
+working values are held in registers. Each state is spread over these stores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - size
+     - contents
+   * - job table
+     - flip-flops
+     - job number, ``K``, ``c0`` and the used fields of G0 to G2, for the running and
+       the waiting job of each state, and the state of its geometry read
+   * - position table
+     - 16 x 135 bits, flip-flops
+     - grid phase (coarse, gap, fine, done), bearing, row, pair and pair cycle, cycle
+       count, ``t``, ``rho`` and bias of the next pair, and the best coarse candidate
+   * - geometry memory
+     - 256 x 64 bits, ``brq_ram_sp``
+     - geometry word ``k`` of state ``s`` at ``16 s + k``
+   * - weight memory
+     - 256 x 21 bits, ``brq_ram_sp``
+     - ``R`` and ``e`` of satellite ``k`` of state ``s`` at ``16 s + k``
+   * - result memory
+     - 256 x 256 bits, ``brq_ram_sp``
+     - at ``16 s``: four words of the fine list, four of the coarse list and four of
+       satellite words, laid out as the result words
+
+The ``tau`` bases, steps and projections are not stored. They are computed again
+from the position whenever a state becomes active. A scan slot is loaded and stored
+on a fixed schedule, counted from its ``scan_first``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles
+     - step
+   * - 2
+     - position of the previous active state saved
+   * - 3
+     - position of the slot's state restored
+   * - 4 to 19
+     - geometry words read into registers
+   * - 22 to 37
+     - projections of the current bearing, which also give the ``tau`` base of the
+       current row
+   * - 40 to 55
+     - projections of the next bearing, and ``R`` and ``e`` read to make the weights
+   * - 94 to 509
+     - the sequencer issues one pair cycle per cycle, two cycles ahead of the bank
+       ports
+   * - 40 cycles after the budget
+     - the lists and satellite words of the state that ran are stored (12 words),
+       then those of the next state are loaded (12 words)
+
+The lists are stored about 40 cycles into the next slot, after the last insertion of
+the budget, and the next state's lists are loaded well before its first insertion.
+Scan slots of different contexts can therefore follow each other in any order.
 
 Geometry. cd issues the read as soon as the job's state is free. In ordinary
 operation that is at ``job_valid``. The state is freed by the hand-off of its
 previous job or by the kill of that job after its read is complete. Beats of a read
 whose job has been killed are discarded, and their error does not reach sched as a
-second event.
+second event. Reads are served in the order in which their jobs took a state.
 
-Weights. A mean is turned into ``e`` and ``R`` by a restoring divider that makes one
-quotient bit per cycle, 18 cycles in all. ``w`` follows two cycles after both ``R``
-and the geometry are present. For the last cell the mean arrives by cycle 40 and the
-weight is ready by cycle 80, ahead of the first budget cycle.
+Weights. A mean is turned into ``e`` and ``R`` by a restoring divider with a 24-bit
+divisor, which takes two cycles per quotient bit because the trial subtraction is
+split into halves with a registered borrow. ``R`` and ``e`` are ready 35 cycles
+after the mean and are written to the weight memory. ``w = (WGT R + 128) >> 8`` and
+``s = e + 7`` are made when a state is loaded. A mean that arrives after the load
+(the last cell's mean, by cycle 40) is also written straight into the active
+registers, so its weight is ready by cycle 80.
 
 Scan pipeline. A pair of bias candidates takes ``Q = ceil(K/4)`` cycles. In cycle
 ``q`` of a pair, lane ``l`` serves satellite ``k = 4q + ((l - c0) mod 4)`` when it
-is below ``K``, whose cell lies in bank ``l``, and is idle otherwise.
+is below ``K``, whose cell lies in bank ``l``, and is idle otherwise. An idle lane
+contributes 0. Stages are counted from the sequencer's issue.
 
 .. list-table::
    :header-rows: 1
 
    * - stages
      - work
-   * - 2
-     - ``tau`` of both candidates from the satellite's base and the bias offset, as
-       16-bit halves with a registered carry
+   * - 1
+     - ``tau`` of both candidates from the satellite's base plus ``b 2``\ :sup:`18`,
+       which leaves bits 17:0 unchanged and needs only a 14-bit add
    * - 1
      - rows ``r = i >> 3`` and ``r + 1`` (mod 256) of cell ``c0 + k``, read issued
    * - 3
@@ -495,34 +550,49 @@ is below ``K``, whose cell lies in bank ``l``, and is idle otherwise.
      - ``G[i]`` and ``G[i+1]`` of each candidate selected from the 16 phases read,
        which hold all four because the second candidate's ``i`` is at most 7 above
        the first
+   * - 7
+     - interpolation: difference in two 12-bit halves, product with ``f`` in two
+       partial products, three rounding adds of at most 16 bits, and the sum with
+       ``G[i]``
+   * - 7
+     - ``Gi w`` as three 16x8 partial products and four adds of at most 16 bits,
+       shift by ``s - 1``, then rounding and clamp
+   * - 5
+     - sum over the four lanes and over the ``Q`` cycles of the pair, the 20-bit
+       running sum in two halves with the upper half a cycle behind
    * - 4
-     - interpolation (difference, product with ``f`` in two halves, rounding add)
-   * - 4
-     - ``Gi w`` in 16x16 halves, rounding, shift by ``s`` and clamp
-   * - 3
-     - sum over the four lanes and over the ``Q`` cycles of the pair, 20 bits in two
-       halves
-   * - 2 per candidate
-     - sorted insertion against all eight entries at once, with 20-bit compares
-       split by a registered carry. The first candidate of a pair is inserted a
-       stage ahead of the second, so equal metrics keep scan order.
+     - sorted insertion of the pair: the two candidates are ordered (2 stages), then
+       both are compared in 10-bit halves with all eight entries and with the pair
+       ahead, and both go in at once
 
-Projection. One projection unit serves the active state, one satellite per cycle:
-``HN COS[t]`` and ``HE SIN[t]`` as two halves each, the rounded sum, then the step
-``RSTEP p`` (or ``FRSTEP p`` and the fine row start ``(TAUREF 2``\ :sup:`8` ``+
-rho_0 p) mod 2``\ :sup:`32`). It works on the next bearing while the current one
-is scanned, which is why a bearing takes at least 32 budget cycles. The 64 cycles
-between the grids let the last coarse insertions settle and the first fine bearing
-be projected from the best coarse candidate. ``SIN`` is a generated quarter-wave
-table of 257 entries in ``rtl/gen/``.
+The tau bases and ``rho`` step by 32-bit and 24-bit sums whose upper half adds a
+cycle after the lower one, so each row and bearing change is issued one cycle before
+the pair that needs it. Compares take the order of the list before the pair ahead
+went in, and the insertion stage moves them to the ranks that pair left. A
+candidate goes ahead of an entry only with a strictly larger metric, and the second
+candidate of a pair goes ahead of the first only with a strictly larger one, which
+keeps equal metrics in scan order.
 
-Satellite words. While a fine candidate is evaluated its ``tau``, ``c_k`` and
-``Gi`` are kept per satellite until its metric is known, and they replace the
-state's satellite words when it takes rank 0. The hand-off then needs no bank read.
+Projection. One projection unit serves the active state, one satellite per cycle,
+in 12 stages: the table lookups, ``HN COS[t]`` and ``HE SIN[t]`` each as two 16x8
+partial products and their sum, the rounded sum in two halves, then the step
+``STEP p`` and ``rho_0 p`` as partial products, and the row start ``(TAUREF
+2``\ :sup:`8` ``+ rho_0 p) mod 2``\ :sup:`32` in two halves. It works on the next
+bearing while the current one is scanned, which is why a bearing takes at least 32
+budget cycles. In the gap between the grids the best coarse candidate is read 30
+cycles after the last coarse pair, when its insertion has settled, and the first
+fine bearing is projected before the gap ends. ``SIN`` is a generated quarter-wave
+table of 257 entries (``rtl/gen/gen_cd_sin.py``).
 
-Hand-off. After the last fine insertion cd offers the result on ``m_res``: 16
-words of the fine list, 16 of the coarse list and ``K`` satellite words, ``last`` on
-the final one. The state stays busy until the last word is accepted.
+Satellite words. Each lane keeps its outputs (``tau``, ``c_k`` and ``Gi`` of both
+candidates) for 12 cycles, which covers the time from a lane output to the pair's
+insertion. When a fine candidate takes rank 0, the kept values of its satellites
+replace the satellite words. The hand-off then needs no bank read.
+
+Hand-off. A state whose scan has finished is queued once its lists are stored. cd
+reads the result memory when the list store and load leave it free and offers on
+``m_res`` 16 words of the fine list, 16 of the coarse list and ``K`` satellite words,
+``last`` on the final one. The state stays busy until the last word is accepted.
 
 Sched for CD jobs:
 
