@@ -137,9 +137,17 @@ module brq_cd_lane (
         end
     endgenerate
 
-    wire [1:0] q_weight = control_reg[13][1:0];
-    wire [1:0] q_shift = control_reg[18][1:0];
     wire active_out = control_reg[19][2];
+
+    // WEIGHT AND SHIFT OF THE SATELLITE
+    // Both are picked a stage ahead of their use, to keep the select out of the multiply.
+    reg [`BRQ_CD_W_W-1:0] weight_reg;
+    reg [`BRQ_CD_MEXP_W-1:0] shift_reg;
+
+    always @(posedge clk) begin
+        weight_reg <= sat_weight[control_reg[12][1:0]*`BRQ_CD_W_W+:`BRQ_CD_W_W];
+        shift_reg  <= sat_shift[control_reg[17][1:0]*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
+    end
 
     generate
         for (cand = 0; cand < 2; cand = cand + 1) begin : g_cand
@@ -235,7 +243,7 @@ module brq_cd_lane (
             end
 
             // WEIGHT PRODUCT
-            wire [`BRQ_CD_W_W-1:0] weight = sat_weight[q_weight*`BRQ_CD_W_W+:`BRQ_CD_W_W];
+            wire [`BRQ_CD_W_W-1:0] weight = weight_reg;
 
             reg [23:0] part_a_reg;
             reg [23:0] part_b_reg;
@@ -274,7 +282,7 @@ module brq_cd_lane (
             end
 
             // SHIFT, ROUND AND CLAMP
-            wire [`BRQ_CD_MEXP_W-1:0] shift = sat_shift[q_shift*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
+            wire [`BRQ_CD_MEXP_W-1:0] shift = shift_reg;
             wire [39:0] shifted = p_reg >> (shift - 5'd1);
 
             reg [16:0] scaled_reg;

@@ -220,6 +220,7 @@ module brq_cd_tail (
     reg [3:0] load_state_reg;
     reg [3:0] word_index_reg;
     reg [15:0] stored_reg;
+    reg [15:0] reported_reg;  // finished scans already queued for hand-off
     reg finished_reg;
 
     wire store_start = draining_reg && drain_reg == STORE_AFTER;
@@ -236,6 +237,7 @@ module brq_cd_tail (
             loading_reg      <= 1'b0;
             load_pending_reg <= 1'b0;
             stored_reg       <= 16'd0;
+            reported_reg     <= 16'd0;
             finished_reg     <= 1'b0;
             list_clear_reg   <= 1'b0;
             list_load_reg    <= 1'b0;
@@ -245,6 +247,7 @@ module brq_cd_tail (
             list_clear_reg <= 1'b0;
             list_load_reg  <= loading_reg;
             stored_reg     <= stored_reg & ~clear_states;
+            reported_reg   <= reported_reg & ~clear_states;
             if (budget_reg && !budget && held_reg) begin
                 draining_reg <= 1'b1;
             end else if (store_start || kill) begin
@@ -256,9 +259,10 @@ module brq_cd_tail (
                 storing_reg <= 1'b0;
             end
             if (store_last && !kill) begin
-                held_reg              <= 1'b0;
-                stored_reg[state_reg] <= 1'b1;
-                finished_reg          <= done_states[state_reg];
+                held_reg                <= 1'b0;
+                stored_reg[state_reg]   <= 1'b1;
+                reported_reg[state_reg] <= done_states[state_reg];
+                finished_reg            <= done_states[state_reg] && !reported_reg[state_reg];
             end else if (kill) begin
                 held_reg <= 1'b0;
             end
