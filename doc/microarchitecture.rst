@@ -412,10 +412,11 @@ pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
   the last result word of the state's job is accepted, or in the cycle after a kill
   of that job once no geometry beat is owed, unless a job waits for the state. The
   waiting job takes the state one cycle later.
-* Geometry. ``geo_rd_req_valid`` rises in the cycle after the job's state is free,
-  which is the cycle after ``job_valid`` when the state holds no other job. cd has at
-  most one read outstanding and issues the next request only after the last beat of
-  the previous read. Jobs wait for their reads in the order of their ``job_valid``.
+* Geometry. When no other read is waiting, ``geo_rd_req_valid`` rises two cycles
+  after ``job_valid`` if the state holds no other job, and otherwise four cycles
+  after the state is freed. cd has at most one read outstanding and issues the next
+  request only after the last beat of the previous read. Reads are served in the
+  order in which their jobs take a state.
   A request once offered is held until accepted, even when its job is killed, and
   its beats are then owed. ``geo_rd_ready`` is low for 16 cycles (cycles 4 to 19 of
   an accepted scan slot) while the slot's geometry is loaded.
@@ -436,7 +437,8 @@ pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
   ``geo_done_valid`` without error. Other slots may lie between them.
 * Bank reads. ``bank_rd_valid`` is high only in cycles 96 to 511 of a scan slot. The
   data of a read in cycle ``n`` must be on ``bank_rd_data`` in cycle ``n + 3``, in
-  request order. There is no valid with the data.
+  request order. There is no valid with the data. Reads of a killed job stop within
+  three cycles of the kill.
 * Results. A job's words are 16 words of the fine list, 16 of the coarse list and
   ``K`` satellite words, in result-block order, with ``last`` on the final one. They
   are offered no earlier than cycle 512 of the job's last scan slot, and no later
