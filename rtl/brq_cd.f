@@ -17,6 +17,7 @@ rtl/macros/fakeram_64x22.v
 rtl/brq_axim.v
 rtl/brq_axim_slice.v
 rtl/brq_cd.v
+rtl/brq_cd_bases.v
 rtl/brq_cd_delay.v
 rtl/brq_cd_jobs.v
 rtl/brq_cd_lane.v

@@ -89,7 +89,6 @@ module brq_cd_scan (
     localparam POS_LATCHED = POS_W - 35;
 
     integer index;
-    genvar sat;
 
     // GRID FIELDS
     wire [63:0] g0 = job_grid[63:0];
@@ -591,57 +590,19 @@ module brq_cd_scan (
 
     // TAU BASES
     wire [NSAT*TAU_W-1:0] lane_base_by_sat;
-    reg [TAU_W-1:0] next_base_reg[0:NSAT-1];
-    reg [TAU_W-1:0] next_step_reg[0:NSAT-1];
-    reg [TAU_W-1:0] step_reg[0:NSAT-1];
 
-    generate
-        for (sat = 0; sat < NSAT; sat = sat + 1) begin : g_sat
-            reg [15:0] low_reg;
-            reg carry_reg;
-            reg [15:0] high_reg;
-            reg [15:0] low_late_reg;
-            reg add_reg;
-            reg set_reg;
-            reg [15:0] set_high_reg;
-
-            wire set_now = proj_current && proj_sat == sat;
-            wire [TAU_W-1:0] target = set_now ? proj_base : next_base_reg[sat];
-
-            always @(posedge clk) begin
-                if (!rst_n) begin
-                    add_reg <= 1'b0;
-                    set_reg <= 1'b0;
-                end else begin
-                    add_reg <= op_step && !set_now;
-                    set_reg <= set_now || op_next;
-                end
-            end
-
-            always @(posedge clk) begin
-                if (set_now || op_next) begin
-                    low_reg       <= target[15:0];
-                    carry_reg     <= 1'b0;
-                    set_high_reg  <= target[31:16];
-                    step_reg[sat] <= set_now ? proj_step : next_step_reg[sat];
-                end else if (op_step) begin
-                    {carry_reg, low_reg} <= {1'b0, low_reg} + {1'b0, step_reg[sat][15:0]};
-                end
-                if (proj_upcoming && proj_sat == sat) begin
-                    next_base_reg[sat] <= proj_base;
-                    next_step_reg[sat] <= proj_step;
-                end
-                low_late_reg <= low_reg;
-                if (set_reg) begin
-                    high_reg <= set_high_reg;
-                end else if (add_reg) begin
-                    high_reg <= high_reg + step_reg[sat][31:16] + {15'd0, carry_reg};
-                end
-            end
-
-            assign lane_base_by_sat[sat*TAU_W+:TAU_W] = {high_reg, low_late_reg};
-        end
-    endgenerate
+    brq_cd_bases u_bases (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .op_step   (op_step),
+        .op_next   (op_next),
+        .set_valid (proj_current),
+        .next_valid(proj_upcoming),
+        .proj_sat  (proj_sat),
+        .proj_base (proj_base),
+        .proj_step (proj_step),
+        .bases     (lane_base_by_sat)
+    );
 
     // LANE VECTORS
     // Lane l serves satellite 4 q + ((l - c0) mod 4) in cycle q of a pair. Only the tau bases
