@@ -139,14 +139,11 @@ module brq_cd_lane (
 
     wire active_out = control_reg[19][2];
 
-    // WEIGHT AND SHIFT OF THE SATELLITE
-    // Both are picked a stage ahead of their use, to keep the select out of the multiply.
-    reg [`BRQ_CD_W_W-1:0] weight_reg;
+    // SHIFT OF THE SATELLITE
     reg [`BRQ_CD_MEXP_W-1:0] shift_reg;
 
     always @(posedge clk) begin
-        weight_reg <= sat_weight[control_reg[12][1:0]*`BRQ_CD_W_W+:`BRQ_CD_W_W];
-        shift_reg  <= sat_shift[control_reg[17][1:0]*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
+        shift_reg <= sat_shift[control_reg[17][1:0]*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
     end
 
     generate
@@ -243,7 +240,13 @@ module brq_cd_lane (
             end
 
             // WEIGHT PRODUCT
-            wire [`BRQ_CD_W_W-1:0] weight = weight_reg;
+            // The weight is picked a stage ahead, once per candidate, to keep the select and
+            // its fanout out of the multiply.
+            reg [`BRQ_CD_W_W-1:0] weight_reg;
+
+            always @(posedge clk) begin
+                weight_reg <= sat_weight[control_reg[12][1:0]*`BRQ_CD_W_W+:`BRQ_CD_W_W];
+            end
 
             reg [23:0] part_a_reg;
             reg [23:0] part_b_reg;
@@ -251,9 +254,9 @@ module brq_cd_lane (
             reg [ACC_W-1:0] value2_reg;
 
             always @(posedge clk) begin
-                part_a_reg <= value_reg[15:0] * weight[7:0];
-                part_b_reg <= value_reg[15:0] * weight[15:8];
-                part_c_reg <= value_reg[23:16] * weight;
+                part_a_reg <= value_reg[15:0] * weight_reg[7:0];
+                part_b_reg <= value_reg[15:0] * weight_reg[15:8];
+                part_c_reg <= value_reg[23:16] * weight_reg;
                 value2_reg <= value_reg;
             end
 
