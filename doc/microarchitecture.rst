@@ -42,6 +42,9 @@ Units
    * - ``brq_det``
      - mean, code peaks, Doppler neighbours, merge, interpolation, threshold,
        result hand-off
+   * - ``brq_cd``
+     - weights, geometry read, collective scan of the job's cells in scan slots,
+       candidate lists, result hand-off (CD build)
    * - ``brq_sched``
      - descriptor fetch and validation, spectrum reservation, arbitration, grants,
        slot launch, abort and drain, result and record writes
@@ -313,6 +316,353 @@ det
 * ``kill`` drops the job's state and any result not yet handed off. A finished job
   of the pair stays in the result queue, marked dead, until it reaches the head,
   where it is dropped unless its summary has already been accepted.
+
+cd
+~~
+
+cd exists in the CD build only. It computes each CD job's weights from det's cell
+means, reads the job's geometry over read client 2 of axim, and scans the job's
+cells in the budget of its scan slots (cycles 96 to 511 at ncacc, see the interface
+specification). It hands the collective result to sched, which writes it behind
+the peaks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - from / to
+     - meaning
+   * - ``job_valid``
+     - 1
+     - sched
+     - pulse: a CD job's first block has been granted
+   * - ``job_ctx``, ``job_job``
+     - ``BRQ_CTX_W``, ``BRQ_JOB_W``
+     - sched
+     - context and job number of the job
+   * - ``job_state``
+     - 1
+     - sched
+     - scan state of the context (0 or 1) that the job uses
+   * - ``job_k``
+     - ``BRQ_SAT_W + 1``
+     - sched
+     - ``K``, 2 to 16
+   * - ``job_cell``
+     - ``BRQ_CELL_W``
+     - sched
+     - first cell ``c0``, with satellite ``k`` in cell ``c0 + k``
+   * - ``job_grid``
+     - ``3 BRQ_AXI_DW``
+     - sched
+     - CD descriptor words ``{G2, G1, G0}``, G0 in bits 63:0
+   * - ``geo_done_valid``
+     - 1
+     - to sched
+     - pulse: the job's geometry has arrived, failed, or is no longer owed
+   * - ``geo_done_ctx``, ``geo_done_state``
+     - ``BRQ_CTX_W``, 1
+     - to sched
+     - context and scan state of that job
+   * - ``geo_done_err``
+     - 1
+     - to sched
+     - a beat of the geometry read had ``err`` set
+   * - ``state_busy``
+     - ``2 BRQ_NCTX``
+     - to sched
+     - bit ``2 c + s``: scan state ``s`` of context ``c`` holds a job
+   * - ``mean_valid``
+     - 1
+     - det
+     - pulse: cell mean of one satellite of a CD job
+   * - ``mean_ctx``, ``mean_job``
+     - ``BRQ_CTX_W``, ``BRQ_JOB_W``
+     - det
+     - context and job number of the cell's job
+   * - ``mean_ord``
+     - ``BRQ_SAT_W``
+     - det
+     - satellite ``k`` (the cell's ``ORD``)
+   * - ``mean_value``
+     - ``BRQ_ACC_W``
+     - det
+     - ``mu``
+   * - ``scan_first``
+     - 1
+     - ncacc
+     - pulse: a slot's first sample enters ncacc (cycle 0 of the slot)
+   * - ``scan_tag``
+     - ``BRQ_TAG_W``
+     - ncacc
+     - tag of that slot
+   * - ``bank_rd_valid``
+     - ``BRQ_LANES``
+     - to ncacc
+     - bit ``l``: read of bank ``l`` in this cycle
+   * - ``bank_rd_cell``
+     - ``BRQ_LANES BRQ_CELL_W``
+     - to ncacc
+     - cell of lane ``l`` in bits ``[5 l +: 5]``, always a cell of bank ``l`` (cell mod 4 is ``l``)
+   * - ``bank_rd_row``
+     - ``BRQ_LANES (BRQ_PHASE_W - 3)``
+     - to ncacc
+     - row ``r`` of lane ``l`` in bits ``[8 l +: 8]``, and the read covers rows ``r`` and ``(r + 1) mod 256``
+   * - ``bank_rd_data``
+     - ``16 BRQ_LANES BRQ_ACC_W``
+     - ncacc
+     - word ``j`` (0 to 15) of lane ``l`` in bits ``[384 l + 24 j +: 24]`` is ``G[(8 r + j) mod 2048]``
+   * - ``geo_rd_req_valid``, ``geo_rd_req_ready``
+     - 1, 1
+     - axim client 2
+     - geometry read request
+   * - ``geo_rd_req_addr``, ``geo_rd_req_len``
+     - ``BRQ_AXI_AW``, 4
+     - axim client 2
+     - ``GEOADDR`` with bits 6:0 cleared, and ``K - 1``
+   * - ``geo_rd_valid``, ``geo_rd_ready``
+     - 1, 1
+     - axim client 2
+     - geometry beats
+   * - ``geo_rd_data``, ``geo_rd_last``, ``geo_rd_err``
+     - ``BRQ_AXI_DW``, 1, 1
+     - axim client 2
+     - geometry word ``k`` on beat ``k``, last beat, bus error of the beat
+   * - ``m_res_valid``, ``m_res_ready``
+     - 1, 1
+     - to sched
+     - collective result words
+   * - ``m_res_data``, ``m_res_last``
+     - ``BRQ_AXI_DW``, 1
+     - to sched
+     - result word, ``last`` on the final word of a job
+   * - ``m_res_ctx``, ``m_res_job``
+     - ``BRQ_CTX_W``, ``BRQ_JOB_W``
+     - to sched
+     - context and job number, constant over a job's words
+   * - ``kill_valid``
+     - 1
+     - sched
+     - pulse: drop every named job
+   * - ``kill_ctx``, ``kill_jobs``
+     - ``BRQ_CTX_W``, ``BRQ_NJOB``
+     - sched
+     - context, and the mask of its job numbers
+
+Port timing. Cycle ``c`` of a slot is counted from the cycle of its ``scan_first``
+pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
+
+* Jobs. ``job_valid`` names the state that sched assigned, alternating per context.
+  It may arrive while the state still holds the previous job of that state. The new
+  job then waits, at most one per state, and the state stays busy throughout.
+  ``state_busy`` rises in the cycle after ``job_valid``. It falls in the cycle after
+  the last result word of the state's job is accepted, or in the cycle after a kill
+  of that job once no geometry beat is owed, unless a job waits for the state. The
+  waiting job takes the state one cycle later.
+* Geometry. When no other read is waiting, ``geo_rd_req_valid`` rises two cycles
+  after ``job_valid`` if the state holds no other job, and otherwise four cycles
+  after the state is freed. cd has at most one read outstanding and issues the next
+  request only after the last beat of the previous read. Reads are served in the
+  order in which their jobs take a state.
+  A request once offered is held until accepted, even when its job is killed, and
+  its beats are then owed. ``geo_rd_ready`` is low for 16 cycles (cycles 4 to 19 of
+  an accepted scan slot) while the slot's geometry is loaded.
+* ``geo_done_valid`` pulses exactly once per ``job_valid``: two cycles after the
+  job's last beat is accepted, with ``geo_done_err`` set when any beat of the read had
+  ``err``, or, for a job killed before that, two cycles after the kill when no beat
+  is owed and otherwise two cycles after the last owed beat, with ``geo_done_err``
+  low. Events that fall due together are sent one per cycle, so a kill that names
+  several jobs of a context can delay some of them by a few cycles.
+* Means. det sends exactly one mean per satellite of the job, after the job's
+  ``job_valid``, and at most one mean in any 64 cycles. The job's last mean must
+  arrive no later than cycle 40 of its first scan slot. Means of a job that holds
+  no state are ignored.
+* Scan slots. ``scan_first`` may pulse for every slot, and cd acts only on kind
+  SCAN with the job's current ``GEN``. Pulses are at least 512 cycles apart. A job's
+  scan slots carry ``SFIRST`` on the first, ``SLAST`` on the last and the job's state
+  in ``SSTATE``, number exactly ``ceil(C / 416)`` and start only after the job's
+  ``geo_done_valid`` without error. Other slots may lie between them.
+* Bank reads. ``bank_rd_valid`` is high only in cycles 96 to 511 of a scan slot. The
+  data of a read in cycle ``n`` must be on ``bank_rd_data`` in cycle ``n + 3``, in
+  request order. There is no valid with the data. Reads of a killed job stop within
+  three cycles of the kill.
+* Results. A job's words are 16 words of the fine list, 16 of the coarse list and
+  ``K`` satellite words, in result-block order, with ``last`` on the final one. They
+  are offered no earlier than cycle 512 of the job's last scan slot, and no later
+  than cycle 1,024 of it when the hand-off of an earlier job is not still waiting on
+  ``m_res_ready``. Jobs hand off in the order of their last scan slots, never
+  interleaved, and ``m_res_valid`` can be low between the words of a job.
+* Kill. A kill takes effect in its own cycle: the named jobs, running or waiting,
+  lose their state, and a hand-off of a named job stops, with ``m_res_valid`` low from
+  the next cycle. A word accepted in the cycle of the kill is the last one sched sees.
+  Scan slots of a killed job that are still in the chain are ignored because of their
+  stale ``GEN``.
+
+Scan tag. Sched launches a scan slot with kind SCAN, the job's ``CTX``, ``JOB``
+and ``GEN``, and three of the spare bits: ``SFIRST`` (65) and ``SLAST`` (66) on the
+job's first and last scan slot and ``SSTATE`` (67) naming the scan state. The other
+fields are zero. ncacc writes nothing for a scan slot and grants cd its bank ports
+in the budget. A checker asserts that no stream write or det read meets the budget.
+A scan slot whose ``GEN`` is stale is ignored by cd, like a killed block.
+
+Scan states. There are 16 states, two per context, and one active state whose
+working values are held in registers. Each state is spread over these stores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - size
+     - contents
+   * - job table
+     - flip-flops
+     - job number, ``K``, ``c0`` and the used fields of G0 to G2, for the running and
+       the waiting job of each state, and the state of its geometry read
+   * - position table
+     - 16 x 135 bits, flip-flops
+     - grid phase (coarse, gap, fine, done), bearing, row, pair and pair cycle, cycle
+       count, ``t``, ``rho`` and bias of the next pair, and the best coarse candidate
+   * - geometry memory
+     - 256 x 64 bits, ``brq_ram_sp``
+     - geometry word ``k`` of state ``s`` at ``16 s + k``
+   * - weight memory
+     - 256 x 21 bits, ``brq_ram_sp``
+     - ``R`` and ``e`` of satellite ``k`` of state ``s`` at ``16 s + k``
+   * - result memory
+     - 256 x 256 bits, ``brq_ram_sp``
+     - at ``16 s``: four words of the fine list, four of the coarse list and four of
+       satellite words, laid out as the result words
+
+The ``tau`` bases, steps and projections are not stored. They are computed again
+from the position whenever a state becomes active. A scan slot is loaded and stored
+on a fixed schedule, counted from its ``scan_first``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles
+     - step
+   * - 2
+     - position of the previous active state saved
+   * - 3
+     - position of the slot's state restored
+   * - 4 to 19
+     - geometry words read into registers
+   * - 22 to 37
+     - projections of the current bearing, which also give the ``tau`` base of the
+       current row
+   * - 40 to 55
+     - projections of the next bearing, and ``R`` and ``e`` read to make the weights
+   * - 94 to 509
+     - the sequencer issues one pair cycle per cycle, two cycles ahead of the bank
+       ports
+   * - 40 cycles after the budget
+     - the lists and satellite words of the state that ran are stored (12 words),
+       then those of the next state are loaded (12 words)
+
+The lists are stored about 40 cycles into the next slot, after the last insertion of
+the budget, and the next state's lists are loaded well before its first insertion.
+Scan slots of different contexts can therefore follow each other in any order.
+
+Geometry. cd issues the read as soon as the job's state is free. In ordinary
+operation that is at ``job_valid``. The state is freed by the hand-off of its
+previous job or by the kill of that job after its read is complete. Beats of a read
+whose job has been killed are discarded, and their error does not reach sched as a
+second event. Reads are served in the order in which their jobs took a state.
+
+Weights. A mean is turned into ``e`` and ``R`` by a restoring divider with a 24-bit
+divisor, which takes two cycles per quotient bit because the trial subtraction is
+split into halves with a registered borrow. ``R`` and ``e`` are ready 35 cycles
+after the mean and are written to the weight memory. ``w = (WGT R + 128) >> 8`` and
+``s = e + 7`` are made when a state is loaded. A mean that arrives after the load
+(the last cell's mean, by cycle 40) is also written straight into the active
+registers, so its weight is ready by cycle 80.
+
+Scan pipeline. A pair of bias candidates takes ``Q = ceil(K/4)`` cycles. In cycle
+``q`` of a pair, lane ``l`` serves satellite ``k = 4q + ((l - c0) mod 4)`` when it
+is below ``K``, whose cell lies in bank ``l``, and is idle otherwise. An idle lane
+contributes 0. Stages are counted from the sequencer's issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stages
+     - work
+   * - 1
+     - ``tau`` of both candidates from the satellite's base plus ``b 2``\ :sup:`18`,
+       which leaves bits 17:0 unchanged and needs only a 14-bit add
+   * - 1
+     - rows ``r = i >> 3`` and ``r + 1`` (mod 256) of cell ``c0 + k``, read issued
+   * - 3
+     - bank read
+   * - 1
+     - ``G[i]`` and ``G[i+1]`` of each candidate selected from the 16 phases read,
+       which hold all four because the second candidate's ``i`` is at most 7 above
+       the first
+   * - 7
+     - interpolation: difference in two 12-bit halves, product with ``f`` in two
+       partial products, three rounding adds of at most 16 bits, and the sum with
+       ``G[i]``
+   * - 7
+     - ``Gi w`` as three 16x8 partial products and four adds of at most 16 bits,
+       shift by ``s - 1``, then rounding and clamp
+   * - 5
+     - sum over the four lanes and over the ``Q`` cycles of the pair, the 20-bit
+       running sum in two halves with the upper half a cycle behind
+   * - 4
+     - sorted insertion of the pair: the two candidates are ordered (2 stages), then
+       both are compared in 10-bit halves with all eight entries and with the pair
+       ahead, and both go in at once
+
+The tau bases and ``rho`` step by 32-bit and 24-bit sums whose upper half adds a
+cycle after the lower one, so each row and bearing change is issued one cycle before
+the pair that needs it. Compares take the order of the list before the pair ahead
+went in, and the insertion stage moves them to the ranks that pair left. A
+candidate goes ahead of an entry only with a strictly larger metric, and the second
+candidate of a pair goes ahead of the first only with a strictly larger one, which
+keeps equal metrics in scan order.
+
+Projection. One projection unit serves the active state, one satellite per cycle,
+in 12 stages: the table lookups, ``HN COS[t]`` and ``HE SIN[t]`` each as two 16x8
+partial products and their sum, the rounded sum in two halves, then the step
+``STEP p`` and ``rho_0 p`` as partial products, and the row start ``(TAUREF
+2``\ :sup:`8` ``+ rho_0 p) mod 2``\ :sup:`32` in two halves. It works on the next
+bearing while the current one is scanned, which is why a bearing takes at least 32
+budget cycles. In the gap between the grids the best coarse candidate is read 30
+cycles after the last coarse pair, when its insertion has settled, and the first
+fine bearing is projected before the gap ends. ``SIN`` is a generated quarter-wave
+table of 257 entries (``rtl/gen/gen_cd_sin.py``).
+
+Satellite words. Each lane keeps its outputs (``tau``, ``c_k`` and ``Gi`` of both
+candidates) for 12 cycles, which covers the time from a lane output to the pair's
+insertion. When a fine candidate takes rank 0, the kept values of its satellites
+replace the satellite words. The hand-off then needs no bank read.
+
+Hand-off. A state whose scan has finished is queued once its lists are stored. cd
+reads the result memory when the list store and load leave it free and offers on
+``m_res`` 16 words of the fine list, 16 of the coarse list and ``K`` satellite words,
+``last`` on the final one. The state stays busy until the last word is accepted.
+
+Sched for CD jobs:
+
+* At acceptance it computes the scan length ``C`` and the scan-slot count by an
+  iterative multiply and a restoring division by 416, and rejects the job when
+  ``C`` exceeds 2\ :sup:`20`. The context's CD jobs take states 0 and 1 in turn.
+* ``job_valid`` goes out with the grant of the job's first block.
+* The scan slots are granted behind the job's last block. The first one waits for
+  ``geo_done_valid`` without error and for the state's previous job to have handed
+  off, and the context is not backlogged while it waits.
+* Det's peaks are written when det hands them off. cd's words follow at
+  ``RESADDR + 64 NSAT``, and the record waits for every write response of both.
+* A geometry bus error kills the job like a span failure and gives a failed record
+  with cause GEOMETRY. Every end of a CD job waits for its ``geo_done_valid`` before
+  the record is written and the state is counted free.
+
+Rate. In every scan slot the budget holds 416 cycles, so ``2K / Q`` evaluations per
+budget cycle give at least 3.25 per slot cycle for any ``K`` from 2 to 16. The
+bearing minimum, the gap and the last partial slot take the rest of the margin over
+3 on grids of a few thousand candidates and more.
 
 sched
 ~~~~~
