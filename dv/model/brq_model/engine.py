@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import cd as collective
 from . import fixed
 from .job import SpectrumCache, run_job, sign_of_epoch
 from .words import (CAPTURE, CD, CODE, COUNT, DONE, NONE, ORDER, REGION, REJECTED,
@@ -204,7 +205,9 @@ def validate(desc, config, capture, codes, cd_build=False):
     if not (1 <= span <= 20 and count >= 1 and 1 <= ncell <= 32 and 1 <= nsat <= 16
             and count * span <= 128):
         return COUNT
-    if desc.cd and not cd_build:
+    if collective.validate_cd(desc, cd_build, COUNT) != NONE:
+        return COUNT
+    if collective.validate_cd(desc, cd_build, CD) != NONE:
         return CD
 
     sat_indices = [c.sat for c in desc.cells]
@@ -214,7 +217,8 @@ def validate(desc, config, capture, codes, cd_build=False):
             or any(b < a for a, b in zip(sat_indices, sat_indices[1:]))
             or set(range(nsat)) - set(sat_indices)
             or len(set(cell_ids)) != len(cell_ids)
-            or len(set(code_ids)) != len(code_ids)):
+            or len(set(code_ids)) != len(code_ids)
+            or collective.validate_cd(desc, cd_build, ORDER) != NONE):
         return ORDER
 
     if not all(config.cell_in_region(c) for c in cell_ids):
@@ -248,13 +252,17 @@ class Engine:
         return any(pin and epoch_in_window(epoch, c.window_start, c.window_len)
                    for pin, c in zip(self.pins, self.contexts))
 
-    def outcome(self, ctx, words, index):
-        """Expected record words and result words (None when no result is written)."""
+    def outcome(self, ctx, words, index, geometry=None):
+        """Expected record words and result words (None when no result is written).
+
+        geometry holds the words of a CD job's geometry table, read from GEOADDR.
+        """
         desc = Descriptor.from_words(words)
         cause = validate(desc, self.contexts[ctx], self.capture, self.codes, self.cd_build)
         if cause != NONE:
             return record_words(desc.jobid, REJECTED, cause, False, desc.nsat, 0, index), None, None
-        result = run_job(desc, self.capture.samples, self.codes.entries, self.codes.spectra)
+        result = run_job(desc, self.capture.samples, self.codes.entries, self.codes.spectra,
+                         geometry=geometry if self.cd_build else None)
         record = record_words(desc.jobid, DONE, NONE, result.saturated, desc.nsat,
                               result.job_exp, index)
         return record, result.result_words, result

@@ -3,6 +3,7 @@ from typing import List
 
 import numpy as np
 
+from . import cd as collective
 from . import fixed
 from .detect import detect_satellite
 from .words import DONE, record_words, result_block_words
@@ -26,6 +27,7 @@ class JobResult:
     saturated: bool
     result_words: List[int]
     blocks: List[BlockTrace] = field(default_factory=list)
+    collective: object = None           # CdResult of a CD job
 
     def record(self, jobid, nsat, index):
         return record_words(jobid, DONE, 0, self.saturated, nsat, self.job_exp, index)
@@ -68,11 +70,12 @@ def correlate_block(samples_i, samples_q, fcw, signs, spectrum):
     return rr, ri, sf, sn
 
 
-def run_job(desc, read_span, codes, spectra=None, keep_trace=False):
+def run_job(desc, read_span, codes, spectra=None, keep_trace=False, geometry=None):
     """Grids, peaks and result words of an accepted descriptor.
 
     read_span(epoch, span) returns the complex samples of span milliseconds from
     epoch; codes maps a code index to an object with chips, sign_base and sign_bits.
+    A CD job given its geometry words also gets its collective result behind the peaks.
     """
     spectra = SpectrumCache() if spectra is None else spectra
     span, count = desc.span, desc.nc
@@ -110,5 +113,10 @@ def run_job(desc, read_span, codes, spectra=None, keep_trace=False):
         members = [i for i, c in enumerate(desc.cells) if c.sat == sat_index]
         peaks.append(detect_satellite([grids[i] for i in members], members[0], desc.threshold))
 
-    return JobResult(grids=grids, peaks=peaks, job_exp=job_exp, saturated=saturated,
-                     result_words=result_block_words(peaks), blocks=trace)
+    result = JobResult(grids=grids, peaks=peaks, job_exp=job_exp, saturated=saturated,
+                       result_words=result_block_words(peaks), blocks=trace)
+    if desc.cd and geometry is not None:
+        params = collective.CdParams.from_words(desc.cd_words)
+        result.collective = collective.run_cd(grids, geometry[:len(desc.sats)], params)
+        result.result_words += result.collective.words
+    return result

@@ -25,10 +25,11 @@ ORDER = 7
 CD = 8
 SPAN = 9
 RESULT = 10
+GEOMETRY = 11
 
 CAUSE_NAMES = {NONE: "NONE", COUNT: "COUNT", REGION: "REGION", WINDOW: "WINDOW",
                CAPTURE: "CAPTURE", CODE: "CODE", SIGN: "SIGN", ORDER: "ORDER", CD: "CD",
-               SPAN: "SPAN", RESULT: "RESULT"}
+               SPAN: "SPAN", RESULT: "RESULT", GEOMETRY: "GEOMETRY"}
 
 
 def field_get(word, hi, lo):
@@ -70,6 +71,7 @@ class Descriptor:
     nsat_field: int = None      # override of the encoded counts, for count checks
     ncell_field: int = None
     extra_words: dict = field(default_factory=dict)
+    cd_words: list = None       # G0 to G2 of a CD job
 
     @property
     def nsat(self):
@@ -88,6 +90,7 @@ class Descriptor:
         out += [field_put(s.code, 4, 0) | field_put(s.rate, 63, 32) for s in self.sats]
         out += [field_put(c.sat, 3, 0) | field_put(c.cell, 12, 8)
                 | field_put(c.drift, 31, 16) | field_put(c.fcw, 63, 32) for c in self.cells]
+        out += list(self.cd_words or [])
         out += [0] * (DESC_WORDS - len(out))
         for index, value in self.extra_words.items():
             out[index] = value & MASK64
@@ -95,7 +98,7 @@ class Descriptor:
 
     @classmethod
     def from_words(cls, words):
-        """Decode as the engine reads it: words 0 to 1 + NSAT + NCELL."""
+        """Decode as the engine reads it: words 0 to 1 + NSAT + NCELL, and G0 to G2 of a CD job."""
         word0, word1 = words[0], words[1]
         nsat = field_get(word0, 44, 40)
         ncell = field_get(word0, 37, 32)
@@ -104,11 +107,14 @@ class Descriptor:
         cells = [Cell(sat=field_get(w, 3, 0), cell=field_get(w, 12, 8),
                       drift=signed(field_get(w, 31, 16), 16), fcw=signed(field_get(w, 63, 32), 32))
                  for w in words[2 + nsat:2 + nsat + ncell]]
+        cd = bool(field_get(word0, 49, 49))
+        last = 2 + nsat + ncell
         return cls(epoch=field_get(word0, 15, 0), span=field_get(word0, 20, 16),
                    nc=field_get(word0, 31, 24), sats=sats, cells=cells,
                    jobid=field_get(word1, 31, 0), resaddr=field_get(word1, 63, 32),
-                   sign=bool(field_get(word0, 48, 48)), cd=bool(field_get(word0, 49, 49)),
-                   threshold=field_get(word0, 63, 56), nsat_field=nsat, ncell_field=ncell)
+                   sign=bool(field_get(word0, 48, 48)), cd=cd,
+                   threshold=field_get(word0, 63, 56), nsat_field=nsat, ncell_field=ncell,
+                   cd_words=list(words[last:last + 3]) if cd and last + 3 <= len(words) else None)
 
 
 # RECORD
