@@ -101,13 +101,14 @@ def drawn_scene(name, k, strong, snr_strong=30.0, snr_weak=0.6, blocks=8, params
                  blocks)
 
 
-def wrap_scene(name="wrap", k=5):
+def wrap_scene(name="wrap", k=5, params=SCENE_GRID):
     """A scene whose true phase of satellite 0 lies past 2,048 samples from its TAUREF."""
     rng = brq_rf.rng_of(f"cd-scene/{name}/tauref")
     tauref = [int(rng.integers(0, 1 << 24)) for _ in range(k)]
     tauref[0] = (PHASES << 13) - (3 << 13)
-    truth = (0, 6 * SCENE_GRID.rstep, 8 * 12)
-    return drawn_scene(name, k, strong=k, snr_strong=20.0, truth=truth, tauref=tauref)
+    truth = (0, 6 * params.rstep, 8 * 12)
+    return drawn_scene(name, k, strong=k, snr_strong=20.0, params=params, truth=truth,
+                       tauref=tauref)
 
 
 # SNAPSHOT GRIDS

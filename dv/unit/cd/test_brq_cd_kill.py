@@ -1,0 +1,105 @@
+import cocotb
+
+from cd_env import CdBench, Slot
+from test_brq_cd import scene_job
+
+# A kill frees the state at once when no geometry beat is owed, so it must read free soon after.
+FREE_WITHIN = 4
+
+
+async def follow_up(bench, killed, name):
+    """A new job in the killed job's state, whose result must match the model."""
+    job = bench.add_job(scene_job(name, 4, killed.ctx, (killed.job + 1) % 8, killed.state,
+                                  killed.cell + 4, geoaddr=killed.params.geoaddr + 0x400))
+    blocks, scans = bench.plan_job(job)
+    await bench.run_plan(blocks + scans)
+    bench.check_result(job)
+    bench.check_geo_done(job)
+
+
+@cocotb.test()
+async def test_kill_during_scan(dut):
+    bench = CdBench(dut, seed=51)
+    await bench.start()
+    job = bench.add_job(scene_job("kill-scan", 5, 5, 3, 1, 8))
+    assert job.slots >= 3
+    blocks, scans = bench.plan_job(job)
+    scans[1].actions.append((300, bench.kill_pulse(job.ctx, 1 << job.job)))
+    stale = Slot(scan=job, gen=0)
+    await bench.run_plan(blocks + scans[:2] + [stale])
+
+    killed = bench.kill_cycles[job.key]
+    bench.check_no_handoff(job)
+    bench.check_geo_done(job)
+    freed = bench.busy_falls(job, killed - 1)
+    assert freed is not None and freed - killed <= FREE_WITHIN, f"state freed at {freed}, kill at {killed}"
+    await follow_up(bench, job, "kill-scan-next")
+    bench.check_clean()
+
+
+@cocotb.test()
+async def test_kill_before_first_scan(dut):
+    bench = CdBench(dut, seed=52)
+    await bench.start()
+    job = bench.add_job(scene_job("kill-gap", 5, 0, 7, 0, 0))
+    blocks, _ = bench.plan_job(job)
+    blocks[-1].actions.append((400, bench.mean_pulse(job, job.k - 1)))
+    gap = Slot(actions=[(5, bench.kill_pulse(job.ctx, 1 << job.job))])
+    await bench.run_plan(blocks + [gap])
+
+    killed = bench.kill_cycles[job.key]
+    bench.check_no_handoff(job)
+    bench.check_geo_done(job)
+    freed = bench.busy_falls(job, killed - 1)
+    assert freed is not None and freed - killed <= FREE_WITHIN, f"state freed at {freed}, kill at {killed}"
+    assert bench.read_cycles == 0
+    await follow_up(bench, job, "kill-gap-next")
+    bench.check_clean()
+
+
+@cocotb.test()
+async def test_kill_with_geometry_outstanding_then_bus_error(dut):
+    bench = CdBench(dut, seed=53)
+    await bench.start()
+    job = bench.add_job(scene_job("kill-geo", 6, 2, 4, 1, 3))
+    bench.geo_hold = True
+    bench.geo_errors[0] = 1
+    blocks, _ = bench.plan_job(job)
+    for slot in blocks[1:]:
+        slot.actions.clear()
+    blocks[1].actions.append((100, bench.kill_pulse(job.ctx, 1 << job.job)))
+    blocks[2].actions.append((50, lambda: setattr(bench, "geo_hold", False)))
+    await bench.run_plan(blocks[:4])
+
+    killed = bench.kill_cycles[job.key]
+    assert bench.geo_requests, "no geometry read was requested"
+    beats = [cycle for cycle, number in bench.geo_accepted if number == 0]
+    assert len(beats) == job.k, f"{len(beats)} beats of {job.k} taken"
+    assert not [g for g in bench.geo_done if killed <= g[0] <= beats[-1]], \
+        "geo_done before the last owed beat"
+    done = bench.check_geo_done(job, err=0)
+    assert done > beats[-1]
+    assert bench.busy_falls(job, beats[-1]) is not None
+    bench.check_no_handoff(job)
+    await follow_up(bench, job, "kill-geo-next")
+    bench.check_clean()
+
+
+@cocotb.test()
+async def test_geometry_bus_error(dut):
+    bench = CdBench(dut, seed=54)
+    await bench.start()
+    job = bench.add_job(scene_job("geo-error", 7, 7, 0, 0, 24))
+    bench.geo_errors[0] = 2
+    blocks, _ = bench.plan_job(job)
+    for slot in blocks[1:]:
+        slot.actions.clear()
+    blocks[1].actions.append((10, bench.kill_pulse(job.ctx, 1 << job.job)))
+    await bench.run_plan(blocks[:3])
+
+    done = bench.check_geo_done(job, err=1)
+    assert done < bench.kill_cycles[job.key], "geo_done after the kill"
+    bench.check_no_handoff(job)
+    assert bench.read_cycles == 0
+    await follow_up(bench, job, "geo-error-next")
+    bench.check_clean()
