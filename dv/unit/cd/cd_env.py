@@ -115,6 +115,7 @@ class CdBench:
         self.geo_hold = False
         self.geo_errors = {}            # request number -> beat with err
         self.geo_gap = 0.0
+        self.geo_offered = False
         self.geo_accepted = []          # (cycle, request number, beat)
         self.geo_done = []              # (cycle, ctx, state, err)
         self.ready_rate = 1.0
@@ -244,10 +245,12 @@ class CdBench:
         if data is not None:
             self.inputs["bank_rd_data"] = data
 
-        if (self.geo_beats and self.geo_beats[0][0] <= self.cycle and not self.geo_hold
-                and self.rng.random() >= self.geo_gap):
+        # A beat once offered stays on the bus until it is taken.
+        if self.geo_offered or (self.geo_beats and self.geo_beats[0][0] <= self.cycle
+                                and not self.geo_hold and self.rng.random() >= self.geo_gap):
             _, word, err, last, _ = self.geo_beats[0]
             self.inputs.update(geo_rd_valid=1, geo_rd_data=word, geo_rd_err=err, geo_rd_last=last)
+            self.geo_offered = True
         else:
             self.inputs.update(geo_rd_valid=0)
         self.inputs["geo_rd_req_ready"] = int(self.rng.random() < 0.7)
@@ -305,6 +308,7 @@ class CdBench:
             self.geo_beats.extend((due, self.memory.get(addr + 8 * k, 0), int(k == error_beat),
                                    int(k == length), number) for k in range(length + 1))
         if self.inputs.get("geo_rd_valid") and self.sig("geo_rd_ready"):
+            self.geo_offered = False
             number = self.geo_beats.popleft()[4]
             self.geo_accepted.append((self.cycle, number))
         if self.sig("geo_done_valid"):
@@ -315,6 +319,9 @@ class CdBench:
         if self.sig("m_res_valid"):
             key = (self.sig("m_res_ctx"), self.sig("m_res_job"))
             self.offered.setdefault(key, self.cycle)
+            killed = self.kill_cycles.get(key)
+            if killed is not None and killed < self.cycle and self.job_cycles.get(key, -1) < killed:
+                self.errors.append(f"cycle {self.cycle}: result of {key} offered after its kill")
             if self.inputs["m_res_ready"]:
                 if self.current is not None and self.current != key:
                     self.errors.append(f"cycle {self.cycle}: hand-off of {key} inside that of "
@@ -407,6 +414,15 @@ class CdBench:
             pulses = [g for g in self.geo_done if g[1] == ctx and g[2] == state]
             assert len(pulses) == len(jobs), \
                 f"context {ctx} state {state}: {len(pulses)} geo_done pulses for {len(jobs)} jobs"
+
+    def busy_at(self, job, cycle):
+        bit = 2 * job.ctx + job.state
+        value = 0
+        for changed, busy in self.busy_trace:
+            if changed > cycle:
+                break
+            value = busy >> bit & 1
+        return bool(value)
 
     def busy_falls(self, job, after):
         """First cycle after a given one at which the job's state_busy bit is low."""

@@ -1,9 +1,9 @@
 import dataclasses
 
 import cocotb
+from cd_env import RESULT_EARLIEST, RESULT_LATEST, SLOT, CdBench, Job, Slot, cd
 
 import brq_cd_scene as scenes
-from cd_env import RESULT_EARLIEST, RESULT_LATEST, SLOT, CdBench, Job, Slot, cd
 
 # Coarse grid of 16,384 candidates with the widest bias step, for the rate cases.
 RATE_GRID = cd.CdParams(geoaddr=0x2000, ntop=8, thlog=5, nrho=16, rstep=16, bstep=7, nbias=32,

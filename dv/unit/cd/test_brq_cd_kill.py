@@ -79,7 +79,8 @@ async def test_kill_with_geometry_outstanding_then_bus_error(dut):
         "geo_done before the last owed beat"
     done = bench.check_geo_done(job, err=0)
     assert done > beats[-1]
-    assert bench.busy_falls(job, beats[-1]) is not None
+    assert bench.busy_at(job, beats[-1]), "state free while a geometry beat was owed"
+    assert not bench.busy_at(job, done + FREE_WITHIN), "state still busy after the last beat"
     bench.check_no_handoff(job)
     await follow_up(bench, job, "kill-geo-next")
     bench.check_clean()
