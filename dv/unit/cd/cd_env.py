@@ -47,6 +47,13 @@ def make_tag(**values):
     return tag
 
 
+def word_name(index):
+    if index < 32:
+        grid = "fine" if index < 16 else "coarse"
+        return f"{grid} rank {(index % 16) // 2} word {index % 2}"
+    return f"satellite {index - 32} word"
+
+
 # JOBS AND SLOTS
 
 @dataclass
@@ -128,6 +135,7 @@ class CdBench:
         self.last_busy = None
         self.job_cycles = {}
         self.state_jobs = {}            # (ctx, state) -> jobs in job_valid order
+        self.awaiting_geometry = []
         self.scan_log = {}              # key -> list of slot start cycles
         self.kill_cycles = {}           # key -> cycle
         self.errors = []
@@ -151,6 +159,7 @@ class CdBench:
                                job_grid=grid_words[0] | (grid_words[1] << 64) | (grid_words[2] << 128))
             self.job_cycles[job.key] = self.cycle
             self.state_jobs.setdefault((job.ctx, job.state), []).append(job)
+            self.awaiting_geometry.append(job)
         return pulse
 
     def mean_pulse(self, job, k):
@@ -302,6 +311,16 @@ class CdBench:
         if self.sig("geo_rd_req_valid") and self.inputs["geo_rd_req_ready"]:
             addr, length = self.sig("geo_rd_req_addr"), self.sig("geo_rd_req_len")
             number = len(self.geo_requests)
+            owners = [job for job in self.awaiting_geometry
+                      if job.params.geoaddr & ~0x7F == addr and job.k - 1 == length]
+            if not owners:
+                self.errors.append(f"cycle {self.cycle}: geometry read of {length + 1} beats at "
+                                   f"{addr:#x} matches no waiting job")
+            elif owners[0] is not self.awaiting_geometry[0]:
+                self.errors.append(f"cycle {self.cycle}: geometry of {owners[0].name} read ahead "
+                                   f"of {self.awaiting_geometry[0].name}")
+            if owners:
+                self.awaiting_geometry.remove(owners[0])
             self.geo_requests.append((self.cycle, addr, length))
             error_beat = self.geo_errors.get(number)
             due = self.cycle + self.geo_latency
@@ -388,7 +407,7 @@ class CdBench:
         _, words, first, _ = got[0]
         expected = job.expected
         if words != expected:
-            diffs = [f"word {n}: got {w:#018x}, expected {e:#018x}"
+            diffs = [f"{word_name(n)}: got {w:#018x}, expected {e:#018x}"
                      for n, (w, e) in enumerate(zip(words, expected)) if w != e]
             if len(words) != len(expected):
                 diffs.insert(0, f"{len(words)} words, expected {len(expected)}")

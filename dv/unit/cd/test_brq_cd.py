@@ -8,8 +8,9 @@ import brq_cd_scene as scenes
 # Coarse grid of 16,384 candidates with the widest bias step, for the rate cases.
 RATE_GRID = cd.CdParams(geoaddr=0x2000, ntop=8, thlog=5, nrho=16, rstep=16, bstep=7, nbias=32,
                         frstep=4, frn=3, ftstep=4, ftn=3, fbstep=2, fbn=3)
-# Grid of a few scan slots for the protocol cases.
-SMALL_GRID = cd.CdParams(geoaddr=0x4000, ntop=8, thlog=3, nrho=8, rstep=16, bstep=1, nbias=16,
+# Grid of a few scan slots for the protocol cases. GEOADDR bits 6:0 are set, and cd must
+# clear them.
+SMALL_GRID = cd.CdParams(geoaddr=0x405A, ntop=8, thlog=3, nrho=8, rstep=16, bstep=1, nbias=16,
                          frstep=4, frn=2, ftstep=16, ftn=2, fbstep=2, fbn=2)
 
 
