@@ -277,8 +277,9 @@ evaluations per slot cycle (``test_scan_slots_and_rate``):
      - 6.44 (121 slots)
      - 6.45 (81 slots)
 
-The unit figures hold for the RTL only once ``test_rate`` passes, because the bench
-gives the job exactly this many scan slots.
+The bench gives the job exactly this many scan slots, so the unit figures hold for
+the RTL when ``test_rate`` matches the model. Against the unit's RTL it does at every
+``K``, apart from the budget window (see Known issues).
 
 Features
 --------
@@ -914,7 +915,6 @@ Not yet tested
 
 * collective detection at the top, and the sched side of CD jobs (scan-slot grants,
   ``job_valid``, the GEOMETRY record and the result written behind the peaks)
-* the cd unit bench against RTL, which holds only its ports so far
 * line, branch and cover-point coverage (no coverage run yet)
 * the formal share bound and any other formal proof (no formal run yet)
 * a failed job (a span refused after acceptance) whose blocks are already folded.
@@ -971,8 +971,14 @@ Weaknesses of the RTL:
   cached spectrum can then be evicted ahead of a just-released one, which costs one
   extra fill slot.
 * The collective detection unit is not built, so the CD build runs CD jobs as
-  ordinary searches. The cd unit suite is listed in ``dv/known_failures.txt`` until
-  ``brq_cd`` is in the file lists.
+  ordinary searches.
+* The cd unit suite is listed in ``dv/known_failures.txt``. Until ``brq_cd`` is in
+  ``rtl/brq_cd.f`` it has nothing to simulate. Run against the unit's RTL, all 12
+  cases hand off results bit-identical to the model, in exactly the scan slots of the
+  specification, but every case fails the budget check. The unit reads the banks in
+  cycles 98 to 513 of each scan slot, counted from ``scan_first``, instead of 96 to
+  511, so its last two reads of a slot fall in cycles 0 and 1 of the next slot, where
+  ncacc does not grant it the ports.
 * No coverage or formal run has been made yet.
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
   enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
