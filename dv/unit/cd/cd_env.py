@@ -1,3 +1,4 @@
+import os
 import pathlib
 import random
 import re
@@ -101,7 +102,7 @@ class Slot:
 class CdBench:
     def __init__(self, dut, seed=1):
         self.dut = dut
-        self.rng = random.Random(seed)
+        self.rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) * 1000 + seed)
         self.cycle = 0
         self.gen = {}
         self.banks = {}                 # cell -> grid
