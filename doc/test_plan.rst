@@ -278,8 +278,10 @@ evaluations per slot cycle (``test_scan_slots_and_rate``):
      - 6.45 (81 slots)
 
 The bench gives the job exactly this many scan slots, so the unit figures hold for
-the RTL when ``test_rate`` matches the model. Against the unit's RTL it does at every
-``K``, apart from the budget window (see Known issues).
+the RTL when ``test_rate`` matches the model, which it does at every ``K``. The RTL
+reads the banks in ``C - 64`` budget cycles for these grids (no reads in the gap
+between the grids), and the last read of ``K = 16`` falls at cycle 433 of the last
+scan slot.
 
 Features
 --------
@@ -926,6 +928,11 @@ Defects found by these tests
 
 Each was fixed at its cause, and its test stays in the suite.
 
+* cd read the banks in cycles 98 to 513 of a scan slot, counted from ``scan_first``,
+  instead of 96 to 511, so its last two reads fell in cycles 0 and 1 of the next slot
+  (every cd unit case). The results were bit-identical to the model. The scan is now
+  issued two cycles ahead of the bank ports.
+
 * An abort that reached the scheduler while the kill of another job waited could
   lose to a result hand-off in the next cycles, so the job completed
   (``test_abort_around_commit``, sched unit). The hand-off now waits for a pending
@@ -972,13 +979,9 @@ Weaknesses of the RTL:
   extra fill slot.
 * The collective detection unit is not built, so the CD build runs CD jobs as
   ordinary searches.
-* The cd unit suite is listed in ``dv/known_failures.txt``. Until ``brq_cd`` is in
-  ``rtl/brq_cd.f`` it has nothing to simulate. Run against the unit's RTL, all 12
-  cases hand off results bit-identical to the model, in exactly the scan slots of the
-  specification, but every case fails the budget check. The unit reads the banks in
-  cycles 98 to 513 of each scan slot, counted from ``scan_first``, instead of 96 to
-  511, so its last two reads of a slot fall in cycles 0 and 1 of the next slot, where
-  ncacc does not grant it the ports.
+* The cd unit suite is listed in ``dv/known_failures.txt`` because ``brq_cd`` is not
+  yet in ``rtl/brq_cd.f``. Run against the unit's RTL with its bound checker
+  (``dv/sva/brq_cd_sva.sv``), all 12 cases pass at suite seeds 1, 2 and 3.
 * No coverage or formal run has been made yet.
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
   enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
