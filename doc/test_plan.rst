@@ -447,8 +447,10 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
    * - kills of a CD job (Commit, geometry reads and errors)
      - ``test_kill_during_scan`` (with a stale scan slot after the kill),
        ``test_kill_before_first_scan``,
-       ``test_kill_with_geometry_outstanding_then_bus_error`` (cd unit). Each is
-       followed by a job in the same state, whose result must match the model.
+       ``test_kill_with_geometry_outstanding_then_bus_error`` and
+       ``test_kill_during_handoff`` (two to four of 41 words taken before the kill)
+       in the cd unit. Each is followed by a job in the same state, whose result must
+       match the model.
    * - collective search against the float reference, and sensitivity
      - ``test_model_against_float_search``,
        ``test_truth_found_where_single_detection_fails`` in ``test_cd.py``
@@ -981,7 +983,7 @@ Weaknesses of the RTL:
   ordinary searches.
 * The cd unit suite is listed in ``dv/known_failures.txt`` because ``brq_cd`` is not
   yet in ``rtl/brq_cd.f``. Run against the unit's RTL with its bound checker
-  (``dv/sva/brq_cd_sva.sv``), all 12 cases pass at suite seeds 1, 2 and 3.
+  (``dv/sva/brq_cd_sva.sv``), all 13 cases pass at suite seeds 1, 2 and 3.
 * No coverage or formal run has been made yet.
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
   enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO

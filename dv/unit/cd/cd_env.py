@@ -129,6 +129,8 @@ class CdBench:
         self.ready_rate = 1.0
         self.ready_hold = False
         self.offered = {}               # key -> first cycle with m_res_valid
+        self.on_offer = {}              # key -> (delay, action) at the first offer
+        self.cut = {}                   # key -> words taken before a kill
         self.words = {}                 # key -> accepted words of the hand-off in progress
         self.handoffs = []              # (key, words, first offered, last accepted)
         self.current = None
@@ -338,6 +340,9 @@ class CdBench:
         # RESULTS
         if self.sig("m_res_valid"):
             key = (self.sig("m_res_ctx"), self.sig("m_res_job"))
+            if key not in self.offered and key in self.on_offer:
+                delay, action = self.on_offer.pop(key)
+                self.pending.setdefault(self.cycle + delay, []).append(action)
             self.offered.setdefault(key, self.cycle)
             killed = self.kill_cycles.get(key)
             if killed is not None and killed < self.cycle and self.job_cycles.get(key, -1) < killed:
@@ -354,6 +359,12 @@ class CdBench:
                     self.handoffs.append((key, self.words.pop(key), self.offered.pop(key),
                                           self.cycle))
                     self.current = None
+
+        # A hand-off cut by a kill ends with the word taken in the kill's cycle.
+        if self.current is not None and self.kill_cycles.get(self.current, self.cycle + 1) <= self.cycle:
+            self.cut[self.current] = self.words.pop(self.current)
+            self.offered.pop(self.current, None)
+            self.current = None
 
         busy = self.sig("state_busy")
         if busy != self.last_busy:
@@ -424,6 +435,8 @@ class CdBench:
     def check_no_handoff(self, job):
         assert not self.handoffs_of(job), f"{job.name}: handed off after its kill"
         assert job.key not in self.words, f"{job.name}: words accepted after its kill"
+        taken = self.cut.get(job.key, [])
+        assert taken == job.expected[:len(taken)], f"{job.name}: words before the kill differ"
 
     def state_free(self, job):
         return not self.sig("state_busy") >> (2 * job.ctx + job.state) & 1

@@ -68,7 +68,7 @@ async def test_wrap(dut):
     bench = CdBench(dut, seed=21)
     await bench.start()
     scene = scenes.wrap_scene("unit-wrap", 5, params=SMALL_GRID)
-    job = bench.add_job(Job(2, 5, 1, 20, scene.grids, scene.geometry, SMALL_GRID, name="wrap"))
+    job = bench.add_job(Job(2, 5, 1, 21, scene.grids, scene.geometry, SMALL_GRID, name="wrap"))
     best = job.result.fine[0]
     geometry = [cd.Geometry.from_word(w) for w in scene.geometry]
     unwrapped = [(g.tauref << 8) + best.rho * int(cd.projection(g.hn, g.he, best.theta))

@@ -104,3 +104,25 @@ async def test_geometry_bus_error(dut):
     assert bench.read_cycles == 0
     await follow_up(bench, job, "geo-error-next")
     bench.check_clean()
+
+
+@cocotb.test()
+async def test_kill_during_handoff(dut):
+    bench = CdBench(dut, seed=55)
+    await bench.start()
+    bench.ready_rate = 0.3
+    job = bench.add_job(scene_job("kill-handoff", 9, 6, 1, 0, 17))
+    bench.on_offer[job.key] = (6, bench.kill_pulse(job.ctx, 1 << job.job))
+    blocks, scans = bench.plan_job(job)
+    await bench.run_plan(blocks + scans)
+
+    killed = bench.kill_cycles.get(job.key)
+    assert killed is not None, "the result was never offered"
+    taken = len(bench.cut.get(job.key, []))
+    dut._log.info(f"{taken} of {len(job.expected)} result words taken before the kill")
+    assert 0 < taken < len(job.expected)
+    bench.check_no_handoff(job)
+    bench.check_geo_done(job)
+    assert bench.busy_at(job, killed) and not bench.busy_at(job, killed + FREE_WITHIN)
+    await follow_up(bench, job, "kill-handoff-next")
+    bench.check_clean()
