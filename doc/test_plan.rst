@@ -162,22 +162,21 @@ Result. 28 of 32 scenes agree (28 drawn, 3 snapshot and the wrap scene). The oth
 are not rounding faults:
 
 * ``agree-00`` (``K = 2``), ``agree-15`` and ``agree-16`` hold a flat ridge of the
-  metric, and the two best candidates lie two or three fine steps apart with float
+  metric, and the two best candidates lie two to five fine steps apart with float
   metrics 0.1 to 0.7 apart, inside the bound. Two satellites cannot fix three unknowns,
   so the ridge is expected at ``K = 2``.
-* In ``agree-09`` two coarse candidates 32 table steps apart differ by 0.5 in float
-  metric. The model and the float search pick different ones, so their fine grids do
+* In ``agree-09`` two coarse candidates two bearing steps apart differ by 0.5 in
+  float metric. The model and the float search pick different ones, so their fine grids do
   not overlap and the float best lies outside the model's fine grid. The fine grid
   is centred on the first coarse candidate only, and such a near tie between distant
-  coarse candidates can move the final answer by a coarse step.
+  coarse candidates can move the final answer by more than a coarse step.
 
 Sensitivity. ``test_truth_found_where_single_detection_fails`` runs seven scenes of 9
 to 16 satellites in which at least half of the weak satellites have their largest
 code peak more than two samples from the truth. The best fine candidate predicts every
 satellite's phase within 1.5 samples of the truth in all seven. The scenes with strong
-satellites give them a weight of 2 (1/8), because at unit weight two or three strong
-satellites fix the solution along a line and the weak ones then decide it only on
-noise.
+satellites give them a weight of 2 (1/8), because at unit weight the strong
+satellites dominate the metric and the weak ones add little to it.
 
 Targets
 -------
