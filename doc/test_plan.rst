@@ -279,7 +279,7 @@ evaluations per slot cycle (``test_scan_slots_and_rate``):
 The bench gives the job exactly this many scan slots, so the unit figures hold for
 the RTL when ``test_rate`` matches the model, which it does at every ``K``. The RTL
 reads the banks in ``C - 64`` budget cycles for these grids (no reads in the gap
-between the grids), and the last read of ``K = 16`` falls at cycle 433 of the last
+between the grids), and the last read of ``K = 16`` falls at cycle 431 of the last
 scan slot.
 
 Features
