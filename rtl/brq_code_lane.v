@@ -18,6 +18,7 @@ module brq_code_lane #(
     input wire [15:0] rate_low,
     input wire [15:0] rate_high,
     input wire        select_active,
+    input wire        select_active_next,
 
     // CHIP WORD FETCH
     output wire                   fetch_request,
@@ -43,6 +44,7 @@ module brq_code_lane #(
     reg  [`BRQ_AXI_DW-1:0] next_reg;
     reg  [            3:0] word_reg;
     reg                    request_reg;
+    reg                    advance_reg;
 
     // PHASE ACCUMULATOR
     // The fraction is added in two halves with a registered carry, so the
@@ -85,9 +87,24 @@ module brq_code_lane #(
 
     // CHIP SELECT
     wire in_current = (chip_reg[9:6] == word_reg);
-    wire advance = select_active & ~in_current;
 
     assign chip = in_current ? current_reg[chip_reg[5:0]] : next_reg[chip_reg[5:0]];
+
+    // WINDOW ADVANCE
+    // The advance is found a cycle early from the next chip index and word, because
+    // it selects the load of all 128 window bits and a compare in front of that
+    // select misses the clock.
+    wire [3:0] chip_word_next = init_chip_valid ? init_chip[9:6]
+        : (high_carry_reg ? chip_step[9:6] : chip_reg[9:6]);
+    wire [3:0] word_next = init_chip_valid ? START_WORD : (advance_reg ? word_reg + 4'd1 : word_reg);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            advance_reg <= 1'b0;
+        end else begin
+            advance_reg <= select_active_next && chip_word_next != word_next;
+        end
+    end
 
     // WINDOW
     // The lane holds the word of its current chip and the word after it. When the
@@ -103,7 +120,7 @@ module brq_code_lane #(
             if (init_chip_valid) begin
                 word_reg    <= START_WORD;
                 request_reg <= 1'b0;
-            end else if (advance) begin
+            end else if (advance_reg) begin
                 word_reg    <= word_reg + 4'd1;
                 request_reg <= ~start_valid;
             end else if (fetch_grant || !select_active) begin
@@ -120,7 +137,7 @@ module brq_code_lane #(
         if (init_chip_valid) begin
             current_reg <= stage_reg;
             next_reg    <= fetch_data;
-        end else if (advance) begin
+        end else if (advance_reg) begin
             current_reg <= next_reg;
             if (start_valid) begin
                 next_reg <= fetch_data;

@@ -106,6 +106,8 @@ module brq_code_nco (
     end
 
     // SLOT TIMING
+    wire active_next = start2_reg || (active_reg && cycle_reg != LAST_CYCLE);
+
     always @(posedge clk) begin
         if (!rst_n) begin
             active_reg <= 1'b0;
@@ -165,24 +167,25 @@ module brq_code_nco (
             brq_code_lane #(
                 .LANE(lane)
             ) u_lane (
-                .clk             (clk),
-                .rst_n           (rst_n),
-                .init_low_valid  (fill_launch),
-                .init_low        (init_low[16*lane+:16]),
-                .init_high_valid (start1_reg),
-                .init_high       (init_high[16*lane+:16]),
-                .init_chip_valid (start_chip_reg),
-                .init_chip       (init_chip[10*lane+:10]),
-                .start_valid     (start3_reg),
-                .rate_low        (rate_reg[15:0]),
-                .rate_high       (rate_reg[31:16]),
-                .select_active   (active_reg),
-                .fetch_request   (lane_request[lane]),
-                .fetch_word      (lane_word[4*lane+:4]),
-                .fetch_grant     (lane_grant[lane]),
-                .fetch_data_valid(lane_data_valid[lane]),
-                .fetch_data      (lane_data[DW*lane+:DW]),
-                .chip            (lane_chip[lane])
+                .clk               (clk),
+                .rst_n             (rst_n),
+                .init_low_valid    (fill_launch),
+                .init_low          (init_low[16*lane+:16]),
+                .init_high_valid   (start1_reg),
+                .init_high         (init_high[16*lane+:16]),
+                .init_chip_valid   (start_chip_reg),
+                .init_chip         (init_chip[10*lane+:10]),
+                .start_valid       (start3_reg),
+                .rate_low          (rate_reg[15:0]),
+                .rate_high         (rate_reg[31:16]),
+                .select_active     (active_reg),
+                .select_active_next(active_next),
+                .fetch_request     (lane_request[lane]),
+                .fetch_word        (lane_word[4*lane+:4]),
+                .fetch_grant       (lane_grant[lane]),
+                .fetch_data_valid  (lane_data_valid[lane]),
+                .fetch_data        (lane_data[DW*lane+:DW]),
+                .chip              (lane_chip[lane])
             );
         end
     endgenerate
