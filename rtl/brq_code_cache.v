@@ -111,6 +111,8 @@ module brq_code_cache (
     reg               free_any_reg;
     reg  [NENTRY-1:0] old_onehot_reg;
     reg  [    EW-1:0] rsp_entry_reg;
+    reg  [NENTRY-1:0] take_hit_reg;
+    reg  [NENTRY-1:0] take_new_reg;
 
     wire              res_take = res_req_valid && res_req_ready;
 
@@ -137,8 +139,8 @@ module brq_code_cache (
 
     // COMMIT
     wire [NENTRY-1:0] victim_onehot = free_any_reg ? free_onehot_reg : old_onehot_reg;
-    wire [NENTRY-1:0] take_hit = {NENTRY{commit_reg & hit_any_reg}} & hit_onehot_reg;
-    wire [NENTRY-1:0] take_new = {NENTRY{commit_reg & ~hit_any_reg}} & victim_onehot;
+    wire [NENTRY-1:0] take_hit = take_hit_reg;
+    wire [NENTRY-1:0] take_new = take_new_reg;
     wire [NENTRY-1:0] target = hit_any_reg ? hit_onehot_reg : victim_onehot;
     reg  [    EW-1:0] target_entry;
 
@@ -241,12 +243,28 @@ module brq_code_cache (
         .oldest_onehot(oldest_onehot)
     );
 
+    wire [NENTRY-1:0] free_onehot = is_free & ~free_below;
+    wire [NENTRY-1:0] victim_next = |is_free ? free_onehot : oldest_onehot;
+
     always @(posedge clk) begin
         hit_onehot_reg  <= hit_onehot;
         hit_any_reg     <= |hit_onehot;
-        free_onehot_reg <= is_free & ~free_below;
+        free_onehot_reg <= free_onehot;
         free_any_reg    <= |is_free;
         old_onehot_reg  <= oldest_onehot;
+    end
+
+    // COMMIT MASKS
+    // The masks are registered in the pick cycle, because gating every entry with the hit
+    // flag in the commit cycle missed the clock in front of the state update.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            take_hit_reg <= {NENTRY{1'b0}};
+            take_new_reg <= {NENTRY{1'b0}};
+        end else begin
+            take_hit_reg <= {NENTRY{pick_reg}} & hit_onehot;
+            take_new_reg <= {NENTRY{pick_reg & ~|hit_onehot}} & victim_next;
+        end
     end
 
     // ENTRY STATE UPDATE
