@@ -8,73 +8,81 @@ module brq_code_lane #(
     input wire rst_n,
 
     // SLOT START
-    input wire        init_low_valid,
-    input wire [15:0] init_low,
-    input wire        init_high_valid,
-    input wire [15:0] init_high,
-    input wire        init_chip_valid,
-    input wire [ 9:0] init_chip,
-    input wire        start_valid,
-    input wire [15:0] rate_low,
-    input wire [15:0] rate_high,
-    input wire        select_active,
-    input wire        select_active_next,
+    input wire                          init_low_valid,
+    input wire [     `BRQ_RATE_W/2-1:0] init_low,
+    input wire                          init_high_valid,
+    input wire [     `BRQ_RATE_W/2-1:0] init_high,
+    input wire                          init_chip_valid,
+    input wire [$clog2(`BRQ_CHIPS)-1:0] init_chip,
+    input wire                          start_valid,
+    input wire [     `BRQ_RATE_W/2-1:0] rate_low,
+    input wire [     `BRQ_RATE_W/2-1:0] rate_high,
+    input wire                          select_active,
+    input wire                          select_active_next,
 
     // CHIP WORD FETCH
-    output wire                   fetch_request,
-    output wire [            3:0] fetch_word,
-    input  wire                   fetch_grant,
-    input  wire                   fetch_data_valid,
-    input  wire [`BRQ_AXI_DW-1:0] fetch_data,
+    output wire                                              fetch_request,
+    output wire [$clog2(`BRQ_CHIPS)-$clog2(`BRQ_AXI_DW)-1:0] fetch_word,
+    input  wire                                              fetch_grant,
+    input  wire                                              fetch_data_valid,
+    input  wire [                           `BRQ_AXI_DW-1:0] fetch_data,
 
     output wire chip
 );
 
-    localparam integer START_INDEX = (4 * LANE + 15) % 16;
-    localparam [3:0] START_WORD = START_INDEX[3:0];
-    localparam [9:0] LAST_CHIP = `BRQ_CHIPS - 1;
+    localparam HALF_W = `BRQ_RATE_W / 2;
+    localparam CHIP_W = $clog2(`BRQ_CHIPS);
+    localparam BIT_W = $clog2(`BRQ_AXI_DW);  // chip within a word
+    localparam WORD_W = CHIP_W - BIT_W;
+    localparam WORDS = 1 << WORD_W;
+    localparam BANK_WORDS = WORDS / `BRQ_LANES;
+    localparam integer START_INDEX = (BANK_WORDS * LANE + WORDS - 1) % WORDS;
+    localparam [WORD_W-1:0] START_WORD = START_INDEX[WORD_W-1:0];
+    localparam [WORD_W-1:0] WORD_ONE = 1;
+    localparam [CHIP_W-1:0] CHIP_ONE = 1;
+    localparam [CHIP_W-1:0] LAST_CHIP = `BRQ_CHIPS - 1;
 
-    reg  [           15:0] low_reg;
-    reg                    low_carry_reg;
-    reg  [           15:0] high_reg;
-    reg                    high_carry_reg;
-    reg  [            9:0] chip_reg;
-    reg  [`BRQ_AXI_DW-1:0] stage_reg;
-    reg  [`BRQ_AXI_DW-1:0] current_reg;
-    reg  [`BRQ_AXI_DW-1:0] next_reg;
-    reg  [            3:0] word_reg;
-    reg                    request_reg;
-    reg                    advance_reg;
+    reg [HALF_W-1:0] low_reg;
+    reg low_carry_reg;
+    reg [HALF_W-1:0] high_reg;
+    reg high_carry_reg;
+    reg [CHIP_W-1:0] chip_reg;
+    reg [`BRQ_AXI_DW-1:0] stage_reg;
+    reg [`BRQ_AXI_DW-1:0] current_reg;
+    reg [`BRQ_AXI_DW-1:0] next_reg;
+    reg [WORD_W-1:0] word_reg;
+    reg request_reg;
+    reg advance_reg;
 
     // PHASE ACCUMULATOR
     // The fraction is added in two halves with a registered carry, so the
     // high half trails the low half by one cycle and the chip index by two.
-    wire [           16:0] low_sum = {1'b0, low_reg} + {1'b0, rate_low};
-    wire [           16:0] high_sum = {1'b0, high_reg} + {1'b0, rate_high} + {16'd0, low_carry_reg};
-    wire [            9:0] chip_step = (chip_reg == LAST_CHIP) ? 10'd0 : chip_reg + 10'd1;
+    wire [HALF_W:0] low_sum = {1'b0, low_reg} + {1'b0, rate_low};
+    wire [         HALF_W:0] high_sum = {1'b0, high_reg} + {1'b0, rate_high} + {{HALF_W{1'b0}}, low_carry_reg};
+    wire [CHIP_W-1:0] chip_step = (chip_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_reg + CHIP_ONE;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            low_reg        <= 16'd0;
+            low_reg        <= {HALF_W{1'b0}};
             low_carry_reg  <= 1'b0;
-            high_reg       <= 16'd0;
+            high_reg       <= {HALF_W{1'b0}};
             high_carry_reg <= 1'b0;
-            chip_reg       <= 10'd0;
+            chip_reg       <= {CHIP_W{1'b0}};
         end else begin
             if (init_low_valid) begin
                 low_reg       <= init_low;
                 low_carry_reg <= 1'b0;
             end else begin
-                low_reg       <= low_sum[15:0];
-                low_carry_reg <= low_sum[16];
+                low_reg       <= low_sum[HALF_W-1:0];
+                low_carry_reg <= low_sum[HALF_W];
             end
 
             if (init_high_valid) begin
                 high_reg       <= init_high;
                 high_carry_reg <= 1'b0;
             end else begin
-                high_reg       <= high_sum[15:0];
-                high_carry_reg <= high_sum[16];
+                high_reg       <= high_sum[HALF_W-1:0];
+                high_carry_reg <= high_sum[HALF_W];
             end
 
             if (init_chip_valid) begin
@@ -86,17 +94,18 @@ module brq_code_lane #(
     end
 
     // CHIP SELECT
-    wire in_current = (chip_reg[9:6] == word_reg);
+    wire in_current = (chip_reg[CHIP_W-1:BIT_W] == word_reg);
 
-    assign chip = in_current ? current_reg[chip_reg[5:0]] : next_reg[chip_reg[5:0]];
+    assign chip = in_current ? current_reg[chip_reg[BIT_W-1:0]] : next_reg[chip_reg[BIT_W-1:0]];
 
     // WINDOW ADVANCE
     // The advance is found a cycle early from the next chip index and word, because
     // it selects the load of all 128 window bits and a compare in front of that
     // select misses the clock.
-    wire [3:0] chip_word_next = init_chip_valid ? init_chip[9:6]
-        : (high_carry_reg ? chip_step[9:6] : chip_reg[9:6]);
-    wire [3:0] word_next = init_chip_valid ? START_WORD : (advance_reg ? word_reg + 4'd1 : word_reg);
+    wire [WORD_W-1:0] chip_word_next = init_chip_valid ? init_chip[CHIP_W-1:BIT_W]
+        : (high_carry_reg ? chip_step[CHIP_W-1:BIT_W] : chip_reg[CHIP_W-1:BIT_W]);
+    wire [WORD_W-1:0] word_next = init_chip_valid ? START_WORD
+        : (advance_reg ? word_reg + WORD_ONE : word_reg);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -114,14 +123,14 @@ module brq_code_lane #(
     // taken as the next word when the first chip already lies in word 4l.
     always @(posedge clk) begin
         if (!rst_n) begin
-            word_reg    <= 4'd0;
+            word_reg    <= {WORD_W{1'b0}};
             request_reg <= 1'b0;
         end else begin
             if (init_chip_valid) begin
                 word_reg    <= START_WORD;
                 request_reg <= 1'b0;
             end else if (advance_reg) begin
-                word_reg    <= word_reg + 4'd1;
+                word_reg    <= word_reg + WORD_ONE;
                 request_reg <= ~start_valid;
             end else if (fetch_grant || !select_active) begin
                 request_reg <= 1'b0;
@@ -148,6 +157,6 @@ module brq_code_lane #(
     end
 
     assign fetch_request = request_reg;
-    assign fetch_word    = word_reg + 4'd1;
+    assign fetch_word    = word_reg + WORD_ONE;
 
 endmodule

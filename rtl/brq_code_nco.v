@@ -17,19 +17,30 @@ module brq_code_nco (
     output wire [`BRQ_LANES-1:0] m_fill_chips,
 
     // CHIP WORD WRITES
-    input  wire                   chip_wr_valid,
-    output wire                   chip_wr_ready,
-    input  wire [`BRQ_CODE_W-1:0] chip_wr_code,
-    input  wire [            3:0] chip_wr_word,
-    input  wire [`BRQ_AXI_DW-1:0] chip_wr_data
+    input  wire                                              chip_wr_valid,
+    output wire                                              chip_wr_ready,
+    input  wire [                           `BRQ_CODE_W-1:0] chip_wr_code,
+    input  wire [$clog2(`BRQ_CHIPS)-$clog2(`BRQ_AXI_DW)-1:0] chip_wr_word,
+    input  wire [                           `BRQ_AXI_DW-1:0] chip_wr_data
 );
 
     localparam LANES = `BRQ_LANES;
     localparam CW = `BRQ_CODE_W;
     localparam DW = `BRQ_AXI_DW;
-    localparam BANK_WORDS = 4;  // chip words of one code in one bank
+    localparam RW = `BRQ_RATE_W;
+    localparam HALF_W = RW / 2;
+    localparam CHIP_W = $clog2(`BRQ_CHIPS);
+    localparam WORD_W = CHIP_W - $clog2(DW);  // chip word of a code
+    localparam SHIFT = $clog2(`BRQ_NPHASE / LANES);  // lane l starts at sample l << SHIFT
+    localparam KEEP = HALF_W - SHIFT;  // rate bits that stay in the low half after the shift
+    localparam BANK_W = $clog2(LANES);
+    localparam ROW_W = WORD_W - BANK_W;
+    localparam BANK_WORDS = 1 << ROW_W;  // chip words of one code in one bank
     localparam BANK_DEPTH = `BRQ_NCODE * BANK_WORDS;
-    localparam BANK_AW = CW + 2;
+    localparam BANK_AW = CW + ROW_W;
+    localparam [WORD_W-1:0] WORD_ONE = 1;
+    localparam [ROW_W-1:0] ROW_ONE = 1;
+    localparam [ROW_W-1:0] ROW_TWO = 2;
     localparam [`BRQ_SLOT_W-1:0] LAST_CYCLE = {`BRQ_SLOT_W{1'b1}};
 
     wire fill_launch = launch_valid & (launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
@@ -40,9 +51,9 @@ module brq_code_nco (
     reg start3_reg;
     reg [CW-1:0] code_reg;
     reg [`BRQ_RATE_W-1:0] rate_reg;
-    reg [15:7] triple_low_reg;
+    reg [HALF_W-1:KEEP] triple_low_reg;
     reg triple_low_carry_reg;
-    reg [15:7] triple_mid_reg;
+    reg [HALF_W-1:KEEP] triple_mid_reg;
     reg triple_mid_carry_reg;
     reg active_reg;
     reg [`BRQ_SLOT_W-1:0] cycle_reg;
@@ -54,28 +65,31 @@ module brq_code_nco (
     // Lane l starts at sample 512 l, whose phase is 512 l R. Only lane 3 needs
     // an add (3 R), which is split over the three start cycles. In the rate range
     // that the bank map serves, every start chip is below 1,023 and needs no wrap.
-    wire [16:0] triple_low = {1'b0, launch_rate[15:0]} + {1'b0, launch_rate[14:0], 1'b0};
-    wire [           16:0] triple_mid = {1'b0, rate_reg[31:16]} + {1'b0, rate_reg[30:15]}
-        + {16'd0, triple_low_carry_reg};
+    wire [HALF_W:0] triple_low = {1'b0, launch_rate[HALF_W-1:0]}
+        + {1'b0, launch_rate[HALF_W-2:0], 1'b0};
+    wire [HALF_W:0] triple_mid = {1'b0, rate_reg[RW-1:HALF_W]} + {1'b0, rate_reg[RW-2:HALF_W-1]}
+        + {{HALF_W{1'b0}}, triple_low_carry_reg};
 
-    wire [16*LANES-1:0] init_low;
-    wire [16*LANES-1:0] init_high;
-    wire [10*LANES-1:0] init_chip;
+    wire [HALF_W*LANES-1:0] init_low;
+    wire [HALF_W*LANES-1:0] init_high;
+    wire [CHIP_W*LANES-1:0] init_chip;
 
-    assign init_low[0+:16]   = 16'd0;
-    assign init_low[16+:16]  = {launch_rate[6:0], 9'd0};
-    assign init_low[32+:16]  = {launch_rate[5:0], 10'd0};
-    assign init_low[48+:16]  = {triple_low[6:0], 9'd0};
+    assign init_low[0+:HALF_W] = {HALF_W{1'b0}};
+    assign init_low[HALF_W+:HALF_W] = {launch_rate[KEEP-1:0], {SHIFT{1'b0}}};
+    assign init_low[2*HALF_W+:HALF_W] = {launch_rate[KEEP-2:0], {(SHIFT + 1) {1'b0}}};
+    assign init_low[3*HALF_W+:HALF_W] = {triple_low[KEEP-1:0], {SHIFT{1'b0}}};
 
-    assign init_high[0+:16]  = 16'd0;
-    assign init_high[16+:16] = rate_reg[22:7];
-    assign init_high[32+:16] = rate_reg[21:6];
-    assign init_high[48+:16] = {triple_mid[6:0], triple_low_reg[15:7]};
+    assign init_high[0+:HALF_W] = {HALF_W{1'b0}};
+    assign init_high[HALF_W+:HALF_W] = rate_reg[RW-SHIFT-1:KEEP];
+    assign init_high[2*HALF_W+:HALF_W] = rate_reg[RW-SHIFT-2:KEEP-1];
+    assign init_high[3*HALF_W+:HALF_W] = {triple_mid[KEEP-1:0], triple_low_reg[HALF_W-1:KEEP]};
 
-    assign init_chip[0+:10]  = 10'd0;
-    assign init_chip[10+:10] = {1'b0, rate_reg[31:23]};
-    assign init_chip[20+:10] = rate_reg[31:22];
-    assign init_chip[30+:10] = {rate_reg[31] ^ triple_mid_carry_reg, triple_mid_reg[15:7]};
+    assign init_chip[0+:CHIP_W] = {CHIP_W{1'b0}};
+    assign init_chip[CHIP_W+:CHIP_W] = {1'b0, rate_reg[RW-1:RW-SHIFT]};
+    assign init_chip[2*CHIP_W+:CHIP_W] = rate_reg[RW-1:RW-SHIFT-1];
+    assign init_chip[3*CHIP_W+:CHIP_W] = {
+        rate_reg[RW-1] ^ triple_mid_carry_reg, triple_mid_reg[HALF_W-1:KEEP]
+    };
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -84,9 +98,9 @@ module brq_code_nco (
             start3_reg           <= 1'b0;
             code_reg             <= {CW{1'b0}};
             rate_reg             <= {`BRQ_RATE_W{1'b0}};
-            triple_low_reg       <= 9'd0;
+            triple_low_reg       <= {SHIFT{1'b0}};
             triple_low_carry_reg <= 1'b0;
-            triple_mid_reg       <= 9'd0;
+            triple_mid_reg       <= {SHIFT{1'b0}};
             triple_mid_carry_reg <= 1'b0;
         end else begin
             start1_reg <= fill_launch;
@@ -95,12 +109,12 @@ module brq_code_nco (
             if (fill_launch) begin
                 code_reg             <= launch_code;
                 rate_reg             <= launch_rate;
-                triple_low_reg       <= triple_low[15:7];
-                triple_low_carry_reg <= triple_low[16];
+                triple_low_reg       <= triple_low[HALF_W-1:KEEP];
+                triple_low_carry_reg <= triple_low[HALF_W];
             end
             if (start1_reg) begin
-                triple_mid_reg       <= triple_mid[15:7];
-                triple_mid_carry_reg <= triple_mid[16];
+                triple_mid_reg       <= triple_mid[HALF_W-1:KEEP];
+                triple_mid_carry_reg <= triple_mid[HALF_W];
             end
         end
     end
@@ -127,19 +141,19 @@ module brq_code_nco (
 
     // LANES
     wire [   LANES-1:0] lane_request;
-    wire [ 4*LANES-1:0] lane_word;
+    wire [WORD_W*LANES-1:0] lane_word;
     wire [   LANES-1:0] lane_grant;
     wire [   LANES-1:0] lane_data_valid;
     wire [DW*LANES-1:0] lane_data;
     wire [   LANES-1:0] lane_chip;
     wire [DW*LANES-1:0] bank_rdata;
     reg  [   LANES-1:0] lane_wait_reg;
-    reg  [ 2*LANES-1:0] lane_bank_reg;
+    reg  [BANK_W*LANES-1:0] lane_bank_reg;
 
     genvar lane;
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-            localparam [1:0] OWN_BANK = lane;
+            localparam [BANK_W-1:0] OWN_BANK = lane;
 
             // Each lane takes its start read select and its chip start from registers of its
             // own, a cycle ahead of start1_reg to start3_reg, so that no register drives the
@@ -159,7 +173,8 @@ module brq_code_nco (
                 end
             end
 
-            wire [1:0] data_bank = start_read_reg ? OWN_BANK : lane_bank_reg[2*lane+:2];
+            wire [BANK_W-1:0] data_bank = start_read_reg ? OWN_BANK
+                : lane_bank_reg[BANK_W*lane+:BANK_W];
 
             assign lane_data_valid[lane]  = lane_wait_reg[lane];
             assign lane_data[DW*lane+:DW] = bank_rdata[DW*data_bank+:DW];
@@ -170,18 +185,18 @@ module brq_code_nco (
                 .clk               (clk),
                 .rst_n             (rst_n),
                 .init_low_valid    (fill_launch),
-                .init_low          (init_low[16*lane+:16]),
+                .init_low          (init_low[HALF_W*lane+:HALF_W]),
                 .init_high_valid   (start1_reg),
-                .init_high         (init_high[16*lane+:16]),
+                .init_high         (init_high[HALF_W*lane+:HALF_W]),
                 .init_chip_valid   (start_chip_reg),
-                .init_chip         (init_chip[10*lane+:10]),
+                .init_chip         (init_chip[CHIP_W*lane+:CHIP_W]),
                 .start_valid       (start3_reg),
-                .rate_low          (rate_reg[15:0]),
-                .rate_high         (rate_reg[31:16]),
+                .rate_low          (rate_reg[HALF_W-1:0]),
+                .rate_high         (rate_reg[RW-1:HALF_W]),
                 .select_active     (active_reg),
                 .select_active_next(active_next),
                 .fetch_request     (lane_request[lane]),
-                .fetch_word        (lane_word[4*lane+:4]),
+                .fetch_word        (lane_word[WORD_W*lane+:WORD_W]),
                 .fetch_grant       (lane_grant[lane]),
                 .fetch_data_valid  (lane_data_valid[lane]),
                 .fetch_data        (lane_data[DW*lane+:DW]),
@@ -195,12 +210,12 @@ module brq_code_nco (
     // its first three words from its own bank in the three cycles after launch.
     // This needs the first chip of lane l in word 4l-1 or 4l, which holds for
     // rate words from 0x75555556 to 0x8AAAAAAA (nominal 0x7FE00000 plus or minus 8 %).
-    wire [4*LANES-1:0] lane_slot;
-    wire [        3:0] load_slot = chip_wr_word + 4'd1;
+    wire [WORD_W*LANES-1:0] lane_slot;
+    wire [WORD_W-1:0] load_slot = chip_wr_word + WORD_ONE;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_slot
-            assign lane_slot[4*lane+:4] = lane_word[4*lane+:4] + 4'd1;
+            assign lane_slot[WORD_W*lane+:WORD_W] = lane_word[WORD_W*lane+:WORD_W] + WORD_ONE;
         end
     endgenerate
 
@@ -213,12 +228,12 @@ module brq_code_nco (
     reg     [  LANES*LANES-1:0] grant_matrix;
     reg     [        LANES-1:0] load_grant;
     reg                         bank_taken;
-    reg     [              1:0] start_row;
+    reg     [        ROW_W-1:0] start_row;
     reg     [           CW-1:0] start_code;
     integer                     b;
     integer                     l;
     always @(*) begin
-        start_row = start2_reg ? 2'd2 : (start1_reg ? 2'd1 : 2'd0);
+        start_row = start2_reg ? ROW_TWO : (start1_reg ? ROW_ONE : {ROW_W{1'b0}});
         start_code = fill_launch ? launch_code : code_reg;
         grant_matrix = {LANES * LANES{1'b0}};
         load_grant = {LANES{1'b0}};
@@ -232,17 +247,17 @@ module brq_code_nco (
                 bank_addr[BANK_AW*b+:BANK_AW] = {start_code, start_row};
             end
             for (l = 0; l < LANES; l = l + 1) begin
-                if (!bank_taken && lane_request[l] && lane_slot[4*l+2+:2] == b[1:0]) begin
+                if (!bank_taken && lane_request[l] && lane_slot[WORD_W*l+ROW_W+:BANK_W] == b[BANK_W-1:0]) begin
                     bank_taken = 1'b1;
                     grant_matrix[LANES*b+l] = 1'b1;
-                    bank_addr[BANK_AW*b+:BANK_AW] = {code_reg, lane_slot[4*l+:2]};
+                    bank_addr[BANK_AW*b+:BANK_AW] = {code_reg, lane_slot[WORD_W*l+:ROW_W]};
                 end
             end
-            if (!bank_taken && chip_wr_valid && load_slot[3:2] == b[1:0]) begin
+            if (!bank_taken && chip_wr_valid && load_slot[WORD_W-1:ROW_W] == b[BANK_W-1:0]) begin
                 bank_taken = 1'b1;
                 load_grant[b] = 1'b1;
                 bank_we[b] = 1'b1;
-                bank_addr[BANK_AW*b+:BANK_AW] = {chip_wr_code, load_slot[1:0]};
+                bank_addr[BANK_AW*b+:BANK_AW] = {chip_wr_code, load_slot[ROW_W-1:0]};
             end
             // The launch arrives late in the cycle, so its start read overrides the rest last
             if (fill_launch) begin
@@ -256,16 +271,16 @@ module brq_code_nco (
         end
     end
 
-    reg [  LANES-1:0] lane_grant_any;
-    reg [2*LANES-1:0] lane_grant_bank;
+    reg [LANES-1:0] lane_grant_any;
+    reg [BANK_W*LANES-1:0] lane_grant_bank;
     always @(*) begin
         lane_grant_any  = {LANES{1'b0}};
-        lane_grant_bank = {2 * LANES{1'b0}};
+        lane_grant_bank = {BANK_W * LANES{1'b0}};
         for (l = 0; l < LANES; l = l + 1) begin
             for (b = 0; b < LANES; b = b + 1) begin
                 if (grant_matrix[LANES*b+l]) begin
-                    lane_grant_any[l]       = 1'b1;
-                    lane_grant_bank[2*l+:2] = b[1:0];
+                    lane_grant_any[l]                 = 1'b1;
+                    lane_grant_bank[BANK_W*l+:BANK_W] = b[BANK_W-1:0];
                 end
             end
         end
@@ -277,7 +292,7 @@ module brq_code_nco (
     always @(posedge clk) begin
         if (!rst_n) begin
             lane_wait_reg <= {LANES{1'b0}};
-            lane_bank_reg <= {2 * LANES{1'b0}};
+            lane_bank_reg <= {BANK_W * LANES{1'b0}};
         end else begin
             lane_wait_reg <= lane_grant_any;
             lane_bank_reg <= lane_grant_bank;
