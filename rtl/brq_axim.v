@@ -51,48 +51,49 @@ module brq_axim (
     output wire                   wr_done_err,
 
     // MEMORY MASTER
-    output wire                   m_axi_awid,
-    output wire [`BRQ_AXI_AW-1:0] m_axi_awaddr,
-    output wire [            7:0] m_axi_awlen,
-    output wire [            2:0] m_axi_awsize,
-    output wire [            1:0] m_axi_awburst,
-    output wire                   m_axi_awvalid,
-    input  wire                   m_axi_awready,
-    output wire [`BRQ_AXI_DW-1:0] m_axi_wdata,
-    output wire [            7:0] m_axi_wstrb,
-    output wire                   m_axi_wlast,
-    output wire                   m_axi_wvalid,
-    input  wire                   m_axi_wready,
-    input  wire                   m_axi_bid,
-    input  wire [            1:0] m_axi_bresp,
-    input  wire                   m_axi_bvalid,
-    output wire                   m_axi_bready,
-    output wire                   m_axi_arid,
-    output wire [`BRQ_AXI_AW-1:0] m_axi_araddr,
-    output wire [            7:0] m_axi_arlen,
-    output wire [            2:0] m_axi_arsize,
-    output wire [            1:0] m_axi_arburst,
-    output wire                   m_axi_arvalid,
-    input  wire                   m_axi_arready,
-    input  wire                   m_axi_rid,
-    input  wire [`BRQ_AXI_DW-1:0] m_axi_rdata,
-    input  wire [            1:0] m_axi_rresp,
-    input  wire                   m_axi_rlast,
-    input  wire                   m_axi_rvalid,
-    output wire                   m_axi_rready
+    output wire                     m_axi_awid,
+    output wire [  `BRQ_AXI_AW-1:0] m_axi_awaddr,
+    output wire [`BRQ_AXI_LENW-1:0] m_axi_awlen,
+    output wire [              2:0] m_axi_awsize,
+    output wire [              1:0] m_axi_awburst,
+    output wire                     m_axi_awvalid,
+    input  wire                     m_axi_awready,
+    output wire [  `BRQ_AXI_DW-1:0] m_axi_wdata,
+    output wire [`BRQ_AXI_DW/8-1:0] m_axi_wstrb,
+    output wire                     m_axi_wlast,
+    output wire                     m_axi_wvalid,
+    input  wire                     m_axi_wready,
+    input  wire                     m_axi_bid,
+    input  wire [              1:0] m_axi_bresp,
+    input  wire                     m_axi_bvalid,
+    output wire                     m_axi_bready,
+    output wire                     m_axi_arid,
+    output wire [  `BRQ_AXI_AW-1:0] m_axi_araddr,
+    output wire [`BRQ_AXI_LENW-1:0] m_axi_arlen,
+    output wire [              2:0] m_axi_arsize,
+    output wire [              1:0] m_axi_arburst,
+    output wire                     m_axi_arvalid,
+    input  wire                     m_axi_arready,
+    input  wire                     m_axi_rid,
+    input  wire [  `BRQ_AXI_DW-1:0] m_axi_rdata,
+    input  wire [              1:0] m_axi_rresp,
+    input  wire                     m_axi_rlast,
+    input  wire                     m_axi_rvalid,
+    output wire                     m_axi_rready
 );
 
     localparam AW = `BRQ_AXI_AW;
     localparam DW = `BRQ_AXI_DW;
     localparam NREAD = 3;
     localparam LEN_W = 4;
-    localparam ALIGN_W = 3;
+    localparam STRB_W = DW / 8;
+    localparam ALIGN_W = $clog2(STRB_W);
     localparam OUTSTANDING = 4;  // bursts per direction
     localparam COUNT_W = 3;
     localparam PTR_W = 2;
     localparam [COUNT_W-1:0] FULL = OUTSTANDING;
-    localparam [2:0] BEAT_SIZE = 3'd3;
-    localparam [7:0] STROBES = 8'hFF;
+    localparam [2:0] BEAT_SIZE = ALIGN_W[2:0];
+    localparam [STRB_W-1:0] STROBES = {STRB_W{1'b1}};
 
     // READ REQUESTS
     wire [        NREAD-1:0] rd_req_valid = {rd2_req_valid, rd1_req_valid, rd0_req_valid};
@@ -368,7 +369,7 @@ module brq_axim (
     // owed by the interconnect are drained.
     assign m_axi_awid    = 1'b0;
     assign m_axi_awaddr  = awaddr_reg;
-    assign m_axi_awlen   = {{8 - LEN_W{1'b0}}, awlen_reg};
+    assign m_axi_awlen   = {{`BRQ_AXI_LENW - LEN_W{1'b0}}, awlen_reg};
     assign m_axi_awsize  = BEAT_SIZE;
     assign m_axi_awburst = `BRQ_AXI_BURST_INCR;
     assign m_axi_awvalid = rst_n && awvalid_reg;
@@ -379,7 +380,7 @@ module brq_axim (
     assign m_axi_bready  = 1'b1;
     assign m_axi_arid    = 1'b0;
     assign m_axi_araddr  = araddr_reg;
-    assign m_axi_arlen   = {{8 - LEN_W{1'b0}}, arlen_reg};
+    assign m_axi_arlen   = {{`BRQ_AXI_LENW - LEN_W{1'b0}}, arlen_reg};
     assign m_axi_arsize  = BEAT_SIZE;
     assign m_axi_arburst = `BRQ_AXI_BURST_INCR;
     assign m_axi_arvalid = rst_n && arvalid_reg;
