@@ -46,7 +46,7 @@ module brq_regs #(
     input  wire                      ev_cap_slip,
     input  wire                      ev_cap_done,
     output wire [`BRQ_RING_MS_W-1:0] stamp_rd_idx,
-    input  wire [              17:0] stamp_rd_data,
+    input  wire [  `BRQ_EPOCH_W+1:0] stamp_rd_data,
 
     // CODE LOAD
     output wire                   code_load_go,
@@ -97,10 +97,11 @@ module brq_regs #(
     localparam EPOCH_W = `BRQ_EPOCH_W;
     localparam WIN_LEN_W = `BRQ_WIN_LEN_W;
     localparam AXI_AW = `BRQ_AXI_AW;
+    localparam DW = `BRQ_AXIL_DW;
 
     // IDENTITY
-    localparam [31:0] ID_VALUE = 32'h4252_5131;
-    localparam [31:0] BUILD_VALUE = (`BRQ_NCELL << 8) | ((`BRQ_NCTX - 1) << 4) | (CD_BUILD != 0 ? 1 : 0);
+    localparam [DW-1:0] ID_VALUE = 32'h4252_5131;
+    localparam [DW-1:0] BUILD_VALUE = (`BRQ_NCELL << 8) | ((`BRQ_NCTX - 1) << 4) | (CD_BUILD != 0 ? 1 : 0);
 
     // REGISTER CODES
     localparam REG_W = 5;
@@ -145,7 +146,7 @@ module brq_regs #(
     localparam IRQ_CAP_SLIP = 20;
     localparam IRQ_CAP_DONE = 21;
     localparam IRQ_DRAINED = 24;
-    localparam [31:0] IRQ_MASK = 32'hFF3F_FFFF;
+    localparam [DW-1:0] IRQ_MASK = 32'hFF3F_FFFF;
 
     // FIELDS
     localparam CAP_START_BIT = 0;
@@ -223,8 +224,8 @@ module brq_regs #(
 
     // CONFIGURATION STATE
     wire [NCTX*COUNT_W-1:0] region_end;
-    reg  [            31:0] irq_status_reg;
-    reg  [            31:0] irq_enable_reg;
+    reg  [          DW-1:0] irq_status_reg;
+    reg  [          DW-1:0] irq_enable_reg;
     reg                     irq_reg;
     reg  [        NCTX-1:0] drained_reg;
     reg                     cap_start_reg;
@@ -367,7 +368,7 @@ module brq_regs #(
     // GLOBAL REGISTERS
     always @(posedge clk) begin
         if (!rst_n) begin
-            irq_enable_reg <= 32'd0;
+            irq_enable_reg <= {DW{1'b0}};
             cap_start_reg <= 1'b0;
             cap_stop_reg <= 1'b0;
             cap_mode_reg <= 1'b0;
@@ -465,10 +466,10 @@ module brq_regs #(
     // INTERRUPT STATUS
     // A hardware set wins over a W1C write of the same bit in the same cycle.
     wire [NCTX-1:0] drained_now = ctx_drain & ~ctx_busy;
-    wire [    31:0] irq_set;
-    wire [    31:0] irq_clear = wr_irq_status ? wr_data & IRQ_MASK : 32'd0;
-    wire [    31:0] irq_status_next = (irq_status_reg & ~irq_clear) | irq_set;
-    wire [    31:0] irq_enable_next = wr_irq_enable ? wr_data & IRQ_MASK : irq_enable_reg;
+    wire [  DW-1:0] irq_set;
+    wire [  DW-1:0] irq_clear = wr_irq_status ? wr_data & IRQ_MASK : {DW{1'b0}};
+    wire [  DW-1:0] irq_status_next = (irq_status_reg & ~irq_clear) | irq_set;
+    wire [  DW-1:0] irq_enable_next = wr_irq_enable ? wr_data & IRQ_MASK : irq_enable_reg;
 
     assign irq_set[IRQ_RECORD+:NCTX] = ev_record;
     assign irq_set[IRQ_ERROR+:NCTX] = ev_ctx_error;
@@ -483,7 +484,7 @@ module brq_regs #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            irq_status_reg <= 32'd0;
+            irq_status_reg <= {DW{1'b0}};
             drained_reg <= {NCTX{1'b0}};
             irq_reg <= 1'b0;
         end else begin
@@ -498,7 +499,7 @@ module brq_regs #(
     // READ DATA
     wire [REG_W-1:0] rd_code = reg_decode(ar_addr_reg);
     wire [CTX_W-1:0] rd_ctx = {ar_addr_reg[9], ar_addr_reg[7:6]};
-    reg  [     31:0] rd_value;
+    reg  [   DW-1:0] rd_value;
 
     always @(*) begin
         case (rd_code)
@@ -549,7 +550,7 @@ module brq_regs #(
             R_RRING_HEAD: rd_value = {16'd0, rring_head[rd_ctx*16+:16]};
             R_RRING_TAIL: rd_value = {16'd0, rring_tail[rd_ctx*16+:16]};
             R_ERR_INFO: rd_value = {15'd0, err_info[rd_ctx*17+:17]};
-            default: rd_value = 32'd0;
+            default: rd_value = {DW{1'b0}};
         endcase
     end
 

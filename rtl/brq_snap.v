@@ -29,7 +29,7 @@ module brq_snap (
     output wire                      ev_cap_slip,
     output wire                      ev_cap_done,
     input  wire [`BRQ_RING_MS_W-1:0] stamp_rd_idx,
-    output wire [              17:0] stamp_rd_data,
+    output wire [  `BRQ_EPOCH_W+1:0] stamp_rd_data,
 
     // CONTEXTS
     input wire [               `BRQ_NCTX-1:0] ctx_enable,
@@ -339,11 +339,11 @@ module brq_snap (
         end
     end
 
-    reg [17:0] stamp_rd_reg;
+    reg [EPOCH_W+1:0] stamp_rd_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            stamp_rd_reg <= 18'd0;
+            stamp_rd_reg <= {EPOCH_W + 2{1'b0}};
         end else begin
             stamp_rd_reg <= {
                 stamp_written_reg[stamp_rd_idx],
