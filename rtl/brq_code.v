@@ -82,18 +82,18 @@ module brq_code (
 
     localparam SPEC_DEPTH = `BRQ_NENTRY * `BRQ_NPHASE / `BRQ_LANES;
 
-    wire                   inval_valid;
-    wire [`BRQ_CODE_W-1:0] inval_code;
-    wire                   table_base_we;
-    wire                   table_sign_lo_we;
-    wire                   table_sign_hi_we;
-    wire [`BRQ_CODE_W-1:0] table_code;
-    wire [`BRQ_AXI_DW-1:0] table_data;
-    wire                   chip_wr_valid;
-    wire                   chip_wr_ready;
-    wire [`BRQ_CODE_W-1:0] chip_wr_code;
-    wire [            3:0] chip_wr_word;
-    wire [`BRQ_AXI_DW-1:0] chip_wr_data;
+    wire                                              inval_valid;
+    wire [                           `BRQ_CODE_W-1:0] inval_code;
+    wire                                              table_base_we;
+    wire                                              table_sign_lo_we;
+    wire                                              table_sign_hi_we;
+    wire [                           `BRQ_CODE_W-1:0] table_code;
+    wire [                           `BRQ_AXI_DW-1:0] table_data;
+    wire                                              chip_wr_valid;
+    wire                                              chip_wr_ready;
+    wire [                           `BRQ_CODE_W-1:0] chip_wr_code;
+    wire [$clog2(`BRQ_CHIPS)-$clog2(`BRQ_AXI_DW)-1:0] chip_wr_word;
+    wire [                           `BRQ_AXI_DW-1:0] chip_wr_data;
 
     brq_code_load u_load (
         .clk             (clk),

@@ -40,16 +40,23 @@ module brq_code_load (
     output wire [`BRQ_AXI_DW-1:0] table_data,
 
     // CHIP WORD WRITES
-    output wire                   chip_wr_valid,
-    input  wire                   chip_wr_ready,
-    output wire [`BRQ_CODE_W-1:0] chip_wr_code,
-    output wire [            3:0] chip_wr_word,
-    output wire [`BRQ_AXI_DW-1:0] chip_wr_data
+    output wire                                              chip_wr_valid,
+    input  wire                                              chip_wr_ready,
+    output wire [                           `BRQ_CODE_W-1:0] chip_wr_code,
+    output wire [$clog2(`BRQ_CHIPS)-$clog2(`BRQ_AXI_DW)-1:0] chip_wr_word,
+    output wire [                           `BRQ_AXI_DW-1:0] chip_wr_data
 );
 
     localparam IMAGE_WORDS = 19;
     localparam FIRST_CHIP_WORD = 3;
     localparam BURST_MAX = 16;
+    localparam AW = `BRQ_AXI_AW;
+    localparam ALIGN_W = $clog2(`BRQ_AXI_DW / 8);
+    localparam PAGE_W = 12;  // bursts stay inside a 4 KB page
+    localparam BEAT_W = PAGE_W - ALIGN_W;
+    localparam WORD_W = $clog2(`BRQ_CHIPS) - $clog2(`BRQ_AXI_DW);  // chip word of a code
+    localparam [BEAT_W:0] PAGE_BEATS = 1 << BEAT_W;
+    localparam [BEAT_W:0] BEAT_ONE = 1;
 
     localparam [2:0] LOAD_IDLE = 3'd0;
     localparam [2:0] LOAD_WAIT = 3'd1;
@@ -70,10 +77,10 @@ module brq_code_load (
     reg wait_next;
     reg [`BRQ_CODE_W-1:0] code_reg;
     reg [`BRQ_CODE_W-1:0] code_next;
-    reg [19:0] addr_page_reg;  // address bits 31:12
-    reg [19:0] addr_page_next;
-    reg [8:0] addr_beat_reg;  // address bits 11:3
-    reg [8:0] addr_beat_next;
+    reg [AW-PAGE_W-1:0] addr_page_reg;
+    reg [AW-PAGE_W-1:0] addr_page_next;
+    reg [BEAT_W-1:0] addr_beat_reg;
+    reg [BEAT_W-1:0] addr_beat_next;
     reg page_carry_reg;
     reg page_carry_next;
     reg [3:0] len_reg;
@@ -100,20 +107,20 @@ module brq_code_load (
     reg inval_next;
     reg chip_valid_reg;
     reg chip_valid_next;
-    reg [3:0] chip_word_reg;
-    reg [3:0] chip_word_next;
+    reg [WORD_W-1:0] chip_word_reg;
+    reg [WORD_W-1:0] chip_word_next;
     reg [`BRQ_AXI_DW-1:0] chip_data_reg;
     reg [`BRQ_AXI_DW-1:0] chip_data_next;
 
     // BURST SIZE
     wire [4:0] words_left = IMAGE_WORDS[4:0] - issued_reg;
-    wire [9:0] beats_to_page = 10'd512 - {1'b0, addr_beat_reg};
+    wire [BEAT_W:0] beats_to_page = PAGE_BEATS - {1'b0, addr_beat_reg};
     wire [4:0] burst_by_count = (words_left < BURST_MAX[4:0]) ? words_left : BURST_MAX[4:0];
-    wire page_short = beats_to_page < {5'd0, burst_by_count};
+    wire page_short = beats_to_page < {{(BEAT_W - 4) {1'b0}}, burst_by_count};
     wire [4:0] burst_beats = page_short ? beats_to_page[4:0] : burst_by_count;
-    wire [9:0] beat_sum = {1'b0, addr_beat_reg} + {5'd0, len_reg} + 10'd1;
+    wire [BEAT_W:0] beat_sum = {1'b0, addr_beat_reg} + {{(BEAT_W - 3) {1'b0}}, len_reg} + BEAT_ONE;
 
-    wire unused_bits = ^{code_load_addr[2:0], burst_beats[4]};
+    wire unused_bits = ^{code_load_addr[ALIGN_W-1:0], burst_beats[4]};
     wire req_fire = rd_req_valid & rd_req_ready;
     wire beat_fire = rd_valid & rd_ready;
     wire beat_good = beat_fire & ~rd_err & ~error_reg & (word_reg < IMAGE_WORDS[4:0]);
@@ -149,8 +156,8 @@ module brq_code_load (
             LOAD_IDLE: begin
                 if (code_load_go) begin
                     code_next                  = code_load_idx;
-                    addr_page_next             = code_load_addr[31:12];
-                    addr_beat_next             = code_load_addr[11:3];
+                    addr_page_next             = code_load_addr[AW-1:PAGE_W];
+                    addr_beat_next             = code_load_addr[PAGE_W-1:ALIGN_W];
                     page_carry_next            = 1'b0;
                     issued_next                = 5'd0;
                     word_next                  = 5'd0;
@@ -184,7 +191,7 @@ module brq_code_load (
             end
 
             LOAD_PLAN: begin
-                addr_page_next  = addr_page_reg + {19'd0, page_carry_reg};
+                addr_page_next  = addr_page_reg + {{(AW - PAGE_W - 1) {1'b0}}, page_carry_reg};
                 page_carry_next = 1'b0;
                 len_next        = burst_beats[3:0] - 4'd1;
                 state_next      = LOAD_REQ;
@@ -193,8 +200,8 @@ module brq_code_load (
             LOAD_REQ: begin
                 if (req_fire) begin
                     issued_next     = issued_reg + {1'b0, len_reg} + 5'd1;
-                    addr_beat_next  = beat_sum[8:0];
-                    page_carry_next = beat_sum[9];
+                    addr_beat_next  = beat_sum[BEAT_W-1:0];
+                    page_carry_next = beat_sum[BEAT_W];
                     state_next      = LOAD_DATA;
                 end
             end
@@ -207,7 +214,7 @@ module brq_code_load (
                     end
                     if (beat_good && word_reg >= FIRST_CHIP_WORD[4:0]) begin
                         chip_valid_next = 1'b1;
-                        chip_word_next  = word_reg[3:0] - FIRST_CHIP_WORD[3:0];
+                        chip_word_next  = word_reg[WORD_W-1:0] - FIRST_CHIP_WORD[WORD_W-1:0];
                         chip_data_next  = rd_data;
                     end
                     if (rd_last) begin
@@ -245,8 +252,8 @@ module brq_code_load (
             state_reg      <= LOAD_IDLE;
             wait_reg       <= 1'b0;
             code_reg       <= {`BRQ_CODE_W{1'b0}};
-            addr_page_reg  <= 20'd0;
-            addr_beat_reg  <= 9'd0;
+            addr_page_reg  <= {AW - PAGE_W{1'b0}};
+            addr_beat_reg  <= {BEAT_W{1'b0}};
             page_carry_reg <= 1'b0;
             len_reg        <= 4'd0;
             issued_reg     <= 5'd0;
@@ -260,7 +267,7 @@ module brq_code_load (
             ev_error_reg   <= 1'b0;
             inval_reg      <= 1'b0;
             chip_valid_reg <= 1'b0;
-            chip_word_reg  <= 4'd0;
+            chip_word_reg  <= {WORD_W{1'b0}};
         end else begin
             state_reg      <= state_next;
             wait_reg       <= wait_next;
@@ -317,7 +324,7 @@ module brq_code_load (
     assign ev_code_error    = ev_error_reg;
 
     assign rd_req_valid     = (state_reg == LOAD_REQ);
-    assign rd_req_addr      = {addr_page_reg, addr_beat_reg, 3'b000};
+    assign rd_req_addr      = {addr_page_reg, addr_beat_reg, {ALIGN_W{1'b0}}};
     assign rd_req_len       = len_reg;
     assign rd_ready         = (state_reg == LOAD_DATA) & ~chip_valid_reg;
 
