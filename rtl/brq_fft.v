@@ -34,6 +34,8 @@ module brq_fft (
 
     localparam DATA_W = `BRQ_LANE_DATA_W;
     localparam SLOT = `BRQ_SLOT_CYCLES;
+    localparam PHASE_W = `BRQ_SLOT_W;
+    localparam [PHASE_W-1:0] PHASE_ONE = 1;
     localparam NPAIR = 5;
 
     // PIPELINE OFFSETS
@@ -100,30 +102,30 @@ module brq_fft (
     localparam OFF_INV_MID = (OFF_X + OFF_OUT) / 2;
 
     // Phase of a point at an offset, and whether a block starts there; offsets wrap at a slot
-    function [8:0] phase_at;
-        input [8:0] phase;
+    function [PHASE_W-1:0] phase_at;
+        input [PHASE_W-1:0] phase;
         input integer offset;
         begin
-            phase_at = phase - offset[8:0];
+            phase_at = phase - offset[PHASE_W-1:0];
         end
     endfunction
 
     function at_offset;
-        input [8:0] phase;
+        input [PHASE_W-1:0] phase;
         input integer offset;
         begin
-            at_offset = phase_at(phase, offset) == 9'd0;
+            at_offset = phase_at(phase, offset) == {PHASE_W{1'b0}};
         end
     endfunction
 
     // INPUT AND PHASE
-    wire       s_start = s_first & s_valid;
-    reg  [8:0] phase_reg;  // local phase of the input register
-    wire [8:0] phase_next = s_start ? 9'd0 : phase_reg + 9'd1;
+    wire               s_start = s_first & s_valid;
+    reg  [PHASE_W-1:0] phase_reg;  // local phase of the input register
+    wire [PHASE_W-1:0] phase_next = s_start ? {PHASE_W{1'b0}} : phase_reg + PHASE_ONE;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            phase_reg <= 9'd0;
+            phase_reg <= {PHASE_W{1'b0}};
         end else begin
             phase_reg <= phase_next;
         end
@@ -148,24 +150,24 @@ module brq_fft (
     end
 
     // STAGE PHASES
-    reg     [8:0] fwd_phase_reg     [0:NPAIR-1];
-    reg           radix2_phase0_reg;
-    reg     [8:0] spec_phase_reg;
-    reg     [8:0] norm_phase_reg;
-    reg     [8:0] inv_phase_reg     [0:NPAIR-1];
-    integer       stage;
+    reg     [PHASE_W-1:0] fwd_phase_reg     [0:NPAIR-1];
+    reg                   radix2_phase0_reg;
+    reg     [PHASE_W-1:0] spec_phase_reg;
+    reg     [PHASE_W-1:0] norm_phase_reg;
+    reg     [PHASE_W-1:0] inv_phase_reg     [0:NPAIR-1];
+    integer               stage;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             for (stage = 0; stage < NPAIR; stage = stage + 1) begin
-                fwd_phase_reg[stage] <= 9'd0;
+                fwd_phase_reg[stage] <= {PHASE_W{1'b0}};
             end
             for (stage = 0; stage < NPAIR; stage = stage + 1) begin
-                inv_phase_reg[stage] <= 9'd0;
+                inv_phase_reg[stage] <= {PHASE_W{1'b0}};
             end
             radix2_phase0_reg <= 1'b0;
-            spec_phase_reg <= 9'd0;
-            norm_phase_reg <= 9'd0;
+            spec_phase_reg <= {PHASE_W{1'b0}};
+            norm_phase_reg <= {PHASE_W{1'b0}};
         end else begin
             for (stage = 0; stage < NPAIR; stage = stage + 1) begin
                 fwd_phase_reg[stage] <= phase_at(phase_next, fwd_offset(stage));
