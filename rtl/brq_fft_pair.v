@@ -1,19 +1,22 @@
 // Radix-2^2 pair of size 2^LOG2L of the forward or inverse transform on four lanes
+`include "brq_defs.vh"
+
 module brq_fft_pair #(
     parameter LOG2L   = 11,
     parameter INVERSE = 0
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  8:0] phase,  // local phase of din
-    input  wire [127:0] din,    // lane l in bits [32 l +: 32]
-    output wire [127:0] dout
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [     `BRQ_SLOT_W-1:0] phase,  // local phase of din
+    input  wire [`BRQ_LANE_DATA_W-1:0] din,    // lane l in bits [32 l +: 32]
+    output wire [`BRQ_LANE_DATA_W-1:0] dout
 );
 
     localparam ROT_NONE = 0;
     localparam ROT_MINUS_J = 1;
     localparam ROT_PLUS_J = 2;
     localparam INDEX_W = LOG2L - 2;
+    localparam C = `BRQ_CPLX_W;  // one lane of complex data
 
     // Inside the pair, lane bits 1 and 0 hold element bits LOG2L-1 and LOG2L-2, so the lane
     // of an element is its quarter q, and j1 is the low phase bits. The forward pair gets
@@ -28,26 +31,26 @@ module brq_fft_pair #(
     // The twiddle registers load with the data entering the multiplier input register.
     localparam ROM_OFFSET = INVERSE ? SWAP_DELAY : SWAP_DELAY + 1;
 
-    wire [127:0] mul_in;
-    wire [127:0] mul_out;
+    wire [4*C-1:0] mul_in;
+    wire [4*C-1:0] mul_out;
     wire [INDEX_W-1:0] rom_index = phase[INDEX_W-1:0] - ROM_OFFSET[INDEX_W-1:0];
 
     generate
         if (!INVERSE) begin : g_forward
 
             // SWAPS
-            wire [127:0] swapped;
+            wire [4*C-1:0] swapped;
 
             if (LOG2L == 11) begin : g_no_swap
                 assign swapped = din;
 
                 wire unused_inputs = rst_n ^ (^phase);
             end else begin : g_swap
-                wire [ 8:0] second_phase = phase - FIRST_DEPTH[8:0];
-                wire [63:0] high_out_low;
-                wire [63:0] high_out_high;
-                wire [63:0] low_out_low;
-                wire [63:0] low_out_high;
+                wire [`BRQ_SLOT_W-1:0] second_phase = phase - FIRST_DEPTH[`BRQ_SLOT_W-1:0];
+                wire [2*C-1:0] high_out_low;
+                wire [2*C-1:0] high_out_high;
+                wire [2*C-1:0] low_out_low;
+                wire [2*C-1:0] low_out_high;
 
                 // lane bit 1 pairs lanes 0-2 and 1-3
                 brq_fft_swap #(
@@ -57,8 +60,8 @@ module brq_fft_pair #(
                     .clk     (clk),
                     .rst_n   (rst_n),
                     .sel     (phase[LOG2L-1]),
-                    .in_low  (din[63:0]),
-                    .in_high (din[127:64]),
+                    .in_low  (din[0+:2*C]),
+                    .in_high (din[2*C+:2*C]),
                     .out_low (high_out_low),
                     .out_high(high_out_high)
                 );
@@ -71,38 +74,38 @@ module brq_fft_pair #(
                     .clk     (clk),
                     .rst_n   (rst_n),
                     .sel     (second_phase[LOG2L-2]),
-                    .in_low  ({high_out_high[31:0], high_out_low[31:0]}),
-                    .in_high ({high_out_high[63:32], high_out_low[63:32]}),
+                    .in_low  ({high_out_high[0+:C], high_out_low[0+:C]}),
+                    .in_high ({high_out_high[C+:C], high_out_low[C+:C]}),
                     .out_low (low_out_low),
                     .out_high(low_out_high)
                 );
 
                 assign swapped = {
-                    low_out_high[63:32], low_out_low[63:32], low_out_high[31:0], low_out_low[31:0]
+                    low_out_high[C+:C], low_out_low[C+:C], low_out_high[0+:C], low_out_low[0+:C]
                 };
             end
 
             // STEP 1 BUTTERFLIES
-            wire [127:0] step1;
+            wire [4*C-1:0] step1;
 
             brq_fft_bf #(
                 .ROT(ROT_NONE)
             ) u_step1_even (
                 .clk (clk),
-                .a   (swapped[31:0]),
-                .b   (swapped[95:64]),
-                .sum (step1[31:0]),
-                .diff(step1[95:64])
+                .a   (swapped[0+:C]),
+                .b   (swapped[2*C+:C]),
+                .sum (step1[0+:C]),
+                .diff(step1[2*C+:C])
             );
 
             brq_fft_bf #(
                 .ROT(ROT_NONE)
             ) u_step1_odd (
                 .clk (clk),
-                .a   (swapped[63:32]),
-                .b   (swapped[127:96]),
-                .sum (step1[63:32]),
-                .diff(step1[127:96])
+                .a   (swapped[C+:C]),
+                .b   (swapped[3*C+:C]),
+                .sum (step1[C+:C]),
+                .diff(step1[3*C+:C])
             );
 
             // STEP 3 BUTTERFLIES WITH -j ON THE LAST QUARTER
@@ -110,20 +113,20 @@ module brq_fft_pair #(
                 .ROT(ROT_NONE)
             ) u_step3_low (
                 .clk (clk),
-                .a   (step1[31:0]),
-                .b   (step1[63:32]),
-                .sum (mul_in[31:0]),
-                .diff(mul_in[63:32])
+                .a   (step1[0+:C]),
+                .b   (step1[C+:C]),
+                .sum (mul_in[0+:C]),
+                .diff(mul_in[C+:C])
             );
 
             brq_fft_bf #(
                 .ROT(ROT_MINUS_J)
             ) u_step3_high (
                 .clk (clk),
-                .a   (step1[95:64]),
-                .b   (step1[127:96]),
-                .sum (mul_in[95:64]),
-                .diff(mul_in[127:96])
+                .a   (step1[2*C+:C]),
+                .b   (step1[3*C+:C]),
+                .sum (mul_in[2*C+:C]),
+                .diff(mul_in[3*C+:C])
             );
 
             assign dout = mul_out;
@@ -131,10 +134,10 @@ module brq_fft_pair #(
         end else begin : g_inverse
 
             // SWAPS
-            wire [127:0] swapped;
-            wire [ 63:0] low_out_low;
-            wire [ 63:0] low_out_high;
-            wire [127:0] after_low;
+            wire [4*C-1:0] swapped;
+            wire [2*C-1:0] low_out_low;
+            wire [2*C-1:0] low_out_high;
+            wire [4*C-1:0] after_low;
 
             brq_fft_swap #(
                 .DEPTH(FIRST_DEPTH),
@@ -143,22 +146,22 @@ module brq_fft_pair #(
                 .clk     (clk),
                 .rst_n   (rst_n),
                 .sel     (phase[$clog2(FIRST_DEPTH)]),
-                .in_low  ({din[95:64], din[31:0]}),
-                .in_high ({din[127:96], din[63:32]}),
+                .in_low  ({din[2*C+:C], din[0+:C]}),
+                .in_high ({din[3*C+:C], din[C+:C]}),
                 .out_low (low_out_low),
                 .out_high(low_out_high)
             );
 
             assign after_low = {
-                low_out_high[63:32], low_out_low[63:32], low_out_high[31:0], low_out_low[31:0]
+                low_out_high[C+:C], low_out_low[C+:C], low_out_high[0+:C], low_out_low[0+:C]
             };
 
             if (LOG2L == 3) begin : g_one_swap
                 assign swapped = after_low;
             end else begin : g_two_swaps
-                wire [ 8:0] second_phase = phase - FIRST_DEPTH[8:0];
-                wire [63:0] high_out_low;
-                wire [63:0] high_out_high;
+                wire [`BRQ_SLOT_W-1:0] second_phase = phase - FIRST_DEPTH[`BRQ_SLOT_W-1:0];
+                wire [2*C-1:0] high_out_low;
+                wire [2*C-1:0] high_out_high;
 
                 brq_fft_swap #(
                     .DEPTH(SECOND_DEPTH),
@@ -167,8 +170,8 @@ module brq_fft_pair #(
                     .clk     (clk),
                     .rst_n   (rst_n),
                     .sel     (second_phase[LOG2L-3]),
-                    .in_low  (after_low[63:0]),
-                    .in_high (after_low[127:64]),
+                    .in_low  (after_low[0+:2*C]),
+                    .in_high (after_low[2*C+:2*C]),
                     .out_low (high_out_low),
                     .out_high(high_out_high)
                 );
@@ -176,7 +179,7 @@ module brq_fft_pair #(
                 assign swapped = {high_out_high, high_out_low};
             end
 
-            reg [127:0] swapped_reg;
+            reg [4*C-1:0] swapped_reg;
 
             always @(posedge clk) begin
                 swapped_reg <= swapped;
@@ -185,26 +188,26 @@ module brq_fft_pair #(
             assign mul_in = swapped_reg;
 
             // STEP 3 BUTTERFLIES
-            wire [127:0] step3;
+            wire [4*C-1:0] step3;
 
             brq_fft_bf #(
                 .ROT(ROT_NONE)
             ) u_step3_low (
                 .clk (clk),
-                .a   (mul_out[31:0]),
-                .b   (mul_out[63:32]),
-                .sum (step3[31:0]),
-                .diff(step3[63:32])
+                .a   (mul_out[0+:C]),
+                .b   (mul_out[C+:C]),
+                .sum (step3[0+:C]),
+                .diff(step3[C+:C])
             );
 
             brq_fft_bf #(
                 .ROT(ROT_NONE)
             ) u_step3_high (
                 .clk (clk),
-                .a   (mul_out[95:64]),
-                .b   (mul_out[127:96]),
-                .sum (step3[95:64]),
-                .diff(step3[127:96])
+                .a   (mul_out[2*C+:C]),
+                .b   (mul_out[3*C+:C]),
+                .sum (step3[2*C+:C]),
+                .diff(step3[3*C+:C])
             );
 
             // STEP 1 BUTTERFLIES WITH +j ON THE LAST QUARTER
@@ -212,20 +215,20 @@ module brq_fft_pair #(
                 .ROT(ROT_NONE)
             ) u_step1_even (
                 .clk (clk),
-                .a   (step3[31:0]),
-                .b   (step3[95:64]),
-                .sum (dout[31:0]),
-                .diff(dout[95:64])
+                .a   (step3[0+:C]),
+                .b   (step3[2*C+:C]),
+                .sum (dout[0+:C]),
+                .diff(dout[2*C+:C])
             );
 
             brq_fft_bf #(
                 .ROT(ROT_PLUS_J)
             ) u_step1_odd (
                 .clk (clk),
-                .a   (step3[63:32]),
-                .b   (step3[127:96]),
-                .sum (dout[63:32]),
-                .diff(dout[127:96])
+                .a   (step3[C+:C]),
+                .b   (step3[3*C+:C]),
+                .sum (dout[C+:C]),
+                .diff(dout[3*C+:C])
             );
 
         end
@@ -234,15 +237,15 @@ module brq_fft_pair #(
     // TWIDDLES
     // Quarter q sits in lane q and takes factor j1 mq with mq = 0, 2, 1, 3. Lane 0 only
     // waits for the multiplier latency.
-    reg [31:0] lane0_delay_reg[0:2];
+    reg [C-1:0] lane0_delay_reg[0:2];
 
     always @(posedge clk) begin
-        lane0_delay_reg[0] <= mul_in[31:0];
+        lane0_delay_reg[0] <= mul_in[0+:C];
         lane0_delay_reg[1] <= lane0_delay_reg[0];
         lane0_delay_reg[2] <= lane0_delay_reg[1];
     end
 
-    assign mul_out[31:0] = lane0_delay_reg[2];
+    assign mul_out[0+:C] = lane0_delay_reg[2];
 
     wire unity = rom_index == {INDEX_W{1'b0}};
 
@@ -290,14 +293,14 @@ module brq_fft_pair #(
             .CONJ(INVERSE)
         ) u_cmul (
             .clk        (clk),
-            .z          (mul_in[32*lane+:32]),
+            .z          (mul_in[C*lane+:C]),
             .w_re_high  (w_re_high_reg),
             .w_re_low   (w_re_low_reg),
             .w_im_high  (w_im_high_reg),
             .w_im_low   (w_im_low_reg),
             .w_re_copies(w_re_copies_reg),
             .w_im_copies(w_im_copies_reg),
-            .y          (mul_out[32*lane+:32])
+            .y          (mul_out[C*lane+:C])
         );
     end
 
