@@ -271,9 +271,10 @@ module brq_fft_pair #(
             .w_im (rom_im)
         );
 
-        // m = 0 bypasses the rounding multiply, which a factor of 2^15 reproduces exactly.
+        // m = 0 bypasses the rounding multiply, which a factor of 2^15 reproduces exactly. The
+        // imaginary part needs no bypass, because every table holds zero there.
         wire [16:0] w_re = unity ? 17'h08000 : {rom_re[15], rom_re};
-        wire [16:0] w_im = unity ? 17'h00000 : {rom_im[15], rom_im};
+        wire [16:0] w_im = {rom_im[15], rom_im};
 
         always @(posedge clk) begin
             {w_re_high_reg, w_re_low_reg} <= w_re;
