@@ -1,4 +1,4 @@
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 from .engine import validate as engine_validate
 from .fixed import bitlen, slide
@@ -103,6 +103,107 @@ def window_counts(sequence, length=FRAME):
         window = sequence[start:start + length]
         counts.append({c: window.count(c) for c in set(sequence)})
     return counts
+
+
+def shares(weights):
+    """Weighted shares 256 w / W of the member contexts."""
+    total = sum(weights.values())
+    return {c: FRAME * w / total for c, w in weights.items()}
+
+
+def grant_span(quota, ctx, grants):
+    """Most slots that the deficit rule takes for a number of grants of one context, with every
+    member backlogged, over every phase of the repeating 256-slot sequence."""
+    model = Deficits(quota)
+    members = list(quota)
+    sequence = [model.step(members) for _ in range(FRAME)]
+    sequence = sequence + sequence * (grants // max(quota[ctx], 1) + 2)
+    worst = 0
+    for start in range(FRAME):
+        taken = 0
+        for offset, winner in enumerate(sequence[start:]):
+            taken += winner == ctx
+            if taken == grants:
+                worst = max(worst, offset + 1)
+                break
+    return worst
+
+
+# BACKLOG
+
+@dataclass
+class Backlog:
+    """What the scheduler knows of one context at a slot decision."""
+    enabled: bool = False
+    draining: bool = False
+    ring_waiting: bool = False          # DRING_HEAD differs from DRING_TAIL
+    slots_left: int = 0                 # slots of accepted jobs not yet granted
+    last_block_waiting: bool = False    # next slot is a last block with no result buffer free
+    record_ring_full: bool = False
+
+
+def backlogged(state):
+    """A context is backlogged while an accepted job has a slot left, or while it is enabled
+    and not draining with a descriptor in its ring. A full record ring stops the second, and a
+    last block waiting for a result buffer stops both, because the context's later jobs take
+    slots only behind it."""
+    if state.last_block_waiting:
+        return False
+    if state.slots_left > 0:
+        return True
+    return state.enabled and not state.draining and state.ring_waiting \
+        and not state.record_ring_full
+
+
+def quota_members(enabled, accepted):
+    """Contexts that hold a quota: enabled, or still holding an accepted job."""
+    return {c for c in range(8) if enabled.get(c) or accepted.get(c)}
+
+
+# WINDOWS AT THE LAUNCH PORT
+
+@dataclass
+class WindowReport:
+    counted: int = 0
+    excluded: int = 0
+    off_quota: int = 0
+    outside: list = field(default_factory=list)     # (first slot, ctx, count)
+    deviation: dict = field(default_factory=dict)   # ctx: worst |count - share|
+    low: dict = field(default_factory=dict)
+    high: dict = field(default_factory=dict)
+
+    @property
+    def worst(self):
+        return max(self.deviation.values(), default=0.0)
+
+
+def launch_windows(owners, backlog, weights, length=FRAME):
+    """Check every window of consecutive slots against the quotas and shares.
+
+    owners[i] is the context charged with slot i (block or fill), or None for an idle slot.
+    backlog[i] is the set of contexts backlogged at slot i. A window counts only when every
+    context of weights is backlogged in each of its slots, and is excluded otherwise.
+    """
+    quota = quotas(weights)
+    share = shares(weights)
+    members = set(weights)
+    report = WindowReport(deviation={c: 0.0 for c in members})
+    full = [members <= set(b) for b in backlog]
+    for start in range(len(owners) - length + 1):
+        if not all(full[start:start + length]):
+            report.excluded += 1
+            continue
+        report.counted += 1
+        window = owners[start:start + length]
+        for c in members:
+            count = window.count(c)
+            report.low[c] = min(report.low.get(c, count), count)
+            report.high[c] = max(report.high.get(c, count), count)
+            report.off_quota += count != quota[c]
+            report.deviation[c] = max(report.deviation[c], abs(count - share[c]))
+            if abs(count - share[c]) > 1:
+                report.outside.append((start, c, count))
+    return report
 
 
 # BLOCK SLOTS OF A JOB
