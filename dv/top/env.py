@@ -1,3 +1,4 @@
+import bisect
 import sys
 from pathlib import Path
 
@@ -13,6 +14,7 @@ import regmap as rm
 from axi_memory import AxiMemory
 from axil import AxiLiteMaster
 from axis import StreamSource
+from launches import LaunchMonitor
 from brq_model import Engine, words
 from brq_model.engine import ContextConfig
 from seeds import named_numpy, named_random
@@ -27,6 +29,16 @@ RECORD_RINGS = 0x0030_0000
 RESULTS = 0x0040_0000
 RESULT_FILL = 0xA5A5_A5A5_5A5A_5A5A
 
+# HOST RINGS
+POSTED_AHEAD = 12
+IRQ_RECORDS = 0xFF << rm.IRQ_RECORD
+IRQ_ERRORS = 0xFF << rm.IRQ_ERROR
+
+# HOST MEMORY TIMING
+# The throughput and fairness targets hold at this host latency, with random stalls on top.
+HOST_LATENCY = (200, 200)
+HOST_STALL = 0.1
+
 
 class CheckError(AssertionError):
     pass
@@ -36,6 +48,32 @@ def marks_every_ms(count, first=0):
     marks = np.zeros(count, bool)
     marks[first::512] = True
     return marks
+
+
+def job_blocks(desc):
+    return len(desc.cells) * max(desc.nc, 1)
+
+
+class WorkLedger:
+    """Block slots that each context is entitled to, as the host sees them over time: the
+    blocks of every descriptor rung, or once the context stops fetching, of those fetched."""
+
+    def __init__(self):
+        self.events = {c: ([0], [0]) for c in range(rm.NCTX)}     # cycles, totals
+
+    def total(self, c, cycle):
+        cycles, totals = self.events[c]
+        return totals[bisect.bisect_right(cycles, cycle) - 1]
+
+    def set(self, c, cycle, total):
+        cycles, totals = self.events[c]
+        position = bisect.bisect_right(cycles, cycle)
+        del cycles[position:], totals[position:]
+        cycles.append(cycle)
+        totals.append(total)
+
+    def add(self, c, cycle, blocks):
+        self.set(c, cycle, self.events[c][1][-1] + blocks)
 
 
 def job_cycles(desc):
@@ -58,6 +96,7 @@ class Env:
         self.failures = []
         self.cd_build = False
         self.reset_cycle = 0
+        self.launches = None
         self._fresh_model()
         dut.rst_n.value = 0
 
@@ -69,6 +108,9 @@ class Env:
         self.host_tail = [0] * rm.NCTX
         self.ring_log2 = [(0, 0)] * rm.NCTX
         self.posted = [dict() for _ in range(rm.NCTX)]
+        self.blocks_of = [dict() for _ in range(rm.NCTX)]
+        self.rung = [0] * rm.NCTX
+        self.work = WorkLedger()
 
     # START AND RESET
 
@@ -86,6 +128,19 @@ class Env:
         self._fresh_model()
         await RisingEdge(self.dut.clk)
         self.reset_cycle = self.mem.cycle
+
+    def watch_launches(self):
+        """Record every slot launched into the chain."""
+        if self.launches is None:
+            self.launches = LaunchMonitor(self.dut, lambda: self.mem.cycle)
+            self.launches.start()
+        return self.launches
+
+    def slow_host(self, stall):
+        """Change the stall probability of every memory channel from now on."""
+        if not hasattr(self.mem, "stall"):
+            self.fail("the memory model has no stall setting")
+        self.mem.stall = stall
 
     async def cycles(self, count):
         await ClockCycles(self.dut.clk, count)
@@ -257,6 +312,7 @@ class Env:
             self.mem.fill(desc.resaddr, 8 * max(desc.nsat, 1), RESULT_FILL)
         record, result, detail = self.model.outcome(c, desc.words(), index)
         self.posted[c][index] = (desc, record, result, detail)
+        self.blocks_of[c][index] = job_blocks(desc) if result is not None else 0
         self.host_head[c] += 1
         self.model.pins[c] = True
         return index
@@ -273,6 +329,20 @@ class Env:
 
     async def ring(self, c):
         await self.write(rm.ctx(c, rm.DRING_HEAD), self.host_head[c] & 0xFFFF)
+        blocks = sum(self.blocks_of[c].get(i, 0) for i in range(self.rung[c], self.host_head[c]))
+        self.rung[c] = self.host_head[c]
+        if self.enabled[c] and not self.draining[c]:
+            self.work.add(c, self.mem.cycle, blocks)
+
+    async def settle_work(self, c, cycle, wait=4 * SLOT):
+        """Limit the entitled blocks of a context that stopped fetching at a cycle to the
+        descriptors it fetched. A fetch under way at that cycle still completes, so the tail
+        is read after a wait."""
+        await self.cycles(wait)
+        tail = await self.read(rm.ctx(c, rm.DRING_TAIL))
+        blocks = sum(b for index, b in self.blocks_of[c].items() if index < tail)
+        self.work.set(c, cycle, blocks)
+        return tail, blocks
 
     def fetch_cycles(self, c):
         """Cycles of the first read burst of each descriptor fetch of context c."""
@@ -363,3 +433,61 @@ class Env:
         if seen != indices[:len(seen)]:
             self.fail(f"context {c}: records for {seen}, expected {indices}")
         return seen
+
+
+# HOST
+
+class HostRings:
+    """Keeps every descriptor ring topped up as records arrive, and checks each record."""
+
+    def __init__(self, env, contexts, jobs, ahead=POSTED_AHEAD):
+        self.env = env
+        self.contexts = contexts
+        self.jobs = jobs
+        self.ahead = ahead if isinstance(ahead, dict) else {c: ahead for c in contexts}
+        self.outstanding = {c: 0 for c in contexts}
+        self.taken = {c: 0 for c in contexts}
+        self.doorbell = None
+
+    def _top_up(self, c):
+        while self.outstanding[c] < self.ahead[c]:
+            self.env.post(c, self.jobs(c))
+            self.outstanding[c] += 1
+
+    async def start(self):
+        for c in self.contexts:
+            self._top_up(c)
+        self.doorbell = self.env.mem.cycle
+        for c in self.contexts:
+            await self.env.ring(c)
+
+    async def _take(self, c):
+        env = self.env
+        head = await env.read(rm.ctx(c, rm.RRING_HEAD))
+        for _ in range((head - env.host_tail[c]) & 0xFFFF):
+            env.check_record(c, await env.take_record(c))
+            self.taken[c] += 1
+            self.outstanding[c] -= 1
+        if env.enabled[c] and not env.draining[c]:
+            self._top_up(c)
+            await env.ring(c)
+
+    async def serve(self, until, finished=None):
+        """Serve records until the cycle bound or until finished() holds."""
+        env = self.env
+        while env.mem.cycle < until and not (finished and finished()):
+            if env.dut.irq.value != 1:
+                await env.cycles(16)
+                continue
+            status = await env.read(rm.IRQ_STATUS)
+            if status & IRQ_ERRORS:
+                env.fail(f"error interrupt, IRQ_STATUS {status:#x}")
+                return
+            await env.write(rm.IRQ_STATUS, status & IRQ_RECORDS)
+            for c in self.contexts:
+                if status >> (rm.IRQ_RECORD + c) & 1:
+                    await self._take(c)
+
+    async def sweep(self):
+        for c in self.contexts:
+            await self._take(c)

@@ -49,3 +49,48 @@ def doppler_cells(sat_index, first_cell, centre, count, spacing):
 def simple_job(epoch, span, nc, code, cells, threshold=48, sign=False):
     return Descriptor(epoch=epoch, span=span, nc=nc, sats=[Satellite(code)], cells=cells,
                       threshold=threshold, sign=sign)
+
+
+# SEARCH JOBS
+NOMINAL_RATE = 0x7FE00000
+L1_HZ = 1575.42e6
+CELL_SPACING = 500.0        # Hz, for 1 ms coherent spans
+
+
+def code_rate(doppler):
+    """Code rate word that follows a carrier Doppler."""
+    return int(round(NOMINAL_RATE * (1.0 + doppler / L1_HZ)))
+
+
+def code_drift(doppler):
+    return int(round(-2048.0 * doppler / L1_HZ * 4096))
+
+
+def search_cells(rng, sat_index, spec, first, count):
+    centre = spec.doppler + rng.uniform(-200.0, 200.0)
+    cells = []
+    for k in range(count):
+        hertz = centre + (k - count // 2) * CELL_SPACING
+        cells.append(Cell(sat_index, first + k, fcw_of(hertz), code_drift(hertz)))
+    return cells
+
+
+def search_job(rng, pool, region, epoch, milliseconds, sats=(1, 4), cells=(1, 4),
+               blocks=(1, 3), threshold=40):
+    """A 1 ms search of satellites drawn from pool on Doppler cells of a region, each
+    satellite on one or more neighbouring cells."""
+    first, size = region
+    ncell = rng.randint(cells[0], min(cells[1], size))
+    nsat = rng.randint(sats[0], min(sats[1], ncell, len(pool)))
+    counts = [1] * nsat
+    for _ in range(ncell - nsat):
+        counts[rng.randrange(nsat)] += 1
+    specs = rng.sample(pool, nsat)
+    job_cells, next_cell = [], first
+    for sat_index, (spec, count) in enumerate(zip(specs, counts)):
+        job_cells += search_cells(rng, sat_index, spec, next_cell, count)
+        next_cell += count
+    nc = rng.randint(*blocks)
+    return Descriptor(epoch=epoch + rng.randint(0, milliseconds - nc), span=1, nc=nc,
+                      sats=[Satellite(spec.code, code_rate(spec.doppler)) for spec in specs],
+                      cells=job_cells, threshold=threshold)
