@@ -8,8 +8,16 @@ import cocotb
 
 import regmap as rm
 from brq_model import Cell, Descriptor, Satellite, words
-from env import SLOT, Env, job_cycles
-from scenes import SatelliteSpec, doppler_cells, make_scene
+from brq_model.sched_model import FRAME, grant_span, quotas
+from env import HOST_LATENCY, HOST_STALL, SLOT, Env, HostRings, job_cycles, marks_every_ms
+from launches import KIND_BLOCK, KIND_IDLE
+from scenes import SatelliteSpec, code_rate, doppler_cells, fcw_of, make_scene
+
+# Slots from the last block of a job to its record at the host latency: the chain, detection,
+# the result burst and the record write.
+CHAIN_TO_RECORD_SLOTS = 8
+# Stall probability of every memory channel while the host holds its writes
+HELD_HOST_STALL = 0.999
 
 # Generous bound: the last slot of an aborted job starts within 1,024 cycles of the write,
 # and eight slots cover the chain behind it and the record write.
@@ -339,4 +347,203 @@ async def overlap_refused_while_busy(dut):
     await env.enable(0, expect=rm.SLVERR)
     await env.expect_read(rm.ctx(0, rm.CTX_CTRL), 0, rm.CTL_ENABLE, "refused enable")
     wall_time(dut, started)
+    env.finish()
+
+
+# DISABLE WITH A JOB BEHIND
+
+@cocotb.test()
+async def disable_with_second_job_accepted(dut):
+    started = time.monotonic()
+    env = Env(dut, "contexts/disable with second job", stall=HOST_STALL, latency=HOST_LATENCY)
+    await env.start()
+    epoch = 600
+    stopped, neighbour = 0, 1
+    specs = [SatelliteSpec(code=6, delay=512.5, doppler=750.0, amplitude=0.4),
+             SatelliteSpec(code=7, delay=1290.0, doppler=-1250.0, amplitude=0.35)]
+
+    # Capture runs on in continuous mode until it has wrapped onto the stopped context's
+    # window, and ends just before the neighbour's window, which stays pinned.
+    total = 128 + 8
+    scene = make_scene("contexts/disable scene", total, specs)
+    await env.start_capture(epoch)
+    stream = cocotb.start_soon(env.stream.send(scene.beats, marks_every_ms(len(scene.beats))))
+    for code, chips in scene.chips.items():
+        await env.load_code(code, chips)
+    await env.setup_context(stopped, region=(0, 8), window=(epoch, 8))
+    await env.setup_context(neighbour, region=(8, 8), window=(epoch + 8, 8))
+    await env.write(rm.IRQ_ENABLE, 0x3 << rm.IRQ_RECORD)
+    monitor = env.watch_launches()
+    await env.cycles(17 * SLOT)
+
+    running = Descriptor(epoch=epoch, span=1, nc=4, sats=[Satellite(6, code_rate(750.0))],
+                         cells=doppler_cells(0, 0, 750.0, 4, 500.0), threshold=40)
+    behind = Descriptor(epoch=epoch + 2, span=1, nc=3, sats=[Satellite(6, code_rate(750.0))],
+                        cells=doppler_cells(0, 4, 750.0, 2, 500.0), threshold=40)
+    fixed = iter([running, behind])
+
+    def jobs(c):
+        if c == stopped:
+            return next(fixed)
+        return Descriptor(epoch=epoch + 8 + env.rng.randrange(8), span=1, nc=1,
+                          sats=[Satellite(7, code_rate(-1250.0))],
+                          cells=[Cell(0, 8 + env.rng.randrange(8), fcw_of(-1250.0))],
+                          threshold=40)
+    host = HostRings(env, [stopped, neighbour], jobs, ahead={stopped: 2, neighbour: 12})
+    await host.start()
+    host.ahead[stopped] = 0
+
+    # disable a few blocks into the first job, with the second fetched behind it
+    def ready():
+        return monitor.blocks(stopped) >= 4
+    await host.serve(host.doorbell + 64 * SLOT, ready)
+    tail = await env.read(rm.ctx(stopped, rm.DRING_TAIL))
+    if not ready() or tail != 2 or monitor.blocks(stopped) >= 16:
+        env.fail(f"the first job had {monitor.blocks(stopped)} blocks launched and "
+                 f"{tail} descriptors were fetched, so the case did not run")
+    await env.enable(stopped, False)
+    disabled = env.mem.cycle
+    left = 22 - monitor.blocks(stopped)
+    unfetched = env.post(stopped, Descriptor(epoch=epoch, span=1, nc=1,
+                                             sats=[Satellite(6, code_rate(750.0))],
+                                             cells=[Cell(0, 6)], threshold=40))
+    await env.ring(stopped)
+
+    # Both contexts stay backlogged at weight 1, so the deficit rule grants the left blocks
+    # within the span below from any phase. One slot covers the decision under way.
+    quota = quotas({stopped: 1, neighbour: 1})
+    slots = grant_span(quota, stopped, left) + 1 + CHAIN_TO_RECORD_SLOTS
+    bound = slots * SLOT
+    dut._log.info(f"{left} blocks left at the disable, bound {slots} slots ({bound} cycles): "
+                  f"{grant_span(quota, stopped, left)} slots for the grants at quota "
+                  f"{quota[stopped]} of {FRAME}, one for the decision under way and "
+                  f"{CHAIN_TO_RECORD_SLOTS} for the chain and the writes")
+
+    def both():
+        return host.taken[stopped] >= 2
+    await host.serve(disabled + bound + 4 * SLOT, both)
+    await host.sweep()
+    writes = env.record_cycles(stopped)
+    delays = [t - disabled for t in writes]
+    dut._log.info(f"records of the disabled context {delays} cycles after the disable write")
+    if len(writes) != 2:
+        env.fail(f"{len(writes)} records for the two accepted jobs of the disabled context")
+    late = [d for d in delays if d > bound]
+    if late:
+        env.fail(f"records {late} cycles after the disable, bound {bound}")
+    await env.expect_read(rm.ctx(stopped, rm.CTX_STATUS), 0, rm.CTXST_BUSY | 0xF0,
+                          "after both records")
+    await env.expect_read(rm.ctx(stopped, rm.DRING_TAIL), 2, 0xFFFF, "after the disable")
+    await env.expect_read(rm.ctx(stopped, rm.RRING_HEAD), 2, 0xFFFF, "after the disable")
+
+    # the descriptor rung after the disable is never fetched, so it pins nothing
+    del env.posted[stopped][unfetched]
+    env.model.pins[stopped] = False
+
+    # capture overwrites the stopped context's window once its jobs have ended
+    await stream
+    await env.cycles(8)
+    wrapped = [(epoch + 128 + k) % 128 for k in range(8)]
+    await env.check_stamps(wrapped)
+    for k, slot in enumerate(wrapped):
+        stamp = await env.read(rm.stamp(slot))
+        if stamp & 0xFFFF != (epoch + 128 + k) & 0xFFFF or not stamp >> 16 & 1:
+            env.fail(f"STAMP[{slot}] {stamp:#x}: no new valid stamp after the wrap")
+    await env.expect_read(rm.CAP_STATUS, 0, 0x2, "overflow after the wrap")
+    wall_time(dut, started)
+    dut._log.info(f"simulated {env.mem.cycle:,} cycles")
+    env.finish()
+
+
+# SLOW HOST
+
+@cocotb.test()
+async def last_blocks_held_by_slow_host(dut):
+    started = time.monotonic()
+    env = Env(dut, "contexts/slow host", stall=HOST_STALL, latency=HOST_LATENCY)
+    await env.start()
+    epoch = 700
+    short, long = (0, 1), 2
+    specs = [SatelliteSpec(code=k, delay=300.0 + 400.0 * k, doppler=500.0 * k - 750.0,
+                           amplitude=0.4) for k in (11, 12, 13)]
+    await captured(env, "contexts/slow host scene", epoch, 12, specs)
+    for c in short:
+        await env.setup_context(c, region=(8 * c, 8), window=(epoch, 12), dring_log2=4,
+                                rring_log2=4)
+    await env.setup_context(long, region=(16, 4), window=(epoch, 12))
+    await env.write(rm.IRQ_ENABLE, 0x7 << rm.IRQ_RECORD)
+    monitor = env.watch_launches()
+
+    spec = specs[2]
+    search = Descriptor(epoch=epoch, span=1, nc=12, sats=[Satellite(13, code_rate(spec.doppler))],
+                        cells=doppler_cells(0, 16, spec.doppler, 4, 500.0), threshold=40)
+    long_blocks = 48
+
+    def jobs(c):
+        if c == long:
+            return search
+        spec = specs[c]
+        return Descriptor(epoch=epoch + env.rng.randrange(12), span=1, nc=1,
+                          sats=[Satellite(spec.code, code_rate(spec.doppler))],
+                          cells=[Cell(0, 8 * c + env.rng.randrange(8), fcw_of(spec.doppler))],
+                          threshold=40)
+    host = HostRings(env, [*short, long], jobs, ahead={0: 12, 1: 12, long: 1})
+    await host.start()
+    host.ahead[long] = 0
+
+    def warm():
+        return monitor.blocks(long) >= 2 and all(monitor.blocks(c) >= 4 for c in short)
+    await host.serve(host.doorbell + 32 * SLOT, warm)
+
+    # The host now holds every transfer, so the result writes stop and the result buffers
+    # fill with the short contexts' last blocks.
+    held = env.mem.cycle
+    env.slow_host(HELD_HOST_STALL)
+    tails = []
+    while env.mem.cycle < held + 32 * SLOT:
+        tails.append((env.mem.cycle, {c: await env.read(rm.ctx(c, rm.DRING_TAIL)) for c in short}))
+        await env.cycles(SLOT // 2)
+    released = env.mem.cycle
+    env.slow_host(HOST_STALL)
+
+    # no slot goes idle while the long search has blocks other than its last
+    launches = [launch for launch in monitor.since(held + 2 * SLOT) if launch.cycle < released]
+    before = monitor.blocks(long, monitor.launches[:monitor.launches.index(launches[0])])
+    idle = []
+    for launch in launches:
+        if launch.kind == KIND_IDLE and before < long_blocks - 1:
+            idle.append(launch.cycle - held)
+        before += launch.kind == KIND_BLOCK and launch.ctx == long
+    owners = "".join("." if launch.kind == KIND_IDLE else str(launch.ctx) for launch in launches)
+    dut._log.info(f"slots while the host held its writes, by context: {owners}")
+    if idle:
+        env.fail(f"{len(idle)} idle slots while the long search had blocks left, the first "
+                 f"{idle[0]} cycles into the hold")
+
+    # the short contexts had accepted jobs waiting through a run of the long search's slots
+    def waiting(launch):
+        sample = [t for cycle, t in tails if cycle <= launch.cycle - 2 * SLOT]
+        if not sample:
+            return False
+        done = monitor.blocks(0, monitor.launches[:monitor.launches.index(launch) + 1]) \
+            + monitor.blocks(1, monitor.launches[:monitor.launches.index(launch) + 1])
+        return sum(sample[-1].values()) > done
+    run = best = 0
+    for launch in launches:
+        run = run + 1 if launch.ctx == long and launch.kind == KIND_BLOCK and waiting(launch) \
+            else 0
+        best = max(best, run)
+    dut._log.info(f"longest run of long-search slots with short jobs accepted and waiting: {best}")
+    if best < 16:
+        env.fail(f"the short contexts' jobs waited at most {best} slots in a row, so the result "
+                 "buffers never held them back and the case did not run")
+
+    # everything ends with its record once the host lets go
+    for c in short:
+        host.ahead[c] = 0
+    await host.serve(released + 160 * SLOT,
+                     lambda: host.taken[long] >= 1 and all(host.outstanding[c] == 0
+                                                           for c in short))
+    wall_time(dut, started)
+    dut._log.info(f"simulated {env.mem.cycle:,} cycles")
     env.finish()
