@@ -122,11 +122,12 @@ Targets
      - at least 1,000 cell-ms per ms with 1 ms spans, all contexts backlogged
      - ``search_rate_one_ms`` (top): eight contexts at weight 1 kept backlogged with
        1 ms searches of 2 to 4 satellites on 2 to 4 cells and 2 to 5 blocks, one job in
-       six of a single block and one in five on a new rate word. One cell-ms is one
-       block slot with a 1 ms span, and 1 ms of signal is 600,000 cycles or 1,171.875
-       slots. The rate is summed from each context's records and must reach 1,000.
-       ``search_rate_one_block_jobs`` runs one-block jobs of one satellite only, and
-       ``search_rate_two_contexts_three_to_one`` two contexts at weights 3 and 1.
+       six of a single block and one in five on a new rate word.
+       ``search_rate_one_block_jobs`` runs one-block jobs of one satellite only. Both
+       run at the host latency of 200 cycles with stalls and count the launches over
+       160 and 120 slots after a warm-up (see `Launch port`_).
+       ``search_rate_two_contexts_three_to_one`` runs two contexts at weights 3 and 1
+       at the default latency and prints the split of the block slots.
      - ``make test``
    * - implementation loss
      - PNR within 0.5 dB of the float reference in at least 95 % of snapshots
@@ -135,13 +136,11 @@ Targets
    * - fairness
      - every context within one slot of its weighted share over every 256-slot
        window, all contexts backlogged
-     - ``test_fairness`` (sched unit). At the top ``weights_many_block_jobs`` checks
-       a ratio of 2.0 to 4.5 between weights 3 and 1, and ``fairness_windows`` runs
-       random weights. Grants are not visible at the ports, so it places job ends in
-       slots from the record writes, which land at a fixed phase of the slot. Windows
-       that start and end on job ends are counted exactly, and every other window
-       fails only when it is surely outside the share by more than one slot. The
-       formal share bound for two contexts has not been run.
+     - ``test_fairness`` (sched unit). At the top the windows are counted at the
+       launch port in five cases (see `Launch port`_), and ``weights_one_block_jobs``
+       and ``weights_many_block_jobs`` check a ratio of 2.0 to 4.5 between weights 3
+       and 1 from the records. The formal share bound for two contexts has not been
+       run.
      - ``make test``. Formal has no make target yet.
    * - abort
      - no slot of an aborted job starts more than 1,024 cycles after the abort, and
@@ -279,10 +278,15 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
      - ``drain_with_jobs_posted`` in ``test_contexts.py``; ``test_drain`` (sched
        unit)
    * - quotas and weighted deficit round robin (Arbitration)
-     - ``test_fairness``; ``weights_many_block_jobs`` in ``test_contexts.py``.
-       ``weights_one_block_jobs`` is the known failure below.
+     - ``test_fairness``; ``weights_one_block_jobs`` and ``weights_many_block_jobs``
+       in ``test_contexts.py``; the launch-port windows of ``test_throughput.py``
+   * - a disabled or draining context keeps its quota while a fetched job has slots
+       left (Arbitration)
+     - ``disable_with_second_job_accepted`` in ``test_contexts.py``,
+       ``fairness_disable_and_drain`` in ``test_throughput.py``
    * - last block held for a detection result buffer (Arbitration)
-     - ``test_result_space`` (sched unit)
+     - ``test_result_space`` (sched unit); ``last_blocks_held_by_slow_host`` in
+       ``test_contexts.py`` for the other contexts' slots
    * - spectrum reservation in acceptance order, pending entries, fills (Arbitration)
      - ``test_reservation_order``, ``test_one_job`` (fills before the first block)
        and ``test_back_to_back`` (spectra kept across jobs) in the sched unit;
@@ -307,6 +311,98 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        by ``dv/sva/brq_axim_chk.sv``
    * - collective detection (CD build)
      - no test yet
+
+Launch port
+-----------
+
+The scheduler launches one slot every 512 cycles into the chain. A monitor in
+``dv/top/launches.py`` watches ``launch_valid`` and ``launch_tag`` of the scheduler
+instance in ``brq_top`` and records each slot's kind, context and job number, with the
+tag fields read from ``rtl/brq_defs.vh``. The monitor only observes, so the tests still
+drive and check the top at its ports. A block or fill slot is charged to the context in
+its tag, and an idle slot to none.
+
+These tests run at a host memory latency of 200 cycles on every burst, with a stall
+probability of 0.1 on every channel on top. The host keeps 12 descriptors posted per
+context in rings of 16 and checks every record and result block against the model.
+
+Backlog is taken from what the host has rung. A context counts as backlogged at a slot
+from its first block launch on, while it has launched fewer blocks than the
+descriptors it may still run hold: every descriptor rung while it is enabled and not
+draining, and once it stops fetching, only those fetched (``DRING_TAIL`` read four
+slots after the write). A context with no block launched within 16 slots of the
+doorbell fails the test.
+
+We count every window of 256 consecutive launches, idle slots included, in which every
+context of the case is backlogged in every slot. A window with a context not
+backlogged is excluded and counted as excluded. In each counted window the block and
+fill slots of every context must lie within one slot of its share ``256 w / W``, and
+the launches must stay exactly 512 cycles apart. Counts that differ from the quota
+are printed but do not fail, and every test prints its worst deviation, its windows
+counted and excluded, and its simulated cycles. Windows are counted over 288 slots
+from the slot in which the last context of the case has its first block.
+
+The search rate is the block slots over all slots of the measured interval times
+1,171.875, because a block slot of a 1 ms span is one cell-ms and 1 ms holds 1,171.875
+slots. The fill share (fill slots over all slots) and the job mix are printed beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - fails when
+   * - ``fairness_two_contexts_three_to_one``
+     - two contexts of one-block jobs of one satellite at weights 3 and 1
+     - a counted window is outside a share by more than one slot, or no window is
+       counted
+   * - ``fairness_two_contexts_thirty_two_to_one``
+     - the same at weights 32 and 1 (quotas 248 and 8)
+     - as above
+   * - ``fairness_windows``
+     - eight contexts of four cells at random weights from 1 to 32, jobs of 1 to 4
+       satellites on 1 to 4 cells with 1 to 3 blocks
+     - as above
+   * - ``fairness_many_satellite_jobs``
+     - three contexts of ten cells running ten-satellite jobs, each satellite at a new
+       rate word so that it takes a new entry and a fill, beside a context of
+       one-satellite jobs, all at weight 1. Three 16-satellite contexts would need 48
+       cells, so the jobs are cut to the ten cells that each context can hold.
+     - as above
+   * - ``fairness_disable_and_drain``
+     - four contexts at weights 2, 1, 1 and 1 with four-block jobs. 160 slots into
+       the windows context 2 is disabled and context 3 set to drain, and both keep
+       their quota while their fetched jobs have slots left.
+     - as above, or a fetched block of the two is not launched within 256 slots of
+       the stop, or a fetched job has no record
+   * - ``search_rate_one_ms``
+     - mixed searches in eight contexts at weight 1
+     - below 1,000 cell-ms per ms
+   * - ``search_rate_one_block_jobs``
+     - one-block jobs of one satellite in eight contexts
+     - below 1,000 cell-ms per ms
+   * - ``disable_with_second_job_accepted`` (``test_contexts.py``)
+     - context 0 runs a 16-block job with a 6-block job fetched behind it beside a
+       context of one-block jobs at weight 1, and is disabled four blocks into the
+       first job while capture runs in continuous mode
+     - either record comes later after the disable write than the bound, a third
+       descriptor is fetched, the context is still busy after both records, or
+       capture has not written valid stamps of the next 128 epochs over the
+       context's window when the stream ends
+   * - ``last_blocks_held_by_slow_host`` (``test_contexts.py``)
+     - two contexts of one-block jobs beside a 48-block search at weight 1 each. The
+       host then stalls every channel with probability 0.999 for 32 slots, so result
+       writes stop and the result buffers fill with last blocks.
+     - a slot is idle during the hold while the search still has blocks other than
+       its last, or the short contexts never waited 16 slots in a row with a fetched
+       job unlaunched (the case did not run), or a job has no record afterwards
+
+The bound of ``disable_with_second_job_accepted`` is derived from slot counts. With
+both contexts backlogged at weight 1 the deficit rule grants the ``n`` blocks left at
+the disable within ``S(n)`` slots from any phase of its 256-slot sequence, where
+``S(n)`` is found by running the model's rule. One slot is added for the decision
+under way and eight for the chain, detection, the result burst and the record write,
+so the bound is ``(S(n) + 9) 512`` cycles after the disable write.
 
 Corner cases
 ------------
@@ -804,14 +900,9 @@ Known issues
 ------------
 
 The model test of the implementation loss passes since the accumulation shift rounds
-to nearest. The only failing test is the one in ``dv/known_failures.txt``:
-
-* ``weights_one_block_jobs`` (``top[contexts]``) fails with 12:11 records for weights
-  3:1. A context holds at most two jobs from descriptor fetch to record, and a
-  one-block job takes about five slots from fetch to record, so each context can use
-  only about two slots in five. Neither context is backlogged most of the time, and
-  the weights do not show. Eight contexts of one-block jobs still fill every slot
-  (``search_rate_one_block_jobs``).
+to nearest. ``dv/known_failures.txt`` lists no test. ``weights_one_block_jobs`` failed
+with 12:11 records for weights 3:1 while a context held two jobs from descriptor fetch
+to record, and it has not yet been run with eight.
 
 Weaknesses of the RTL:
 
