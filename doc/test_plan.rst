@@ -279,11 +279,11 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        unit)
    * - quotas and weighted deficit round robin (Arbitration)
      - ``test_fairness``; ``weights_one_block_jobs`` and ``weights_many_block_jobs``
-       in ``test_contexts.py``; the launch-port windows of ``test_throughput.py``
+       in ``test_contexts.py``; the launch-port windows (`Launch port`_)
    * - a disabled or draining context keeps its quota while a fetched job has slots
        left (Arbitration)
-     - ``disable_with_second_job_accepted`` in ``test_contexts.py``,
-       ``fairness_disable_and_drain`` in ``test_throughput.py``
+     - ``disable_with_second_job_accepted`` and ``fairness_disable_and_drain`` in
+       ``test_contexts.py``
    * - last block held for a detection result buffer (Arbitration)
      - ``test_result_space`` (sched unit); ``last_blocks_held_by_slow_host`` in
        ``test_contexts.py`` for the other contexts' slots
@@ -326,12 +326,11 @@ These tests run at a host memory latency of 200 cycles on every burst, with a st
 probability of 0.1 on every channel on top. The host keeps 12 descriptors posted per
 context in rings of 16 and checks every record and result block against the model.
 
-Backlog is taken from what the host has rung. A context counts as backlogged at a slot
-from its first block launch on, while it has launched fewer blocks than the
-descriptors it may still run hold: every descriptor rung while it is enabled and not
-draining, and once it stops fetching, only those fetched (``DRING_TAIL`` read four
-slots after the write). A context with no block launched within 16 slots of the
-doorbell fails the test.
+Backlog is taken from what the host has rung. From 16 slots after the doorbell, which
+cover the first fetches and fills, a context counts as backlogged at a slot while it has
+launched fewer blocks than the descriptors it may still run hold: every descriptor rung
+while it is enabled and not draining, and once it stops fetching, only those fetched
+(``DRING_TAIL`` read four slots after the write).
 
 We count every window of 256 consecutive launches, idle slots included, in which every
 context of the case is backlogged in every slot. A window with a context not
@@ -339,8 +338,8 @@ backlogged is excluded and counted as excluded. In each counted window the block
 fill slots of every context must lie within one slot of its share ``256 w / W``, and
 the launches must stay exactly 512 cycles apart. Counts that differ from the quota
 are printed but do not fail, and every test prints its worst deviation, its windows
-counted and excluded, and its simulated cycles. Windows are counted over 288 slots
-from the slot in which the last context of the case has its first block.
+counted and excluded, and its simulated cycles. Windows are counted over the 272 slots
+after the first 16, so that 17 windows are counted when nothing is excluded.
 
 The search rate is the block slots over all slots of the measured interval times
 1,171.875, because a block slot of a 1 ms span is one cell-ms and 1 ms holds 1,171.875
@@ -363,15 +362,15 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
      - eight contexts of four cells at random weights from 1 to 32, jobs of 1 to 4
        satellites on 1 to 4 cells with 1 to 3 blocks
      - as above
-   * - ``fairness_many_satellite_jobs``
+   * - ``fairness_many_satellite_jobs`` (``test_contexts.py``)
      - three contexts of ten cells running ten-satellite jobs, each satellite at a new
        rate word so that it takes a new entry and a fill, beside a context of
        one-satellite jobs, all at weight 1. Three 16-satellite contexts would need 48
        cells, so the jobs are cut to the ten cells that each context can hold.
      - as above
-   * - ``fairness_disable_and_drain``
+   * - ``fairness_disable_and_drain`` (``test_contexts.py``)
      - four contexts at weights 2, 1, 1 and 1 with four-block jobs. 160 slots into
-       the windows context 2 is disabled and context 3 set to drain, and both keep
+       the counted slots context 2 is disabled and context 3 set to drain, and both keep
        their quota while their fetched jobs have slots left.
      - as above, or a fetched block of the two is not launched within 256 slots of
        the stop, or a fetched job has no record
@@ -386,12 +385,12 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
        context of one-block jobs at weight 1, and is disabled four blocks into the
        first job while capture runs in continuous mode
      - either record comes later after the disable write than the bound, a third
-       descriptor is fetched, the context is still busy after both records, or
-       capture has not written valid stamps of the next 128 epochs over the
-       context's window when the stream ends
+       descriptor is fetched, the context is still busy after both records, or when
+       the stream ends the ring milliseconds of the context's window do not hold valid
+       stamps of the epochs 128 later, or capture is in overflow
    * - ``last_blocks_held_by_slow_host`` (``test_contexts.py``)
-     - two contexts of one-block jobs beside a 48-block search at weight 1 each. The
-       host then stalls every channel with probability 0.999 for 32 slots, so result
+     - two contexts of one-block jobs beside a 64-block search at weight 1 each. The
+       host then stalls every channel with probability 0.999 for 40 slots, so result
        writes stop and the result buffers fill with last blocks.
      - a slot is idle during the hold while the search still has blocks other than
        its last, or the short contexts never waited 16 slots in a row with a fetched

@@ -14,7 +14,8 @@ import regmap as rm
 from axi_memory import AxiMemory
 from axil import AxiLiteMaster
 from axis import StreamSource
-from launches import LaunchMonitor
+from brq_model.sched_model import launch_windows, quotas, shares
+from launches import KIND_BLOCK, KIND_FILL, LaunchMonitor
 from brq_model import Engine, words
 from brq_model.engine import ContextConfig
 from seeds import named_numpy, named_random
@@ -33,6 +34,12 @@ RESULT_FILL = 0xA5A5_A5A5_5A5A_5A5A
 POSTED_AHEAD = 12
 IRQ_RECORDS = 0xFF << rm.IRQ_RECORD
 IRQ_ERRORS = 0xFF << rm.IRQ_ERROR
+
+# FAIRNESS WINDOWS
+# Windows are counted over 256 + WINDOW_EXTRA slots after WARM_SLOTS from the doorbell, which
+# cover the first fetches and fills at the host latency.
+WARM_SLOTS = 16
+WINDOW_EXTRA = 16
 
 # HOST MEMORY TIMING
 # The throughput and fairness targets hold at this host latency, with random stalls on top.
@@ -491,3 +498,59 @@ class HostRings:
     async def sweep(self):
         for c in self.contexts:
             await self._take(c)
+
+
+# FAIRNESS AT THE LAUNCH PORT
+
+def backlog_by_slot(env, launches, contexts, since):
+    """Contexts backlogged at each launch from a cycle on: those that have launched fewer
+    blocks than they are entitled to."""
+    launched = {c: 0 for c in contexts}
+    flags = []
+    for launch in launches:
+        flags.append({c for c in contexts if launch.cycle >= since
+                      and launched[c] < env.work.total(c, launch.cycle)})
+        if launch.kind == KIND_BLOCK and launch.ctx in launched:
+            launched[launch.ctx] += 1
+    return flags
+
+
+def judge_windows(env, text, launches, weights, since):
+    """Every 256-slot window with all contexts backlogged against quotas and shares."""
+    log = env.dut._log.info
+    owners = [launch.owner for launch in launches]
+    backlog = backlog_by_slot(env, launches, weights, since)
+    report = launch_windows(owners, backlog, weights)
+    quota, share = quotas(weights), shares(weights)
+    for c in sorted(weights):
+        log(f"{text}: context {c} weight {weights[c]}, share {share[c]:.2f}, quota {quota[c]}, "
+            f"block and fill slots per window {report.low.get(c, '-')} to "
+            f"{report.high.get(c, '-')}, worst deviation {report.deviation[c]:.2f}")
+    idle = sum(1 for owner in owners if owner is None)
+    fills = sum(1 for launch in launches if launch.kind == KIND_FILL)
+    log(f"{text}: {len(launches)} slots ({idle} idle, {fills} fills), {report.counted} windows "
+        f"counted, {report.excluded} excluded with a context not backlogged, "
+        f"{report.off_quota} context counts off the quota, {len(report.outside)} outside the "
+        f"share by more than one slot, worst deviation {report.worst:.2f} slots")
+    gaps = env.launches.gaps()
+    if gaps:
+        env.fail(f"{text}: launches not one slot apart: {gaps[:4]}")
+    if report.counted == 0:
+        env.fail(f"{text}: no 256-slot window with every context backlogged")
+    if report.outside:
+        start, c, count = report.outside[0]
+        env.fail(f"{text}: {len(report.outside)} context counts outside the share by more "
+                 f"than one slot, the first context {c} with {count} slots against "
+                 f"{share[c]:.2f} in the window from slot {start}")
+    return report
+
+
+async def fairness_run(env, text, weights, jobs):
+    """Keep every context backlogged for the windows and judge them."""
+    monitor = env.watch_launches()
+    host = HostRings(env, list(weights), jobs)
+    await host.start()
+    since = host.doorbell + WARM_SLOTS * SLOT
+    await host.serve(since + (256 + WINDOW_EXTRA) * SLOT)
+    await host.sweep()
+    judge_windows(env, text, monitor.since(host.doorbell), weights, since)

@@ -9,15 +9,18 @@ import cocotb
 import regmap as rm
 from brq_model import Cell, Descriptor, Satellite, words
 from brq_model.sched_model import FRAME, grant_span, quotas
-from env import HOST_LATENCY, HOST_STALL, SLOT, Env, HostRings, job_cycles, marks_every_ms
+from env import (HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, SLOT, Env, HostRings,
+                 WARM_SLOTS, fairness_run, job_cycles, judge_windows, marks_every_ms)
 from launches import KIND_BLOCK, KIND_IDLE
-from scenes import SatelliteSpec, code_rate, doppler_cells, fcw_of, make_scene
+from scenes import (SatelliteSpec, code_rate, doppler_cells, fcw_of, make_scene, search_cells,
+                    search_job)
 
 # Slots from the last block of a job to its record at the host latency: the chain, detection,
 # the result burst and the record write.
 CHAIN_TO_RECORD_SLOTS = 8
-# Stall probability of every memory channel while the host holds its writes
+# Stall probability of every memory channel while the host holds its writes, and for how long
 HELD_HOST_STALL = 0.999
+HOLD_SLOTS = 40
 
 # Generous bound: the last slot of an aborted job starts within 1,024 cycles of the write,
 # and eight slots cover the chain behind it and the record write.
@@ -371,7 +374,8 @@ async def disable_with_second_job_accepted(dut):
     for code, chips in scene.chips.items():
         await env.load_code(code, chips)
     await env.setup_context(stopped, region=(0, 8), window=(epoch, 8))
-    await env.setup_context(neighbour, region=(8, 8), window=(epoch + 8, 8))
+    await env.setup_context(neighbour, region=(8, 8), window=(epoch + 8, 8), dring_log2=4,
+                            rring_log2=4)
     await env.write(rm.IRQ_ENABLE, 0x3 << rm.IRQ_RECORD)
     monitor = env.watch_launches()
     await env.cycles(17 * SLOT)
@@ -466,24 +470,24 @@ async def last_blocks_held_by_slow_host(dut):
     short, long = (0, 1), 2
     specs = [SatelliteSpec(code=k, delay=300.0 + 400.0 * k, doppler=500.0 * k - 750.0,
                            amplitude=0.4) for k in (11, 12, 13)]
-    await captured(env, "contexts/slow host scene", epoch, 12, specs)
+    await captured(env, "contexts/slow host scene", epoch, 16, specs)
     for c in short:
-        await env.setup_context(c, region=(8 * c, 8), window=(epoch, 12), dring_log2=4,
+        await env.setup_context(c, region=(8 * c, 8), window=(epoch, 16), dring_log2=4,
                                 rring_log2=4)
-    await env.setup_context(long, region=(16, 4), window=(epoch, 12))
+    await env.setup_context(long, region=(16, 4), window=(epoch, 16))
     await env.write(rm.IRQ_ENABLE, 0x7 << rm.IRQ_RECORD)
     monitor = env.watch_launches()
 
     spec = specs[2]
-    search = Descriptor(epoch=epoch, span=1, nc=12, sats=[Satellite(13, code_rate(spec.doppler))],
+    search = Descriptor(epoch=epoch, span=1, nc=16, sats=[Satellite(13, code_rate(spec.doppler))],
                         cells=doppler_cells(0, 16, spec.doppler, 4, 500.0), threshold=40)
-    long_blocks = 48
+    long_blocks = 64
 
     def jobs(c):
         if c == long:
             return search
         spec = specs[c]
-        return Descriptor(epoch=epoch + env.rng.randrange(12), span=1, nc=1,
+        return Descriptor(epoch=epoch + env.rng.randrange(16), span=1, nc=1,
                           sats=[Satellite(spec.code, code_rate(spec.doppler))],
                           cells=[Cell(0, 8 * c + env.rng.randrange(8), fcw_of(spec.doppler))],
                           threshold=40)
@@ -500,7 +504,7 @@ async def last_blocks_held_by_slow_host(dut):
     held = env.mem.cycle
     env.slow_host(HELD_HOST_STALL)
     tails = []
-    while env.mem.cycle < held + 32 * SLOT:
+    while env.mem.cycle < held + HOLD_SLOTS * SLOT:
         tails.append((env.mem.cycle, {c: await env.read(rm.ctx(c, rm.DRING_TAIL)) for c in short}))
         await env.cycles(SLOT // 2)
     released = env.mem.cycle
@@ -508,32 +512,30 @@ async def last_blocks_held_by_slow_host(dut):
 
     # no slot goes idle while the long search has blocks other than its last
     launches = [launch for launch in monitor.since(held + 2 * SLOT) if launch.cycle < released]
-    before = monitor.blocks(long, monitor.launches[:monitor.launches.index(launches[0])])
+    earlier = [launch for launch in monitor.launches if launch.cycle < held + 2 * SLOT]
+    searched = monitor.blocks(long, earlier)
+    shorts = sum(monitor.blocks(c, earlier) for c in short)
     idle = []
+    run = best = 0
     for launch in launches:
-        if launch.kind == KIND_IDLE and before < long_blocks - 1:
+        if launch.kind == KIND_IDLE and searched < long_blocks - 1:
             idle.append(launch.cycle - held)
-        before += launch.kind == KIND_BLOCK and launch.ctx == long
+        searched += launch.kind == KIND_BLOCK and launch.ctx == long
+        shorts += launch.kind == KIND_BLOCK and launch.ctx in short
+
+        # a run of search slots while the short contexts had fetched jobs not launched
+        sample = [sum(tail.values()) for cycle, tail in tails if cycle <= launch.cycle - 2 * SLOT]
+        waiting = bool(sample) and sample[-1] > shorts
+        run = run + 1 if waiting and launch.kind == KIND_BLOCK and launch.ctx == long else 0
+        best = max(best, run)
     owners = "".join("." if launch.kind == KIND_IDLE else str(launch.ctx) for launch in launches)
     dut._log.info(f"slots while the host held its writes, by context: {owners}")
+    dut._log.info(f"longest run of search slots with short jobs fetched and waiting: {best}")
+    if not launches:
+        env.fail("no slot launched while the host held its writes")
     if idle:
         env.fail(f"{len(idle)} idle slots while the long search had blocks left, the first "
                  f"{idle[0]} cycles into the hold")
-
-    # the short contexts had accepted jobs waiting through a run of the long search's slots
-    def waiting(launch):
-        sample = [t for cycle, t in tails if cycle <= launch.cycle - 2 * SLOT]
-        if not sample:
-            return False
-        done = monitor.blocks(0, monitor.launches[:monitor.launches.index(launch) + 1]) \
-            + monitor.blocks(1, monitor.launches[:monitor.launches.index(launch) + 1])
-        return sum(sample[-1].values()) > done
-    run = best = 0
-    for launch in launches:
-        run = run + 1 if launch.ctx == long and launch.kind == KIND_BLOCK and waiting(launch) \
-            else 0
-        best = max(best, run)
-    dut._log.info(f"longest run of long-search slots with short jobs accepted and waiting: {best}")
     if best < 16:
         env.fail(f"the short contexts' jobs waited at most {best} slots in a row, so the result "
                  "buffers never held them back and the case did not run")
@@ -541,9 +543,127 @@ async def last_blocks_held_by_slow_host(dut):
     # everything ends with its record once the host lets go
     for c in short:
         host.ahead[c] = 0
-    await host.serve(released + 160 * SLOT,
-                     lambda: host.taken[long] >= 1 and all(host.outstanding[c] == 0
-                                                           for c in short))
+    def ended():
+        return host.taken[long] >= 1 and all(host.outstanding[c] == 0 for c in short)
+    await host.serve(released + 160 * SLOT, ended)
+    if not ended():
+        env.fail(f"records missing 160 slots after the hold: {host.taken} taken, "
+                 f"{host.outstanding} outstanding")
+    wall_time(dut, started)
+    dut._log.info(f"simulated {env.mem.cycle:,} cycles")
+    env.finish()
+
+
+# FAIRNESS WHILE STOPPING
+
+class ManySatelliteJobs:
+    """Jobs of one cell per satellite on the whole region, every satellite at a rate word
+    not used before, so that each takes a new spectrum entry and a fill."""
+
+    def __init__(self, rng, regions, codes, epoch):
+        self.rng = rng
+        self.regions = regions
+        self.codes = codes
+        self.epoch = epoch
+        self.count = {c: 0 for c in regions}
+
+    def __call__(self, c):
+        first, size = self.regions[c]
+        codes = self.codes[c]
+        self.count[c] += 1
+        step = self.count[c]
+        specs = [SatelliteSpec(code=k, delay=0.0, doppler=250.0 * (k % 8) - 1000.0)
+                 for k in codes[:size]]
+        sats = [Satellite(spec.code, code_rate(spec.doppler) + 0x40 * step) for spec in specs]
+        cells = [cell for s, spec in enumerate(specs)
+                 for cell in search_cells(self.rng, s, spec, first + s, 1)]
+        return Descriptor(epoch=self.epoch, span=1, nc=1, sats=sats, cells=cells,
+                          threshold=40)
+
+
+@cocotb.test()
+async def fairness_many_satellite_jobs(dut):
+    # Three contexts of 16-satellite jobs need 48 cells, and the engine has 32, so the three
+    # run 10-satellite jobs on 10 cells each beside a one-satellite context.
+    started = time.monotonic()
+    env = Env(dut, "contexts/fairness many satellites", stall=HOST_STALL,
+              latency=HOST_LATENCY)
+    await env.start()
+    epoch = 800
+    regions = {0: (0, 10), 1: (10, 10), 2: (20, 10), 3: (30, 2)}
+    codes = {c: list(range(10 * c, 10 * c + 10)) for c in range(3)}
+    codes[3] = [30]
+    weights = {c: 1 for c in regions}
+    await captured(env, "contexts/many satellites scene", epoch, 2, [])
+    for code in range(31):
+        await env.load_code(code, env.np_rng.integers(0, 2, 1023))
+    for c, region in regions.items():
+        await env.setup_context(c, region=region, window=(epoch, 2), dring_log2=4,
+                                rring_log2=4)
+    await env.write(rm.IRQ_ENABLE, IRQ_RECORDS | IRQ_ERRORS)
+    await fairness_run(env, "10-satellite jobs in three contexts beside one satellite",
+                       weights, ManySatelliteJobs(env.rng, regions, codes, epoch))
+    wall_time(dut, started)
+    dut._log.info(f"simulated {env.mem.cycle:,} cycles")
+    env.finish()
+
+
+@cocotb.test()
+async def fairness_disable_and_drain(dut):
+    started = time.monotonic()
+    env = Env(dut, "contexts/fairness disable and drain", stall=HOST_STALL,
+              latency=HOST_LATENCY)
+    await env.start()
+    epoch = 900
+    regions = {c: (8 * c, 8) for c in range(4)}
+    weights = {0: 2, 1: 1, 2: 1, 3: 1}
+    disabled, drained = 2, 3
+    text = "context 2 disabled and context 3 draining"
+    specs = [SatelliteSpec(code=20 + k, delay=150.0 + 333.0 * k, doppler=1000.0 * k - 1500.0,
+                           amplitude=0.35) for k in range(4)]
+    await captured(env, "contexts/fairness disable scene", epoch, 4, specs)
+    for c, region in regions.items():
+        await env.setup_context(c, region=region, window=(epoch, 4), dring_log2=4,
+                                rring_log2=4, weight=weights[c])
+    await env.write(rm.IRQ_ENABLE, IRQ_RECORDS | IRQ_ERRORS)
+
+    def jobs(c):
+        return search_job(env.rng, specs, regions[c], epoch, 4, sats=(1, 2), cells=(2, 2),
+                          blocks=(2, 2))
+    contexts = list(regions)
+    monitor = env.watch_launches()
+    host = HostRings(env, contexts, jobs)
+    await host.start()
+    since = host.doorbell + WARM_SLOTS * SLOT
+
+    # stop fetching in two contexts well inside the first window
+    await host.serve(since + 160 * SLOT)
+    stopped = env.mem.cycle
+    await env.enable(disabled, False)
+    await env.drain(drained)
+    before = [launch for launch in monitor.launches if launch.cycle < stopped]
+    settled = {}
+    for c in (disabled, drained):
+        settled[c] = await env.settle_work(c, stopped, wait=0 if settled else 4 * SLOT)
+    for c, (fetched, blocks) in settled.items():
+        dut._log.info(f"{text}: context {c} had {fetched} descriptors fetched and "
+                      f"{blocks - monitor.blocks(c, before)} of their {blocks} blocks left "
+                      "when it stopped fetching")
+
+    def ended():
+        return all(monitor.blocks(c) >= settled[c][1] for c in settled)
+    await host.serve(stopped + 256 * SLOT, ended)
+    if not ended():
+        env.fail(f"{text}: accepted blocks still not launched 256 slots after the stop")
+    await host.serve(env.mem.cycle + 24 * SLOT)
+    await host.sweep()
+    judge_windows(env, text, monitor.since(host.doorbell), weights, since)
+
+    # every fetched job of the stopped contexts has its record
+    for c, (fetched, _) in settled.items():
+        if host.taken[c] != fetched:
+            env.fail(f"{text}: context {c} has {host.taken[c]} records for {fetched} "
+                     "fetched descriptors")
     wall_time(dut, started)
     dut._log.info(f"simulated {env.mem.cycle:,} cycles")
     env.finish()

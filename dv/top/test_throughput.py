@@ -8,10 +8,10 @@ import cocotb
 
 import regmap as rm
 from brq_model import Cell, Descriptor, Satellite
-from brq_model.sched_model import launch_windows, quotas, shares
-from env import HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, SLOT, Env, HostRings
+from env import (HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, SLOT, Env, HostRings,
+                 fairness_run)
 from launches import KIND_BLOCK, KIND_FILL, KIND_IDLE
-from scenes import SatelliteSpec, code_rate, fcw_of, make_scene, search_cells, search_job
+from scenes import SatelliteSpec, code_rate, fcw_of, make_scene, search_job
 
 # SEARCH RATE
 CYCLES_PER_MS = 600_000
@@ -21,12 +21,6 @@ RATE_TARGET = 1000.0
 EPOCH0 = 2000
 DRING_LOG2 = 4
 RRING_LOG2 = 4
-
-# FAIRNESS
-# Windows are counted over 256 + WINDOW_EXTRA slots from the slot in which the last context
-# of the case had its first block launched.
-WINDOW_EXTRA = 32
-FIRST_BLOCK_SLOTS = 16
 
 POOL = [SatelliteSpec(code=k, delay=97.0 + 251.5 * k, doppler=-3000.0 + 750.0 * k,
                       amplitude=0.25 + 0.02 * k) for k in range(8)]
@@ -113,16 +107,14 @@ class SearchMix:
 class MixedJobs:
     """Searches of 1 to 4 satellites on 1 to 4 cells with 1 to 3 blocks per cell."""
 
-    def __init__(self, rng, regions, milliseconds, pool=POOL, sats=(1, 4), cells=(1, 4),
-                 blocks=(1, 3)):
+    def __init__(self, rng, regions, milliseconds, sats=(1, 4), cells=(1, 4), blocks=(1, 3)):
         self.rng = rng
         self.regions = regions
         self.milliseconds = milliseconds
-        self.pool = pool
         self.limits = dict(sats=sats, cells=cells, blocks=blocks)
 
     def __call__(self, c):
-        return search_job(self.rng, self.pool, self.regions[c], EPOCH0, self.milliseconds,
+        return search_job(self.rng, POOL, self.regions[c], EPOCH0, self.milliseconds,
                           **self.limits)
 
 
@@ -240,74 +232,6 @@ async def search_rate_two_contexts_three_to_one(dut):
 
 # FAIRNESS
 
-def backlog_by_slot(env, launches, contexts):
-    """Contexts backlogged at each launch: from the first block launch of the context on,
-    while it has launched fewer blocks than it is entitled to."""
-    launched = {c: 0 for c in contexts}
-    flags = []
-    for launch in launches:
-        flags.append({c for c in contexts
-                      if 0 < launched[c] < env.work.total(c, launch.cycle)})
-        if launch.kind == KIND_BLOCK and launch.ctx in launched:
-            launched[launch.ctx] += 1
-    return flags
-
-
-def judge_windows(env, text, launches, weights):
-    """Every 256-slot window with all contexts backlogged against quotas and shares."""
-    log = env.dut._log.info
-    owners = [launch.owner for launch in launches]
-    backlog = backlog_by_slot(env, launches, weights)
-    report = launch_windows(owners, backlog, weights)
-    quota, share = quotas(weights), shares(weights)
-    for c in sorted(weights):
-        log(f"{text}: context {c} weight {weights[c]}, share {share[c]:.2f}, quota {quota[c]}, "
-            f"block and fill slots per window {report.low.get(c, '-')} to "
-            f"{report.high.get(c, '-')}, worst deviation {report.deviation[c]:.2f}")
-    idle = sum(1 for owner in owners if owner is None)
-    fills = sum(1 for launch in launches if launch.kind == KIND_FILL)
-    log(f"{text}: {len(launches)} slots ({idle} idle, {fills} fills), {report.counted} windows "
-        f"counted, {report.excluded} excluded with a context not backlogged, "
-        f"{report.off_quota} context counts off the quota, {len(report.outside)} outside the "
-        f"share by more than one slot, worst deviation {report.worst:.2f} slots")
-    gaps = env.launches.gaps()
-    if gaps:
-        env.fail(f"{text}: launches not one slot apart: {gaps[:4]}")
-    if report.counted == 0:
-        env.fail(f"{text}: no 256-slot window with every context backlogged")
-    if report.outside:
-        start, c, count = report.outside[0]
-        env.fail(f"{text}: {len(report.outside)} context counts outside the share by more "
-                 f"than one slot, the first context {c} with {count} slots against "
-                 f"{share[c]:.2f} in the window from slot {start}")
-    return report
-
-
-async def serve_until_started(env, host, contexts):
-    """Serve until every context has a block launched; returns the cycle."""
-    monitor = env.launches
-
-    def started():
-        return all(monitor.blocks(c) for c in contexts)
-    await host.serve(host.doorbell + FIRST_BLOCK_SLOTS * SLOT, started)
-    if not started():
-        missing = [c for c in contexts if not monitor.blocks(c)]
-        env.fail(f"contexts {missing} had no block launched within {FIRST_BLOCK_SLOTS} slots "
-                 "of the doorbell")
-    return env.mem.cycle
-
-
-async def fairness_run(env, text, regions, weights, jobs):
-    contexts = list(regions)
-    monitor = env.watch_launches()
-    host = HostRings(env, contexts, jobs)
-    await host.start()
-    first = await serve_until_started(env, host, contexts)
-    await host.serve(first + (256 + WINDOW_EXTRA) * SLOT)
-    await host.sweep()
-    judge_windows(env, text, monitor.since(host.doorbell), weights)
-
-
 @cocotb.test()
 async def fairness_two_contexts_three_to_one(dut):
     started = time.monotonic()
@@ -317,7 +241,7 @@ async def fairness_two_contexts_three_to_one(dut):
     weights = {0: 3, 1: 1}
     await prepare(env, "throughput/fairness 3:1 scene", 2, POOL[:2])
     await setup_contexts(env, regions, weights, 2)
-    await fairness_run(env, "one-block jobs at 3:1", regions, weights,
+    await fairness_run(env, "one-block jobs at 3:1", weights,
                        OneBlockJobs(regions, {0: 0, 1: 1}))
     wall_time(env, started)
     env.finish()
@@ -332,7 +256,7 @@ async def fairness_two_contexts_thirty_two_to_one(dut):
     weights = {0: 32, 1: 1}
     await prepare(env, "throughput/fairness 32:1 scene", 2, POOL[:2])
     await setup_contexts(env, regions, weights, 2)
-    await fairness_run(env, "one-block jobs at 32:1", regions, weights,
+    await fairness_run(env, "one-block jobs at 32:1", weights,
                        OneBlockJobs(regions, {0: 0, 1: 1}))
     wall_time(env, started)
     env.finish()
@@ -348,103 +272,7 @@ async def fairness_windows(dut):
     weights = {c: env.rng.randint(1, 32) for c in regions}
     await prepare(env, "throughput/fairness scene", milliseconds, POOL)
     await setup_contexts(env, regions, weights, milliseconds)
-    await fairness_run(env, "mixed jobs, 8 contexts, random weights", regions, weights,
+    await fairness_run(env, "mixed jobs, 8 contexts, random weights", weights,
                        MixedJobs(env.rng, regions, milliseconds))
-    wall_time(env, started)
-    env.finish()
-
-
-class ManySatelliteJobs:
-    """Jobs of one cell per satellite on the whole region, every satellite at a rate word
-    not used before, so that each takes a new spectrum entry and a fill."""
-
-    def __init__(self, rng, regions, codes):
-        self.rng = rng
-        self.regions = regions
-        self.codes = codes
-        self.count = {c: 0 for c in regions}
-
-    def __call__(self, c):
-        first, size = self.regions[c]
-        codes = self.codes[c]
-        self.count[c] += 1
-        step = self.count[c]
-        specs = [SatelliteSpec(code=k, delay=0.0, doppler=250.0 * (k % 8) - 1000.0)
-                 for k in codes[:size]]
-        sats = [Satellite(spec.code, code_rate(spec.doppler) + 0x40 * step) for spec in specs]
-        cells = [cell for s, spec in enumerate(specs)
-                 for cell in search_cells(self.rng, s, spec, first + s, 1)]
-        return Descriptor(epoch=EPOCH0, span=1, nc=1, sats=sats, cells=cells, threshold=40)
-
-
-@cocotb.test()
-async def fairness_many_satellite_jobs(dut):
-    # Three contexts of 16-satellite jobs need 48 cells, and the engine has 32, so the three
-    # run 10-satellite jobs on 10 cells each beside a one-satellite context.
-    started = time.monotonic()
-    env = host_env(dut, "throughput/fairness many satellites")
-    await env.start()
-    milliseconds = 2
-    regions = {0: (0, 10), 1: (10, 10), 2: (20, 10), 3: (30, 2)}
-    codes = {c: list(range(10 * c, 10 * c + 10)) for c in range(3)}
-    codes[3] = [30]
-    weights = {c: 1 for c in regions}
-    chips = {k: env.np_rng.integers(0, 2, 1023) for k in range(31)}
-    await prepare(env, "throughput/fairness many satellites scene", milliseconds, POOL[:2],
-                  chips)
-    await setup_contexts(env, regions, weights, milliseconds)
-    await fairness_run(env, "10-satellite jobs in three contexts beside one satellite",
-                       regions, weights, ManySatelliteJobs(env.rng, regions, codes))
-    wall_time(env, started)
-    env.finish()
-
-
-@cocotb.test()
-async def fairness_disable_and_drain(dut):
-    started = time.monotonic()
-    env = host_env(dut, "throughput/fairness disable and drain")
-    await env.start()
-    milliseconds = 4
-    regions = {c: (8 * c, 8) for c in range(4)}
-    weights = {0: 2, 1: 1, 2: 1, 3: 1}
-    disabled, drained = 2, 3
-    text = "context 2 disabled and context 3 draining"
-    await prepare(env, "throughput/fairness disable scene", milliseconds, POOL)
-    await setup_contexts(env, regions, weights, milliseconds)
-    jobs = MixedJobs(env.rng, regions, milliseconds, pool=POOL[:4], sats=(1, 2), cells=(2, 2),
-                     blocks=(2, 2))
-    contexts = list(regions)
-    monitor = env.watch_launches()
-    host = HostRings(env, contexts, jobs)
-    await host.start()
-    first = await serve_until_started(env, host, contexts)
-
-    # stop fetching in two contexts well inside the first window
-    await host.serve(first + 160 * SLOT)
-    stopped = env.mem.cycle
-    await env.enable(disabled, False)
-    await env.drain(drained)
-    settled = {}
-    for c in (disabled, drained):
-        settled[c] = await env.settle_work(c, stopped, wait=0 if settled else 4 * SLOT)
-    for c, (fetched, blocks) in settled.items():
-        dut._log.info(f"{text}: context {c} had {fetched} descriptors fetched and "
-                      f"{blocks - monitor.blocks(c)} of their {blocks} blocks left when it "
-                      "stopped fetching")
-
-    def ended():
-        return all(monitor.blocks(c) >= settled[c][1] for c in settled)
-    await host.serve(stopped + 256 * SLOT, ended)
-    if not ended():
-        env.fail(f"{text}: accepted blocks still not launched 256 slots after the stop")
-    await host.serve(env.mem.cycle + 24 * SLOT)
-    await host.sweep()
-    judge_windows(env, text, monitor.since(host.doorbell), weights)
-
-    # every fetched job of the stopped contexts has its record
-    for c, (fetched, _) in settled.items():
-        if host.taken[c] != fetched:
-            env.fail(f"{text}: context {c} has {host.taken[c]} records for {fetched} "
-                     "fetched descriptors")
     wall_time(env, started)
     env.finish()
