@@ -14,10 +14,10 @@ import regmap as rm
 from axi_memory import AxiMemory
 from axil import AxiLiteMaster
 from axis import StreamSource
-from brq_model.sched_model import launch_windows, quotas, shares
-from launches import KIND_BLOCK, KIND_FILL, LaunchMonitor
 from brq_model import Engine, words
 from brq_model.engine import ContextConfig
+from brq_model.sched_model import launch_windows, quotas, shares
+from launches import KIND_BLOCK, KIND_FILL, LaunchMonitor
 from seeds import named_numpy, named_random
 
 CLOCK_NS = 2
