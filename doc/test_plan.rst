@@ -369,7 +369,7 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
        cells, so the jobs are cut to the ten cells that each context can hold.
      - as above
    * - ``fairness_disable_and_drain`` (``test_contexts.py``)
-     - four contexts at weights 2, 1, 1 and 1 with four-block jobs. 160 slots into
+     - four contexts at weights 2, 1, 1 and 1 with four-block jobs. 192 slots into
        the counted slots context 2 is disabled and context 3 set to drain, and both keep
        their quota while their fetched jobs have slots left.
      - as above, or a fetched block of the two is not launched within 256 slots of

@@ -10,7 +10,8 @@ import regmap as rm
 from brq_model import Cell, Descriptor, Satellite, words
 from brq_model.sched_model import FRAME, grant_span, quotas
 from env import (HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, SLOT, Env, HostRings,
-                 WARM_SLOTS, fairness_run, job_cycles, judge_windows, marks_every_ms)
+                 WARM_SLOTS, WINDOW_EXTRA, fairness_run, job_cycles, judge_windows,
+                 marks_every_ms)
 from launches import KIND_BLOCK, KIND_IDLE
 from scenes import (SatelliteSpec, code_rate, doppler_cells, fcw_of, make_scene, search_cells,
                     search_job)
@@ -21,6 +22,8 @@ CHAIN_TO_RECORD_SLOTS = 8
 # Stall probability of every memory channel while the host holds its writes, and for how long
 HELD_HOST_STALL = 0.999
 HOLD_SLOTS = 40
+# Slot after the warm-up at which two contexts stop fetching
+STOP_SLOT = 192
 
 # Generous bound: the last slot of an aborted job starts within 1,024 cycles of the write,
 # and eight slots cover the chain behind it and the record write.
@@ -636,8 +639,8 @@ async def fairness_disable_and_drain(dut):
     await host.start()
     since = host.doorbell + WARM_SLOTS * SLOT
 
-    # stop fetching in two contexts well inside the first window
-    await host.serve(since + 160 * SLOT)
+    # stop fetching in two contexts inside the first window
+    await host.serve(since + STOP_SLOT * SLOT)
     stopped = env.mem.cycle
     await env.enable(disabled, False)
     await env.drain(drained)
@@ -655,7 +658,7 @@ async def fairness_disable_and_drain(dut):
     await host.serve(stopped + 256 * SLOT, ended)
     if not ended():
         env.fail(f"{text}: accepted blocks still not launched 256 slots after the stop")
-    await host.serve(env.mem.cycle + 24 * SLOT)
+    await host.serve(max(env.mem.cycle + 24 * SLOT, since + (FRAME + WINDOW_EXTRA) * SLOT))
     await host.sweep()
     judge_windows(env, text, monitor.since(host.doorbell), weights, since)
 
