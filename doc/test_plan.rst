@@ -396,6 +396,25 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
        its last, or the short contexts never waited 16 slots in a row with a fetched
        job unlaunched (the case did not run), or a job has no record afterwards
 
+These tests were written for the scheduler that holds eight jobs per context and have
+so far run only against the RTL that holds two, with this result:
+
+* ``search_rate_one_ms`` passes with 1,149.9 cell-ms per ms (3 fills in 160 slots),
+  ``search_rate_one_block_jobs`` with 1,171.9 (no fill, no idle slot), and
+  ``search_rate_two_contexts_three_to_one`` splits the block slots 106:50.
+* ``disable_with_second_job_accepted`` passes. The records are written 10,607 and
+  14,703 cycles after the disable against a bound of 23,040.
+* The two-context cases fail with 72 to 74 slots per context in every window at
+  either weight and about 122 idle slots in 290, because two one-block jobs per
+  context do not cover a fetch at the host latency.
+* ``fairness_windows`` fails with 16 counts of 144 outside the share, the worst by
+  1.53 slots, and ``fairness_many_satellite_jobs`` gives the one-satellite context 13
+  to 16 slots per window against a share of 64.
+* ``fairness_disable_and_drain`` counts no window, because the stopped contexts hold
+  only six blocks when they stop fetching, and in ``last_blocks_held_by_slow_host``
+  the short contexts never hold a fetched job during the hold, so the case does not
+  run.
+
 The bound of ``disable_with_second_job_accepted`` is derived from slot counts. With
 both contexts backlogged at weight 1 the deficit rule grants the ``n`` blocks left at
 the disable within ``S(n)`` slots from any phase of its 256-slot sequence, where
