@@ -405,7 +405,7 @@ so far run only against the RTL that holds two, with this result:
 * ``disable_with_second_job_accepted`` passes. The records are written 10,607 and
   14,703 cycles after the disable against a bound of 23,040.
 * The two-context cases fail with 72 to 74 slots per context in every window at
-  either weight and about 122 idle slots in 290, because two one-block jobs per
+  either weight and 122 idle slots in 288, because two one-block jobs per
   context do not cover a fetch at the host latency.
 * ``fairness_windows`` fails with 16 counts of 144 outside the share, the worst by
   1.53 slots, and ``fairness_many_satellite_jobs`` gives the one-satellite context 13
