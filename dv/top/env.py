@@ -1,3 +1,4 @@
+import bisect
 import sys
 from pathlib import Path
 
@@ -15,6 +16,8 @@ from axil import AxiLiteMaster
 from axis import StreamSource
 from brq_model import Engine, words
 from brq_model.engine import ContextConfig
+from brq_model.sched_model import launch_windows, quotas, shares
+from launches import KIND_BLOCK, KIND_FILL, LaunchMonitor
 from seeds import named_numpy, named_random
 
 CLOCK_NS = 2
@@ -27,6 +30,22 @@ RECORD_RINGS = 0x0030_0000
 RESULTS = 0x0040_0000
 RESULT_FILL = 0xA5A5_A5A5_5A5A_5A5A
 
+# HOST RINGS
+POSTED_AHEAD = 12
+IRQ_RECORDS = 0xFF << rm.IRQ_RECORD
+IRQ_ERRORS = 0xFF << rm.IRQ_ERROR
+
+# FAIRNESS WINDOWS
+# Windows are counted over 256 + WINDOW_EXTRA slots after WARM_SLOTS from the doorbell, which
+# cover the first fetches and fills at the host latency.
+WARM_SLOTS = 16
+WINDOW_EXTRA = 16
+
+# HOST MEMORY TIMING
+# The throughput and fairness targets hold at this host latency, with random stalls on top.
+HOST_LATENCY = (200, 200)
+HOST_STALL = 0.1
+
 
 class CheckError(AssertionError):
     pass
@@ -36,6 +55,32 @@ def marks_every_ms(count, first=0):
     marks = np.zeros(count, bool)
     marks[first::512] = True
     return marks
+
+
+def job_blocks(desc):
+    return len(desc.cells) * max(desc.nc, 1)
+
+
+class WorkLedger:
+    """Block slots that each context is entitled to, as the host sees them over time: the
+    blocks of every descriptor rung, or once the context stops fetching, of those fetched."""
+
+    def __init__(self):
+        self.events = {c: ([0], [0]) for c in range(rm.NCTX)}     # cycles, totals
+
+    def total(self, c, cycle):
+        cycles, totals = self.events[c]
+        return totals[bisect.bisect_right(cycles, cycle) - 1]
+
+    def set(self, c, cycle, total):
+        cycles, totals = self.events[c]
+        position = bisect.bisect_right(cycles, cycle)
+        del cycles[position:], totals[position:]
+        cycles.append(cycle)
+        totals.append(total)
+
+    def add(self, c, cycle, blocks):
+        self.set(c, cycle, self.events[c][1][-1] + blocks)
 
 
 def job_cycles(desc):
@@ -58,6 +103,7 @@ class Env:
         self.failures = []
         self.cd_build = False
         self.reset_cycle = 0
+        self.launches = None
         self._fresh_model()
         dut.rst_n.value = 0
 
@@ -69,6 +115,9 @@ class Env:
         self.host_tail = [0] * rm.NCTX
         self.ring_log2 = [(0, 0)] * rm.NCTX
         self.posted = [dict() for _ in range(rm.NCTX)]
+        self.blocks_of = [dict() for _ in range(rm.NCTX)]
+        self.rung = [0] * rm.NCTX
+        self.work = WorkLedger()
 
     # START AND RESET
 
@@ -86,6 +135,19 @@ class Env:
         self._fresh_model()
         await RisingEdge(self.dut.clk)
         self.reset_cycle = self.mem.cycle
+
+    def watch_launches(self):
+        """Record every slot launched into the chain."""
+        if self.launches is None:
+            self.launches = LaunchMonitor(self.dut, lambda: self.mem.cycle)
+            self.launches.start()
+        return self.launches
+
+    def slow_host(self, stall):
+        """Change the stall probability of every memory channel from now on."""
+        if not hasattr(self.mem, "stall"):
+            self.fail("the memory model has no stall setting")
+        self.mem.stall = stall
 
     async def cycles(self, count):
         await ClockCycles(self.dut.clk, count)
@@ -257,6 +319,7 @@ class Env:
             self.mem.fill(desc.resaddr, 8 * max(desc.nsat, 1), RESULT_FILL)
         record, result, detail = self.model.outcome(c, desc.words(), index)
         self.posted[c][index] = (desc, record, result, detail)
+        self.blocks_of[c][index] = job_blocks(desc) if result is not None else 0
         self.host_head[c] += 1
         self.model.pins[c] = True
         return index
@@ -273,6 +336,20 @@ class Env:
 
     async def ring(self, c):
         await self.write(rm.ctx(c, rm.DRING_HEAD), self.host_head[c] & 0xFFFF)
+        blocks = sum(self.blocks_of[c].get(i, 0) for i in range(self.rung[c], self.host_head[c]))
+        self.rung[c] = self.host_head[c]
+        if self.enabled[c] and not self.draining[c]:
+            self.work.add(c, self.mem.cycle, blocks)
+
+    async def settle_work(self, c, cycle, wait=4 * SLOT):
+        """Limit the entitled blocks of a context that stopped fetching at a cycle to the
+        descriptors it fetched. A fetch under way at that cycle still completes, so the tail
+        is read after a wait."""
+        await self.cycles(wait)
+        tail = await self.read(rm.ctx(c, rm.DRING_TAIL))
+        blocks = sum(b for index, b in self.blocks_of[c].items() if index < tail)
+        self.work.set(c, cycle, blocks)
+        return tail, blocks
 
     def fetch_cycles(self, c):
         """Cycles of the first read burst of each descriptor fetch of context c."""
@@ -363,3 +440,117 @@ class Env:
         if seen != indices[:len(seen)]:
             self.fail(f"context {c}: records for {seen}, expected {indices}")
         return seen
+
+
+# HOST
+
+class HostRings:
+    """Keeps every descriptor ring topped up as records arrive, and checks each record."""
+
+    def __init__(self, env, contexts, jobs, ahead=POSTED_AHEAD):
+        self.env = env
+        self.contexts = contexts
+        self.jobs = jobs
+        self.ahead = ahead if isinstance(ahead, dict) else {c: ahead for c in contexts}
+        self.outstanding = {c: 0 for c in contexts}
+        self.taken = {c: 0 for c in contexts}
+        self.doorbell = None
+
+    def _top_up(self, c):
+        while self.outstanding[c] < self.ahead[c]:
+            self.env.post(c, self.jobs(c))
+            self.outstanding[c] += 1
+
+    async def start(self):
+        for c in self.contexts:
+            self._top_up(c)
+        self.doorbell = self.env.mem.cycle
+        for c in self.contexts:
+            await self.env.ring(c)
+
+    async def _take(self, c):
+        env = self.env
+        head = await env.read(rm.ctx(c, rm.RRING_HEAD))
+        for _ in range((head - env.host_tail[c]) & 0xFFFF):
+            env.check_record(c, await env.take_record(c))
+            self.taken[c] += 1
+            self.outstanding[c] -= 1
+        if env.enabled[c] and not env.draining[c]:
+            self._top_up(c)
+            await env.ring(c)
+
+    async def serve(self, until, finished=None):
+        """Serve records until the cycle bound or until finished() holds."""
+        env = self.env
+        while env.mem.cycle < until and not (finished and finished()):
+            if env.dut.irq.value != 1:
+                await env.cycles(16)
+                continue
+            status = await env.read(rm.IRQ_STATUS)
+            if status & IRQ_ERRORS:
+                env.fail(f"error interrupt, IRQ_STATUS {status:#x}")
+                return
+            await env.write(rm.IRQ_STATUS, status & IRQ_RECORDS)
+            for c in self.contexts:
+                if status >> (rm.IRQ_RECORD + c) & 1:
+                    await self._take(c)
+
+    async def sweep(self):
+        for c in self.contexts:
+            await self._take(c)
+
+
+# FAIRNESS AT THE LAUNCH PORT
+
+def backlog_by_slot(env, launches, contexts, since):
+    """Contexts backlogged at each launch from a cycle on: those that have launched fewer
+    blocks than they are entitled to."""
+    launched = {c: 0 for c in contexts}
+    flags = []
+    for launch in launches:
+        flags.append({c for c in contexts if launch.cycle >= since
+                      and launched[c] < env.work.total(c, launch.cycle)})
+        if launch.kind == KIND_BLOCK and launch.ctx in launched:
+            launched[launch.ctx] += 1
+    return flags
+
+
+def judge_windows(env, text, launches, weights, since):
+    """Every 256-slot window with all contexts backlogged against quotas and shares."""
+    log = env.dut._log.info
+    owners = [launch.owner for launch in launches]
+    backlog = backlog_by_slot(env, launches, weights, since)
+    report = launch_windows(owners, backlog, weights)
+    quota, share = quotas(weights), shares(weights)
+    for c in sorted(weights):
+        log(f"{text}: context {c} weight {weights[c]}, share {share[c]:.2f}, quota {quota[c]}, "
+            f"block and fill slots per window {report.low.get(c, '-')} to "
+            f"{report.high.get(c, '-')}, worst deviation {report.deviation[c]:.2f}")
+    idle = sum(1 for owner in owners if owner is None)
+    fills = sum(1 for launch in launches if launch.kind == KIND_FILL)
+    log(f"{text}: {len(launches)} slots ({idle} idle, {fills} fills), {report.counted} windows "
+        f"counted, {report.excluded} excluded with a context not backlogged, "
+        f"{report.off_quota} context counts off the quota, {len(report.outside)} outside the "
+        f"share by more than one slot, worst deviation {report.worst:.2f} slots")
+    gaps = env.launches.gaps()
+    if gaps:
+        env.fail(f"{text}: launches not one slot apart: {gaps[:4]}")
+    if report.counted == 0:
+        env.fail(f"{text}: no 256-slot window with every context backlogged")
+    if report.outside:
+        start, c, count = report.outside[0]
+        env.fail(f"{text}: {len(report.outside)} context counts outside the share by more "
+                 f"than one slot, the first context {c} with {count} slots against "
+                 f"{share[c]:.2f} in the window from slot {start}")
+    return report
+
+
+async def fairness_run(env, text, weights, jobs):
+    """Keep every context backlogged for the windows and judge them."""
+    monitor = env.watch_launches()
+    host = HostRings(env, list(weights), jobs)
+    await host.start()
+    since = host.doorbell + WARM_SLOTS * SLOT
+    await host.serve(since + (256 + WINDOW_EXTRA) * SLOT)
+    await host.sweep()
+    judge_windows(env, text, monitor.since(host.doorbell), weights, since)
