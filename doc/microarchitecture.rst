@@ -605,7 +605,7 @@ contributes 0. Stages are counted from the sequencer's issue.
        partial products, three rounding adds of at most 16 bits, and the sum with
        ``G[i]``
    * - 7
-     - ``Gi w`` as three 16x8 partial products and four adds of at most 16 bits,
+     - ``Gi w`` as six 8x8 partial products and four adds of at most 16 bits,
        shift by ``s - 1``, then rounding and clamp
    * - 5
      - sum over the four lanes and over the ``Q`` cycles of the pair, the 20-bit

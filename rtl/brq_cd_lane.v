@@ -248,40 +248,66 @@ module brq_cd_lane (
                 weight_reg <= sat_weight[control_reg[12][1:0]*`BRQ_CD_W_W+:`BRQ_CD_W_W];
             end
 
-            reg [23:0] part_a_reg;
-            reg [23:0] part_b_reg;
-            reg [23:0] part_c_reg;
+            // Eight-bit partial products, summed by position in the next four stages: bytes
+            // v0 to v2 of the value against bytes w0 and w1 of the weight.
+            reg [15:0] v0w0_reg;
+            reg [15:0] v0w1_reg;
+            reg [15:0] v1w0_reg;
+            reg [15:0] v1w1_reg;
+            reg [15:0] v2w0_reg;
+            reg [15:0] v2w1_reg;
             reg [ACC_W-1:0] value2_reg;
 
             always @(posedge clk) begin
-                part_a_reg <= value_reg[15:0] * weight_reg[7:0];
-                part_b_reg <= value_reg[15:0] * weight_reg[15:8];
-                part_c_reg <= value_reg[23:16] * weight_reg;
+                v0w0_reg   <= value_reg[7:0] * weight_reg[7:0];
+                v0w1_reg   <= value_reg[7:0] * weight_reg[15:8];
+                v1w0_reg   <= value_reg[15:8] * weight_reg[7:0];
+                v1w1_reg   <= value_reg[15:8] * weight_reg[15:8];
+                v2w0_reg   <= value_reg[23:16] * weight_reg[7:0];
+                v2w1_reg   <= value_reg[23:16] * weight_reg[15:8];
                 value2_reg <= value_reg;
             end
 
-            reg [16:0] x_mid_reg;
-            reg [ 7:0] x_low_reg;
-            reg [ 7:0] part_b_high_reg;
-            reg [23:0] part_c2_reg;
-            reg [31:0] x_reg;
-            reg [23:0] part_c3_reg;
+            // Sums at bits 8 and 16
+            reg [16:0] sum8_reg;
+            reg [16:0] sum16_reg;
+            reg [15:0] v0w0_2_reg;
+            reg [15:0] v2w1_2_reg;
+
+            always @(posedge clk) begin
+                sum8_reg   <= {1'b0, v0w1_reg} + {1'b0, v1w0_reg};
+                sum16_reg  <= {1'b0, v1w1_reg} + {1'b0, v2w0_reg};
+                v0w0_2_reg <= v0w0_reg;
+                v2w1_2_reg <= v2w1_reg;
+            end
+
+            // Bits 15:8, and the upper sum from bit 16
+            reg [ 8:0] p_byte1_reg;
+            reg [ 7:0] p_byte0_reg;
+            reg [ 8:0] sum8_high_reg;
+            reg [23:0] upper_reg;
+
+            always @(posedge clk) begin
+                p_byte1_reg   <= {1'b0, v0w0_2_reg[15:8]} + {1'b0, sum8_reg[7:0]};
+                p_byte0_reg   <= v0w0_2_reg[7:0];
+                sum8_high_reg <= sum8_reg[16:8];
+                upper_reg     <= {v2w1_2_reg + {7'd0, sum16_reg[16:8]}, sum16_reg[7:0]};
+            end
+
             reg [16:0] p_mid_reg;
-            reg [15:0] x_low2_reg;
-            reg [ 7:0] part_c_high_reg;
+            reg [ 7:0] p_top_reg;
+            reg [15:0] p_low_reg;
+
+            always @(posedge clk) begin
+                p_mid_reg <= {1'b0, upper_reg[15:0]} + {8'd0, sum8_high_reg} + {16'd0, p_byte1_reg[8]};
+                p_top_reg <= upper_reg[23:16];
+                p_low_reg <= {p_byte1_reg[7:0], p_byte0_reg};
+            end
+
             reg [39:0] p_reg;
 
             always @(posedge clk) begin
-                x_mid_reg <= {1'b0, part_a_reg[23:8]} + {1'b0, part_b_reg[15:0]};
-                x_low_reg <= part_a_reg[7:0];
-                part_b_high_reg <= part_b_reg[23:16];
-                part_c2_reg <= part_c_reg;
-                x_reg <= {part_b_high_reg + {7'd0, x_mid_reg[16]}, x_mid_reg[15:0], x_low_reg};
-                part_c3_reg <= part_c2_reg;
-                p_mid_reg <= {1'b0, x_reg[31:16]} + {1'b0, part_c3_reg[15:0]};
-                x_low2_reg <= x_reg[15:0];
-                part_c_high_reg <= part_c3_reg[23:16];
-                p_reg <= {part_c_high_reg + {7'd0, p_mid_reg[16]}, p_mid_reg[15:0], x_low2_reg};
+                p_reg <= {p_top_reg + {7'd0, p_mid_reg[16]}, p_mid_reg[15:0], p_low_reg};
             end
 
             // SHIFT, ROUND AND CLAMP
