@@ -624,14 +624,17 @@ candidate of a pair goes ahead of the first only with a strictly larger one, whi
 keeps equal metrics in scan order.
 
 Projection. One projection unit serves the active state, one satellite per cycle,
-in 12 stages: the table lookups, ``HN COS[t]`` and ``HE SIN[t]`` each as two 16x8
-partial products and their sum, the rounded sum in two halves, then the step
-``STEP p`` and ``rho_0 p`` as partial products, and the row start ``(TAUREF
-2``\ :sup:`8` ``+ rho_0 p) mod 2``\ :sup:`32` in two halves. It works on the next
+in 13 stages: the table lookups, ``HN COS[t]`` and ``HE SIN[t]`` each from four 8x8
+partial products summed in two stages, the rounded sum in two halves, then the step
+``STEP p`` and ``rho_0 p`` from 8x8 partial products summed in three stages, and the
+row start ``(TAUREF 2``\ :sup:`8` ``+ rho_0 p) mod 2``\ :sup:`32`, whose low half is
+added as soon as the low half of ``rho_0 p`` is known. It works on the next
 bearing while the current one is scanned, which is why a bearing takes at least 32
 budget cycles. In the gap between the grids the best coarse candidate is read 30
 cycles after the last coarse pair, when its insertion has settled, and the first
-fine bearing is projected before the gap ends. ``SIN`` is a generated quarter-wave
+fine bearing is projected before the gap ends. The projection starts two cycles after
+that read, when the fine start values have settled, so that with 16 satellites the
+last base arrives in the last cycle of the gap. ``SIN`` is a generated quarter-wave
 table of 257 entries (``rtl/gen/gen_cd_sin.py``).
 
 Satellite words. Each lane keeps its outputs (``tau``, ``c_k`` and ``Gi`` of both

@@ -26,7 +26,7 @@ module brq_cd_proj (
     output wire [`BRQ_CD_TAU_W-1:0] out_base
 );
 
-    localparam STAGES = 12;
+    localparam STAGES = 13;
     localparam SAT_W = `BRQ_SAT_W;
     localparam RHO_W = `BRQ_CD_RHO_W;
     localparam TAU_W = `BRQ_CD_TAU_W;
@@ -65,9 +65,9 @@ module brq_cd_proj (
     reg [8:0] sin_index_reg;
     reg [8:0] cos_index_reg;
     reg [1:0] sign_reg;
-    reg [RHO_W-1:0] rho_reg[1:7];
-    reg [15:0] step_reg[1:7];
-    reg [`BRQ_CD_PROJ_W-1:0] tauref_reg[1:11];
+    reg [RHO_W-1:0] rho_reg[1:8];
+    reg [15:0] step_reg[1:8];
+    reg [`BRQ_CD_PROJ_W-1:0] tauref_reg[1:12];
     reg signed [15:0] hn_reg[1:3];
     reg signed [15:0] he_reg[1:3];
 
@@ -83,12 +83,12 @@ module brq_cd_proj (
     end
 
     generate
-        for (stage = 2; stage <= 11; stage = stage + 1) begin : g_tauref
+        for (stage = 2; stage <= 12; stage = stage + 1) begin : g_tauref
             always @(posedge clk) begin
                 tauref_reg[stage] <= tauref_reg[stage-1];
             end
         end
-        for (stage = 2; stage <= 7; stage = stage + 1) begin : g_operands
+        for (stage = 2; stage <= 8; stage = stage + 1) begin : g_operands
             always @(posedge clk) begin
                 rho_reg[stage]  <= rho_reg[stage-1];
                 step_reg[stage] <= step_reg[stage-1];
@@ -139,20 +139,59 @@ module brq_cd_proj (
     end
 
     // COEFFICIENT PRODUCTS
-    reg signed [24:0] north_low_reg;
-    reg signed [23:0] north_high_reg;
-    reg signed [24:0] east_low_reg;
-    reg signed [23:0] east_high_reg;
-    reg        [31:0] north_reg;
-    reg        [31:0] east_reg;
+    // Each 16x16 product is formed from four byte products. The upper bytes are signed.
+    wire signed [15:0] hn = hn_reg[3];
+    wire signed [15:0] he = he_reg[3];
+
+    reg [15:0] north_00_reg;
+    reg signed [15:0] north_10_reg;
+    reg signed [15:0] north_01_reg;
+    reg signed [15:0] north_11_reg;
+    reg [15:0] east_00_reg;
+    reg signed [15:0] east_10_reg;
+    reg signed [15:0] east_01_reg;
+    reg signed [15:0] east_11_reg;
+
+    wire signed [17:0] north_10 = $signed(hn[15:8]) * $signed({1'b0, cos_reg[7:0]});
+    wire signed [17:0] north_01 = $signed({1'b0, hn[7:0]}) * $signed(cos_reg[15:8]);
+    wire signed [17:0] east_10 = $signed(he[15:8]) * $signed({1'b0, sin_reg[7:0]});
+    wire signed [17:0] east_01 = $signed({1'b0, he[7:0]}) * $signed(sin_reg[15:8]);
+    wire unused_cross = ^{north_10[17:16], north_01[17:16], east_10[17:16], east_01[17:16]};
 
     always @(posedge clk) begin
-        north_low_reg  <= hn_reg[3] * $signed({1'b0, cos_reg[7:0]});
-        north_high_reg <= hn_reg[3] * $signed(cos_reg[15:8]);
-        east_low_reg   <= he_reg[3] * $signed({1'b0, sin_reg[7:0]});
-        east_high_reg  <= he_reg[3] * $signed(sin_reg[15:8]);
-        north_reg      <= {{7{north_low_reg[24]}}, north_low_reg} + {north_high_reg, 8'd0};
-        east_reg       <= {{7{east_low_reg[24]}}, east_low_reg} + {east_high_reg, 8'd0};
+        north_00_reg <= hn[7:0] * cos_reg[7:0];
+        north_10_reg <= north_10[15:0];
+        north_01_reg <= north_01[15:0];
+        north_11_reg <= $signed(hn[15:8]) * $signed(cos_reg[15:8]);
+        east_00_reg  <= he[7:0] * sin_reg[7:0];
+        east_10_reg  <= east_10[15:0];
+        east_01_reg  <= east_01[15:0];
+        east_11_reg  <= $signed(he[15:8]) * $signed(sin_reg[15:8]);
+    end
+
+    // Products with the low and the high byte of the table value
+    reg signed [23:0] north_low_reg;
+    reg signed [23:0] north_high_reg;
+    reg signed [23:0] east_low_reg;
+    reg signed [23:0] east_high_reg;
+
+    always @(posedge clk) begin
+        north_low_reg <= {north_10_reg + $signed({8'd0, north_00_reg[15:8]}), north_00_reg[7:0]};
+        north_high_reg <= {
+            north_11_reg + {{8{north_01_reg[15]}}, north_01_reg[15:8]}, north_01_reg[7:0]
+        };
+        east_low_reg <= {east_10_reg + $signed({8'd0, east_00_reg[15:8]}), east_00_reg[7:0]};
+        east_high_reg <= {
+            east_11_reg + {{8{east_01_reg[15]}}, east_01_reg[15:8]}, east_01_reg[7:0]
+        };
+    end
+
+    reg [31:0] north_reg;
+    reg [31:0] east_reg;
+
+    always @(posedge clk) begin
+        north_reg <= {{8{north_low_reg[23]}}, north_low_reg} + {north_high_reg, 8'd0};
+        east_reg  <= {{8{east_low_reg[23]}}, east_low_reg} + {east_high_reg, 8'd0};
     end
 
     // ROUNDED PROJECTION
@@ -172,11 +211,60 @@ module brq_cd_proj (
     end
 
     // STEP AND ROW START PRODUCTS
-    wire [15:0] proj_low = proj_reg[15:0];
-    wire signed [7:0] proj_high = proj_reg[23:16];
-    wire [15:0] rho_low = rho_reg[7][15:0];
-    wire signed [7:0] rho_high = rho_reg[7][23:16];
+    // Byte products of the step (s), rho (r) and the projection (p). Bytes p2 and r2 are
+    // signed, and terms that only reach bits 31:16 keep their low 16 bits.
+    wire [7:0] p0 = proj_reg[7:0];
+    wire [7:0] p1 = proj_reg[15:8];
+    wire signed [7:0] p2 = proj_reg[23:16];
+    wire [7:0] s0 = step_reg[8][7:0];
+    wire [7:0] s1 = step_reg[8][15:8];
+    wire [7:0] r0 = rho_reg[8][7:0];
+    wire [7:0] r1 = rho_reg[8][15:8];
+    wire signed [7:0] r2 = rho_reg[8][23:16];
 
+    wire signed [16:0] s0p2 = $signed({1'b0, s0}) * p2;
+    wire signed [16:0] s1p2 = $signed({1'b0, s1}) * p2;
+    wire signed [16:0] r0p2 = $signed({1'b0, r0}) * p2;
+    wire signed [16:0] r1p2 = $signed({1'b0, r1}) * p2;
+    wire signed [16:0] r2p0 = r2 * $signed({1'b0, p0});
+    wire signed [16:0] r2p1 = r2 * $signed({1'b0, p1});
+    wire unused_products = ^{
+        s0p2[16], s1p2[16:8], r0p2[16], r1p2[16:8], r2p0[16], r2p1[16:8], sum_low[7:0]
+    };
+
+    reg [15:0] s0p0_reg;
+    reg [15:0] s1p0_reg;
+    reg [15:0] s0p1_reg;
+    reg [15:0] s1p1_reg;
+    reg [15:0] s0p2_reg;
+    reg [7:0] s1p2_reg;
+    reg [15:0] r0p0_reg;
+    reg [15:0] r1p0_reg;
+    reg [15:0] r0p1_reg;
+    reg [15:0] r1p1_reg;
+    reg [15:0] r0p2_reg;
+    reg [7:0] r1p2_reg;
+    reg [15:0] r2p0_reg;
+    reg [7:0] r2p1_reg;
+
+    always @(posedge clk) begin
+        s0p0_reg <= s0 * p0;
+        s1p0_reg <= s1 * p0;
+        s0p1_reg <= s0 * p1;
+        s1p1_reg <= s1 * p1;
+        s0p2_reg <= s0p2[15:0];
+        s1p2_reg <= s1p2[7:0];
+        r0p0_reg <= r0 * p0;
+        r1p0_reg <= r1 * p0;
+        r0p1_reg <= r0 * p1;
+        r1p1_reg <= r1 * p1;
+        r0p2_reg <= r0p2[15:0];
+        r1p2_reg <= r1p2[7:0];
+        r2p0_reg <= r2p0[15:0];
+        r2p1_reg <= r2p1[7:0];
+    end
+
+    // Products with 16 bits of one operand
     reg [23:0] step_a_reg;
     reg [23:0] step_b_reg;
     reg [15:0] step_c_reg;
@@ -185,19 +273,14 @@ module brq_cd_proj (
     reg [15:0] rho_c_reg;
     reg [15:0] rho_d_reg;
 
-    wire signed [24:0] step_c_full = $signed({1'b0, step_reg[7]}) * proj_high;
-    wire signed [24:0] rho_c_full = $signed({1'b0, rho_low}) * proj_high;
-    wire signed [24:0] rho_d_full = rho_high * $signed({1'b0, proj_low});
-    wire unused_products = ^{step_c_full[24:16], rho_c_full[24:16], rho_d_full[24:16], sum_low[7:0]};
-
     always @(posedge clk) begin
-        step_a_reg <= step_reg[7] * proj_low[7:0];
-        step_b_reg <= step_reg[7] * proj_low[15:8];
-        step_c_reg <= step_c_full[15:0];
-        rho_a_reg  <= rho_low * proj_low[7:0];
-        rho_b_reg  <= rho_low * proj_low[15:8];
-        rho_c_reg  <= rho_c_full[15:0];
-        rho_d_reg  <= rho_d_full[15:0];
+        step_a_reg <= {s1p0_reg + {8'd0, s0p0_reg[15:8]}, s0p0_reg[7:0]};
+        step_b_reg <= {s1p1_reg + {8'd0, s0p1_reg[15:8]}, s0p1_reg[7:0]};
+        step_c_reg <= {s1p2_reg + s0p2_reg[15:8], s0p2_reg[7:0]};
+        rho_a_reg  <= {r1p0_reg + {8'd0, r0p0_reg[15:8]}, r0p0_reg[7:0]};
+        rho_b_reg  <= {r1p1_reg + {8'd0, r0p1_reg[15:8]}, r0p1_reg[7:0]};
+        rho_c_reg  <= {r1p2_reg + r0p2_reg[15:8], r0p2_reg[7:0]};
+        rho_d_reg  <= {r2p1_reg + r2p0_reg[15:8], r2p0_reg[7:0]};
     end
 
     reg [31:0] step_low_reg;
@@ -212,33 +295,28 @@ module brq_cd_proj (
         cross_reg     <= rho_c_reg + rho_d_reg;
     end
 
-    reg [TAU_W-1:0] step_out_reg [10:12];
-    reg [TAU_W-1:0] rho_proj_reg;
-
-    always @(posedge clk) begin
-        step_out_reg[10] <= {step_low_reg[31:16] + step_high_reg, step_low_reg[15:0]};
-        step_out_reg[11] <= step_out_reg[10];
-        step_out_reg[12] <= step_out_reg[11];
-        rho_proj_reg     <= {rho_low_reg[31:16] + cross_reg, rho_low_reg[15:0]};
-    end
-
     // ROW START
-    reg [16:0] base_low_reg;
+    // The low half of rho p is final a stage before the high half, so the row start adds it
+    // to the table value in parallel.
+    reg [TAU_W-1:0] step_out_reg[12:13];
     reg [15:0] rho_proj_high_reg;
+    reg [16:0] base_low_reg;
     reg [TAU_W-1:0] base_reg;
 
     always @(posedge clk) begin
-        base_low_reg <= {1'b0, tauref_reg[10][7:0], 8'd0} + {1'b0, rho_proj_reg[15:0]};
-        rho_proj_high_reg <= rho_proj_reg[31:16];
+        step_out_reg[12] <= {step_low_reg[31:16] + step_high_reg, step_low_reg[15:0]};
+        step_out_reg[13] <= step_out_reg[12];
+        rho_proj_high_reg <= rho_low_reg[31:16] + cross_reg;
+        base_low_reg <= {1'b0, tauref_reg[11][7:0], 8'd0} + {1'b0, rho_low_reg[15:0]};
         base_reg <= {
-            tauref_reg[11][23:8] + rho_proj_high_reg + {15'd0, base_low_reg[16]}, base_low_reg[15:0]
+            tauref_reg[12][23:8] + rho_proj_high_reg + {15'd0, base_low_reg[16]}, base_low_reg[15:0]
         };
     end
 
     assign out_valid = valid_reg[STAGES];
     assign out_sat   = id_reg[STAGES][SAT_W-1:0];
     assign out_tag   = id_reg[STAGES][SAT_W+1:SAT_W];
-    assign out_step  = step_out_reg[12];
+    assign out_step  = step_out_reg[13];
     assign out_base  = base_reg;
 
 endmodule

@@ -363,7 +363,7 @@ module brq_cd_scan (
     reg [8:0] bias_extent_reg;
     reg [10:0] theta_extent_reg;
     reg [16:0] start_rho_low_reg;
-    reg [2:0] starts_delay_reg;
+    reg [1:0] starts_delay_reg;
 
     always @(posedge clk) begin
         rho_extent_reg <= frn * frstep;
@@ -378,15 +378,17 @@ module brq_cd_scan (
         fine_theta_reg <= center_theta_reg - theta_extent_reg[TW-1:0];
     end
 
+    // The fine starts settle two cycles after the latch. The gap projection starts in that
+    // cycle, because with 16 satellites its last base arrives just in time for the gap end.
     always @(posedge clk) begin
         if (!rst_n || restore) begin
-            starts_delay_reg <= 3'd0;
+            starts_delay_reg <= 2'd0;
         end else begin
-            starts_delay_reg <= {starts_delay_reg[1:0], latched_reg};
+            starts_delay_reg <= {starts_delay_reg[0], latched_reg};
         end
     end
 
-    wire starts_ready = starts_delay_reg[2] && latched_reg;
+    wire starts_ready = starts_delay_reg[1] && latched_reg;
     wire unused_theta_extent = theta_extent_reg[10];
 
     always @(posedge clk) begin
