@@ -571,6 +571,13 @@ previous job or by the kill of that job after its read is complete. Beats of a r
 whose job has been killed are discarded, and their error does not reach sched as a
 second event. Reads are served in the order in which their jobs took a state.
 
+Job entry. The flags of the job table (running, waiting, killed, geometry state) are
+set in the cycle of ``job_valid``, so ``state_busy`` and the read request keep their
+timing. The job's fields pass through entry registers and are written into the table
+one cycle later. In that cycle kills, means and the read request take the fields
+from the entry registers. The clear of the state's position and lists is sent from
+the entry registers too, one cycle after ``job_valid``.
+
 Weights. A mean is turned into ``e`` and ``R`` by a restoring divider with a 24-bit
 divisor, which takes two cycles per quotient bit because the trial subtraction is
 split into halves with a registered borrow. ``R`` and ``e`` are ready 35 cycles

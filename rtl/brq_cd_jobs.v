@@ -167,6 +167,31 @@ module brq_cd_jobs (
     reg [112:0] pend_grid_reg[0:15];
 
     wire [3:0] new_state = {job_ctx, job_state};
+
+    // ENTRY REGISTERS
+    // A new job's fields reach the table a cycle after job_valid, which keeps the input ports
+    // off the wide table enables. In that cycle the job is read from these registers.
+    reg entry_valid_reg;
+    reg entry_take_reg;  // running job, else waiting job
+    reg [3:0] entry_state_reg;
+    reg [JW-1:0] entry_job_reg;
+    reg [KW-1:0] entry_k_reg;
+    reg [CELLW-1:0] entry_cell_reg;
+    reg [112:0] entry_grid_reg;
+    reg [15:0] entry_occ;
+    reg [15:0] entry_pend;
+    reg [JW-1:0] occ_job_now[0:15];
+    reg [JW-1:0] pend_job_now[0:15];
+
+    always @(*) begin
+        for (index = 0; index < 16; index = index + 1) begin
+            entry_occ[index] = entry_valid_reg && entry_take_reg && entry_state_reg == index[3:0];
+            entry_pend[index] = entry_valid_reg && !entry_take_reg && entry_state_reg == index[3:0];
+            occ_job_now[index] = entry_occ[index] ? entry_job_reg : occ_job_reg[index];
+            pend_job_now[index] = entry_pend[index] ? entry_job_reg : pend_job_reg[index];
+        end
+    end
+
     reg [15:0] occ_hit;
     reg [15:0] pend_hit;
     reg [15:0] freed;
@@ -188,9 +213,9 @@ module brq_cd_jobs (
     always @(*) begin
         for (index = 0; index < 16; index = index + 1) begin
             occ_hit[index] = kill_valid && kill_ctx == index[3:1] && occ_valid_reg[index] &&
-                occ_alive_reg[index] && kill_jobs[occ_job_reg[index]];
+                occ_alive_reg[index] && kill_jobs[occ_job_now[index]];
             pend_hit[index] = kill_valid && kill_ctx == index[3:1] && pend_valid_reg[index] &&
-                kill_jobs[pend_job_reg[index]];
+                kill_jobs[pend_job_now[index]];
             freed[index] = occ_valid_reg[index] && (
                 handoff_done && handoff_state == index[3:0] ||
                 occ_hit[index] && occ_geo_reg[index] != READING ||
@@ -224,8 +249,32 @@ module brq_cd_jobs (
     // the state is freed.
     wire take_now = job_valid && !pend_valid_reg[new_state] && !occ_valid_reg[new_state];
     wire wait_now = job_valid && !take_now;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            entry_valid_reg <= 1'b0;
+        end else begin
+            entry_valid_reg <= job_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        entry_take_reg  <= take_now;
+        entry_state_reg <= new_state;
+        entry_job_reg   <= job_job;
+        entry_k_reg     <= job_k;
+        entry_cell_reg  <= job_cell;
+        entry_grid_reg  <= job_packed;
+    end
+
+    // The new job's state is written behind a promoted one whether or not the job takes its
+    // state, so that job_ctx reaches no write enable. Only the tail depends on take_now, and a
+    // slot that would overwrite an unread entry is not written.
     wire queue_empty = queue_head_reg == queue_tail_reg;
     wire pop = rd_phase_reg == RD_IDLE && !queue_empty;
+    wire [4:0] queue_count = queue_tail_reg - queue_head_reg;
+    wire [3:0] new_slot = queue_tail_reg[3:0] + {3'd0, push_any};
+    wire new_room = queue_count[4] == 1'b0 && !(push_any && queue_count[3:0] == 4'd15);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -234,17 +283,13 @@ module brq_cd_jobs (
             push_reg       <= 16'd0;
         end else begin
             push_reg <= (push_reg & ~(push_any ? 16'd1 << push_state : 16'd0)) | promote;
-            if (take_now && push_any) begin
-                queue_reg[queue_tail_reg[3:0]] <= new_state;
-                queue_reg[queue_tail_reg[3:0]+4'd1] <= push_state;
-                queue_tail_reg <= queue_tail_reg + 5'd2;
-            end else if (take_now) begin
-                queue_reg[queue_tail_reg[3:0]] <= new_state;
-                queue_tail_reg <= queue_tail_reg + 5'd1;
-            end else if (push_any) begin
+            if (push_any) begin
                 queue_reg[queue_tail_reg[3:0]] <= push_state;
-                queue_tail_reg <= queue_tail_reg + 5'd1;
             end
+            if (job_valid && new_room) begin
+                queue_reg[new_slot] <= new_state;
+            end
+            queue_tail_reg <= queue_tail_reg + {4'd0, push_any} + {4'd0, take_now};
             if (pop) begin
                 queue_head_reg <= queue_head_reg + 5'd1;
             end
@@ -277,27 +322,15 @@ module brq_cd_jobs (
                     occ_alive_reg[index] <= 1'b1;
                     pend_valid_reg[index] <= 1'b0;
                     occ_geo_reg[index] <= QUEUED;
-                    occ_job_reg[index] <= pend_job_reg[index];
-                    occ_k_reg[index] <= pend_k_reg[index];
-                    occ_cell_reg[index] <= pend_cell_reg[index];
-                    occ_grid_reg[index] <= pend_grid_reg[index];
                 end
             end
             if (take_now) begin
                 occ_valid_reg[new_state] <= 1'b1;
                 occ_alive_reg[new_state] <= 1'b1;
                 occ_geo_reg[new_state]   <= QUEUED;
-                occ_job_reg[new_state]   <= job_job;
-                occ_k_reg[new_state]     <= job_k;
-                occ_cell_reg[new_state]  <= job_cell;
-                occ_grid_reg[new_state]  <= job_packed;
             end
             if (wait_now) begin
                 pend_valid_reg[new_state] <= 1'b1;
-                pend_job_reg[new_state]   <= job_job;
-                pend_k_reg[new_state]     <= job_k;
-                pend_cell_reg[new_state]  <= job_cell;
-                pend_grid_reg[new_state]  <= job_packed;
             end
             if (pop && head_live) begin
                 occ_geo_reg[head_state] <= READING;
@@ -305,6 +338,32 @@ module brq_cd_jobs (
             if (read_end && occ_valid_reg[rd_state_reg] && !freed[rd_state_reg]) begin
                 occ_geo_reg[rd_state_reg] <= (rd_err_reg || geo_rd_err) ? FAILED : ARRIVED;
             end
+        end
+    end
+
+    // TABLE FIELDS
+    // A waiting job can be promoted in the cycle after its job_valid, before its fields have
+    // left the entry registers.
+    always @(posedge clk) begin
+        for (index = 0; index < 16; index = index + 1) begin
+            if (promote[index]) begin
+                occ_job_reg[index]  <= pend_job_now[index];
+                occ_k_reg[index]    <= entry_pend[index] ? entry_k_reg : pend_k_reg[index];
+                occ_cell_reg[index] <= entry_pend[index] ? entry_cell_reg : pend_cell_reg[index];
+                occ_grid_reg[index] <= entry_pend[index] ? entry_grid_reg : pend_grid_reg[index];
+            end
+        end
+        if (entry_valid_reg && entry_take_reg) begin
+            occ_job_reg[entry_state_reg]  <= entry_job_reg;
+            occ_k_reg[entry_state_reg]    <= entry_k_reg;
+            occ_cell_reg[entry_state_reg] <= entry_cell_reg;
+            occ_grid_reg[entry_state_reg] <= entry_grid_reg;
+        end
+        if (entry_valid_reg && !entry_take_reg) begin
+            pend_job_reg[entry_state_reg]  <= entry_job_reg;
+            pend_k_reg[entry_state_reg]    <= entry_k_reg;
+            pend_cell_reg[entry_state_reg] <= entry_cell_reg;
+            pend_grid_reg[entry_state_reg] <= entry_grid_reg;
         end
     end
 
@@ -337,8 +396,10 @@ module brq_cd_jobs (
         end
     end
 
-    wire [KW-1:0] head_k_less = occ_k_reg[head_state] - {{(KW - 1) {1'b0}}, 1'b1};
-    wire [112:0] head_grid = occ_grid_reg[head_state];
+    wire head_entry = entry_occ[head_state];
+    wire [KW-1:0] head_k = head_entry ? entry_k_reg : occ_k_reg[head_state];
+    wire [KW-1:0] head_k_less = head_k - {{(KW - 1) {1'b0}}, 1'b1};
+    wire [112:0] head_grid = head_entry ? entry_grid_reg : occ_grid_reg[head_state];
 
     wire unused_head = ^{head_k_less[4], head_grid[87:0]};
 
@@ -454,7 +515,7 @@ module brq_cd_jobs (
     assign state_busy   = busy;
     assign state_ready  = ready;
     assign state_killed = occ_hit;
-    assign clear_states = promote | (take_now ? 16'd1 << new_state : 16'd0);
+    assign clear_states = promote | entry_occ;
 
     genvar state;
     generate
@@ -469,11 +530,11 @@ module brq_cd_jobs (
     wire [3:0] mean_base = {mean_ctx, 1'b0};
     wire [3:0] mean_other = {mean_ctx, 1'b1};
     wire mean_first = occ_valid_reg[mean_base] && occ_alive_reg[mean_base] &&
-        occ_job_reg[mean_base] == mean_job || pend_valid_reg[mean_base] &&
-        pend_job_reg[mean_base] == mean_job;
+        occ_job_now[mean_base] == mean_job || pend_valid_reg[mean_base] &&
+        pend_job_now[mean_base] == mean_job;
     wire mean_second = occ_valid_reg[mean_other] && occ_alive_reg[mean_other] &&
-        occ_job_reg[mean_other] == mean_job || pend_valid_reg[mean_other] &&
-        pend_job_reg[mean_other] == mean_job;
+        occ_job_now[mean_other] == mean_job || pend_valid_reg[mean_other] &&
+        pend_job_now[mean_other] == mean_job;
 
     assign mean_hit   = mean_valid && (mean_first || mean_second);
     assign mean_state = {mean_ctx, !mean_first};
@@ -483,7 +544,7 @@ module brq_cd_jobs (
     wire tag_gen = gen_reg[{scan_tag[`BRQ_TAG_CTX], tag_job}];
 
     assign scan_ok = scan_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN && scan_tag[`BRQ_TAG_GEN] == tag_gen &&
-        ready[tag_state] && occ_job_reg[tag_state] == tag_job;
+        ready[tag_state] && occ_job_now[tag_state] == tag_job;
     assign scan_state = tag_state;
 
 endmodule
