@@ -188,8 +188,21 @@ module brq_cd (
         front_grid_reg <= table_grid[front_state_reg*GRID_W+:GRID_W];
     end
 
-    wire budget = scan_slot_reg && !scan_first && slot_cycle >= ISSUE_FIRST &&
-        slot_cycle <= ISSUE_LAST && state_ready[front_state_reg];
+    // The issue window is registered a cycle ahead, so that scan_first only gates the budget
+    // and does not reach the sequencer through the slot cycle compares.
+    reg issue_window_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            issue_window_reg <= 1'b0;
+        end else begin
+            issue_window_reg <= (start || scan_slot_reg && !scan_first &&
+                slot_cycle != {`BRQ_SLOT_W{1'b1}}) && slot_cycle >= ISSUE_FIRST - 9'd1 &&
+                slot_cycle <= ISSUE_LAST - 9'd1;
+        end
+    end
+
+    wire budget = issue_window_reg && !scan_first && state_ready[front_state_reg];
 
     // WEIGHTS
     wire weight_valid;

@@ -234,8 +234,24 @@ module brq_cd_scan (
     assign active_state = state_reg;
     assign restored     = restore;
 
+    // LOAD WINDOWS
+    // The windows are compared a cycle ahead, which keeps scan_first out of the memory ports.
+    // Loading ends in cycle 93 and scan_first pulses are at least 512 cycles apart, so no
+    // window is open in a cycle of scan_first.
+    reg geo_window_reg;
+    reg weight_window_reg;
+    reg weight_busy_window_reg;
+
+    always @(posedge clk) begin
+        geo_window_reg <= slot_cycle >= GEO_FROM - 9'd1 && slot_cycle < GEO_FROM + NSAT - 1;
+        weight_window_reg <= slot_cycle >= WEIGHT_FROM - 9'd1 &&
+            slot_cycle < WEIGHT_FROM + NSAT - 1;
+        weight_busy_window_reg <= slot_cycle >= WEIGHT_FROM - 9'd2 &&
+            slot_cycle <= WEIGHT_FROM + NSAT;
+    end
+
     // GEOMETRY OF THE ACTIVE STATE
-    wire geo_read = loading_reg && slot_cycle >= GEO_FROM && slot_cycle < GEO_FROM + NSAT;
+    wire geo_read = loading_reg && geo_window_reg;
     wire [`BRQ_SLOT_W-1:0] geo_offset = slot_cycle - GEO_FROM;
     reg geo_read_reg;
     reg [SAT_W-1:0] geo_sat_reg;
@@ -267,7 +283,7 @@ module brq_cd_scan (
 
     // WEIGHTS
     // A mean that arrives after the load reaches the registers as a patch.
-    wire weight_read = loading_reg && slot_cycle >= WEIGHT_FROM && slot_cycle < WEIGHT_FROM + NSAT;
+    wire weight_read = loading_reg && weight_window_reg;
     wire [`BRQ_SLOT_W-1:0] weight_offset = slot_cycle - WEIGHT_FROM;
     reg weight_read_reg;
     reg [SAT_W-1:0] weight_sat_reg;
@@ -316,9 +332,8 @@ module brq_cd_scan (
         end
     end
 
-    assign weight_busy = loading_reg && slot_cycle >= WEIGHT_FROM - 1 &&
-        slot_cycle <= WEIGHT_FROM + NSAT + 1;
-    assign weight_rd_en = weight_read;
+    assign weight_busy   = loading_reg && weight_busy_window_reg;
+    assign weight_rd_en  = weight_read;
     assign weight_rd_sat = weight_offset[SAT_W-1:0];
 
     wire unused_bits = ^{
