@@ -608,8 +608,8 @@ contributes 0. Stages are counted from the sequencer's issue.
        which hold all four because the second candidate's ``i`` is at most 7 above
        the first
    * - 7
-     - interpolation: difference in two 12-bit halves, product with ``f`` in two
-       partial products, three rounding adds of at most 16 bits, and the sum with
+     - interpolation: difference in two 12-bit halves, product with ``f`` in four
+       byte partial products, three rounding adds of at most 16 bits, and the sum with
        ``G[i]``
    * - 7
      - ``Gi w`` as six 8x8 partial products and four adds of at most 16 bits,

@@ -192,34 +192,47 @@ module brq_cd_lane (
             end
 
             // INTERPOLATION PRODUCT
-            reg [19:0] prod_low_reg;
-            reg signed [20:0] prod_high_reg;
-            reg [4:0] round_low_reg;  // bits 12:8 of the rounded low product
-            reg [7:0] prod_mid_reg;
-            reg signed [20:0] prod_high2_reg;
-            reg [16:0] mid_reg;
-            reg [3:0] top_high_reg;
-            reg [3:0] round_bits_reg;
+            // Both differences are split at bit 8. The low product is rounded at bit 7 as its
+            // two parts are summed.
+            reg [15:0] low_byte_reg;
+            reg [11:0] low_top_product_reg;
+            reg [15:0] high_byte_reg;
+            reg signed [12:0] high_top_product_reg;
             reg [ACC_W-1:0] low4_reg;
             reg [ACC_W-1:0] low5_reg;
             reg [ACC_W-1:0] low6_reg;
 
+            wire signed [13:0] high_top = $signed({1'b0, frac3_reg}) * $signed(diff_high_reg[12:8]);
+            wire unused_high_top = high_top[13];
+
             always @(posedge clk) begin
-                prod_low_reg <= frac3_reg * diff_low2_reg;
-                prod_high_reg <= $signed({1'b0, frac3_reg}) * diff_high_reg;
+                low_byte_reg <= frac3_reg * diff_low2_reg[7:0];
+                low_top_product_reg <= frac3_reg * diff_low2_reg[11:8];
+                high_byte_reg <= frac3_reg * diff_high_reg[7:0];
+                high_top_product_reg <= high_top[12:0];
                 low4_reg <= low3_reg;
-                round_low_reg <= {1'b0, prod_low_reg[11:8]} + {4'd0, prod_low_reg[7]};
-                prod_mid_reg <= prod_low_reg[19:12];
-                prod_high2_reg <= prod_high_reg;
+            end
+
+            reg [11:0] round_low_reg;  // bits 19:8 of the low product plus bit 7
+            reg signed [20:0] prod_high2_reg;
+            reg [16:0] mid_reg;
+            reg [3:0] top_high_reg;
+            reg [3:0] round_bits_reg;
+
+            always @(posedge clk) begin
+                round_low_reg <= {4'd0, low_byte_reg[15:8]} + low_top_product_reg +
+                    {11'd0, low_byte_reg[7]};
+                prod_high2_reg <= {
+                    high_top_product_reg + $signed({5'd0, high_byte_reg[15:8]}), high_byte_reg[7:0]
+                };
                 low5_reg <= low4_reg;
-                mid_reg         <= {1'b0, prod_high2_reg[15:0]} + {9'd0, prod_mid_reg} +
-                    {16'd0, round_low_reg[4]};
+                mid_reg <= {1'b0, prod_high2_reg[15:0]} + {9'd0, round_low_reg[11:4]};
                 top_high_reg <= prod_high2_reg[19:16];
                 round_bits_reg <= round_low_reg[3:0];
                 low6_reg <= low5_reg;
             end
 
-            wire unused_product_bits = ^{prod_low_reg[6:0], prod_high2_reg[20]};
+            wire unused_product_bits = ^{low_byte_reg[6:0], prod_high2_reg[20]};
 
             // INTERPOLATED VALUE
             reg [3:0] top_reg;
