@@ -582,7 +582,8 @@ Weights. A mean is turned into ``e`` and ``R`` by a restoring divider with a 24-
 divisor, which takes two cycles per quotient bit because the trial subtraction is
 split into halves with a registered borrow. ``R`` and ``e`` are ready 35 cycles
 after the mean and are written to the weight memory. ``w = (WGT R + 128) >> 8`` and
-``s = e + 7`` are made when a state is loaded. A mean that arrives after the load
+``s = e + 7`` are made when a state is loaded, in three stages: the operands, two 8x8
+partial products, and their sum with the rounding. A mean that arrives after the load
 (the last cell's mean, by cycle 40) is also written straight into the active
 registers, so its weight is ready by cycle 80.
 

@@ -306,28 +306,43 @@ module brq_cd_scan (
     wire [`BRQ_CD_RECIP_W-1:0] weight_in_recip = weight_in_word[WORD_W-1:`BRQ_CD_MEXP_W];
     wire [`BRQ_CD_MEXP_W-1:0] weight_in_exp = weight_in_word[`BRQ_CD_MEXP_W-1:0];
 
+    // The operands are registered ahead of the product, and the product is formed from two
+    // byte products and summed with its rounding in the next stage.
+    reg weight_op_valid_reg;
+    reg [SAT_W-1:0] weight_op_sat_reg;
+    reg [7:0] weight_op_wgt_reg;
+    reg [`BRQ_CD_RECIP_W-1:0] weight_op_recip_reg;
+    reg [`BRQ_CD_MEXP_W-1:0] weight_op_exp_reg;
     reg weight_prod_valid_reg;
     reg [SAT_W-1:0] weight_prod_sat_reg;
-    reg [23:0] weight_prod_reg;
+    reg [15:0] weight_low_reg;
+    reg [15:0] weight_high_reg;
     reg [`BRQ_CD_MEXP_W-1:0] weight_exp_reg;
     reg [NSAT*`BRQ_CD_W_W-1:0] weight_reg;
     reg [NSAT*`BRQ_CD_MEXP_W-1:0] shift_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
+            weight_op_valid_reg   <= 1'b0;
             weight_prod_valid_reg <= 1'b0;
         end else begin
-            weight_prod_valid_reg <= weight_in_valid;
+            weight_op_valid_reg   <= weight_in_valid;
+            weight_prod_valid_reg <= weight_op_valid_reg;
         end
     end
 
     always @(posedge clk) begin
-        weight_prod_sat_reg <= weight_in_sat;
-        weight_prod_reg     <= wgt_reg[weight_in_sat*8+:8] * weight_in_recip;
-        weight_exp_reg      <= weight_in_exp;
+        weight_op_sat_reg <= weight_in_sat;
+        weight_op_wgt_reg <= wgt_reg[weight_in_sat*8+:8];
+        weight_op_recip_reg <= weight_in_recip;
+        weight_op_exp_reg <= weight_in_exp;
+        weight_prod_sat_reg <= weight_op_sat_reg;
+        weight_low_reg <= weight_op_wgt_reg * weight_op_recip_reg[7:0];
+        weight_high_reg <= weight_op_wgt_reg * weight_op_recip_reg[15:8];
+        weight_exp_reg <= weight_op_exp_reg;
         if (weight_prod_valid_reg) begin
             weight_reg[weight_prod_sat_reg*`BRQ_CD_W_W+:`BRQ_CD_W_W] <=
-                weight_prod_reg[23:8] + {15'd0, weight_prod_reg[7]};
+                weight_high_reg + {8'd0, weight_low_reg[15:8]} + {15'd0, weight_low_reg[7]};
             shift_reg[weight_prod_sat_reg*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W] <= weight_exp_reg + 5'd7;
         end
     end
@@ -354,7 +369,7 @@ module brq_cd_scan (
         coarse_bearings_last[8],
         geo_offset[8:4],
         weight_offset[8:4],
-        weight_prod_reg[6:0]
+        weight_low_reg[6:0]
     };
 
     // SEQUENCER
