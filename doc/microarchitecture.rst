@@ -632,8 +632,9 @@ candidate of a pair goes ahead of the first only with a strictly larger one, whi
 keeps equal metrics in scan order.
 
 Projection. One projection unit serves the active state, one satellite per cycle,
-in 13 stages: the table lookups, ``HN COS[t]`` and ``HE SIN[t]`` each from four 8x8
-partial products summed in two stages, the rounded sum in two halves, then the step
+in 13 stages: the table lookups, the eight 8x8 partial products of ``HN COS[t]`` and
+``HE SIN[t]``, their rounded sum in four stages that add by byte position across both
+products, then the step
 ``STEP p`` and ``rho_0 p`` from 8x8 partial products summed in three stages, and the
 row start ``(TAUREF 2``\ :sup:`8` ``+ rho_0 p) mod 2``\ :sup:`32`, whose low half is
 added as soon as the low half of ``rho_0 p`` is known. It works on the next

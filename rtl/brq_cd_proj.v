@@ -169,45 +169,44 @@ module brq_cd_proj (
         east_11_reg  <= $signed(he[15:8]) * $signed(sin_reg[15:8]);
     end
 
-    // Products with the low and the high byte of the table value
-    reg signed [23:0] north_low_reg;
-    reg signed [23:0] north_high_reg;
-    reg signed [23:0] east_low_reg;
-    reg signed [23:0] east_high_reg;
-
-    always @(posedge clk) begin
-        north_low_reg <= {north_10_reg + $signed({8'd0, north_00_reg[15:8]}), north_00_reg[7:0]};
-        north_high_reg <= {
-            north_11_reg + {{8{north_01_reg[15]}}, north_01_reg[15:8]}, north_01_reg[7:0]
-        };
-        east_low_reg <= {east_10_reg + $signed({8'd0, east_00_reg[15:8]}), east_00_reg[7:0]};
-        east_high_reg <= {
-            east_11_reg + {{8{east_01_reg[15]}}, east_01_reg[15:8]}, east_01_reg[7:0]
-        };
-    end
-
-    reg [31:0] north_reg;
-    reg [31:0] east_reg;
-
-    always @(posedge clk) begin
-        north_reg <= {{8{north_low_reg[23]}}, north_low_reg} + {north_high_reg, 8'd0};
-        east_reg  <= {{8{east_low_reg[23]}}, east_low_reg} + {east_high_reg, 8'd0};
-    end
-
     // ROUNDED PROJECTION
-    reg [8:0] sum_low_reg;  // bits 16:8 of the rounded low sum
-    reg [15:0] north_high_half_reg;
-    reg [15:0] east_high_half_reg;
-    reg [`BRQ_CD_PROJ_W-1:0] proj_reg;
-    wire [16:0] sum_low = {1'b0, north_reg[15:0]} + {1'b0, east_reg[15:0]} + 17'd128;
+    // The byte products are summed by position across both axes, with the rounding constant
+    // in the low sum, so that no stage holds more than one add of about 16 bits.
+    reg [16:0] low_sum_reg;
+    reg signed [16:0] north_cross_reg;
+    reg signed [16:0] east_cross_reg;
+    reg [15:0] top_sum_reg;
 
     always @(posedge clk) begin
-        sum_low_reg <= sum_low[16:8];
-        north_high_half_reg <= north_reg[31:16];
-        east_high_half_reg <= east_reg[31:16];
-        proj_reg <= {
-            north_high_half_reg + east_high_half_reg + {15'd0, sum_low_reg[8]}, sum_low_reg[7:0]
-        };
+        low_sum_reg     <= {1'b0, north_00_reg} + {1'b0, east_00_reg};
+        north_cross_reg <= north_10_reg + north_01_reg;
+        east_cross_reg  <= east_10_reg + east_01_reg;
+        top_sum_reg     <= north_11_reg + east_11_reg;
+    end
+
+    reg [16:0] low_round_reg;
+    reg signed [17:0] cross_sum_reg;
+    reg [15:0] top_sum2_reg;
+
+    always @(posedge clk) begin
+        low_round_reg <= low_sum_reg + 17'd128;
+        cross_sum_reg <= north_cross_reg + east_cross_reg;
+        top_sum2_reg  <= top_sum_reg;
+    end
+
+    reg [ 8:0] proj_byte_reg;
+    reg [15:0] proj_upper_reg;
+
+    always @(posedge clk) begin
+        proj_byte_reg <= {1'b0, low_round_reg[15:8]} + {1'b0, cross_sum_reg[7:0]};
+        proj_upper_reg <= top_sum2_reg + {{6{cross_sum_reg[17]}}, cross_sum_reg[17:8]} +
+            {15'd0, low_round_reg[16]};
+    end
+
+    reg [`BRQ_CD_PROJ_W-1:0] proj_reg;
+
+    always @(posedge clk) begin
+        proj_reg <= {proj_upper_reg + {15'd0, proj_byte_reg[8]}, proj_byte_reg[7:0]};
     end
 
     // STEP AND ROW START PRODUCTS
@@ -229,7 +228,7 @@ module brq_cd_proj (
     wire signed [16:0] r2p0 = r2 * $signed({1'b0, p0});
     wire signed [16:0] r2p1 = r2 * $signed({1'b0, p1});
     wire unused_products = ^{
-        s0p2[16], s1p2[16:8], r0p2[16], r1p2[16:8], r2p0[16], r2p1[16:8], sum_low[7:0]
+        s0p2[16], s1p2[16:8], r0p2[16], r1p2[16:8], r2p0[16], r2p1[16:8], low_round_reg[7:0]
     };
 
     reg [15:0] s0p0_reg;
