@@ -178,17 +178,15 @@ module brq_cd_jobs (
     reg [KW-1:0] entry_k_reg;
     reg [CELLW-1:0] entry_cell_reg;
     reg [112:0] entry_grid_reg;
-    reg [15:0] entry_occ;
-    reg [15:0] entry_pend;
+    reg [15:0] entry_occ_reg;  // state of a new running job
+    reg [15:0] entry_pend_reg;  // state of a new waiting job
     reg [JW-1:0] occ_job_now[0:15];
     reg [JW-1:0] pend_job_now[0:15];
 
     always @(*) begin
         for (index = 0; index < 16; index = index + 1) begin
-            entry_occ[index] = entry_valid_reg && entry_take_reg && entry_state_reg == index[3:0];
-            entry_pend[index] = entry_valid_reg && !entry_take_reg && entry_state_reg == index[3:0];
-            occ_job_now[index] = entry_occ[index] ? entry_job_reg : occ_job_reg[index];
-            pend_job_now[index] = entry_pend[index] ? entry_job_reg : pend_job_reg[index];
+            occ_job_now[index]  = entry_occ_reg[index] ? entry_job_reg : occ_job_reg[index];
+            pend_job_now[index] = entry_pend_reg[index] ? entry_job_reg : pend_job_reg[index];
         end
     end
 
@@ -253,8 +251,12 @@ module brq_cd_jobs (
     always @(posedge clk) begin
         if (!rst_n) begin
             entry_valid_reg <= 1'b0;
+            entry_occ_reg   <= 16'd0;
+            entry_pend_reg  <= 16'd0;
         end else begin
             entry_valid_reg <= job_valid;
+            entry_occ_reg   <= take_now ? 16'd1 << new_state : 16'd0;
+            entry_pend_reg  <= wait_now ? 16'd1 << new_state : 16'd0;
         end
     end
 
@@ -297,8 +299,11 @@ module brq_cd_jobs (
     end
 
     wire [3:0] head_state = queue_reg[queue_head_reg[3:0]];
-    wire head_live = occ_valid_reg[head_state] && occ_alive_reg[head_state] &&
-        !occ_hit[head_state] && occ_geo_reg[head_state] == QUEUED;
+    // The head's kill is decoded on its own so that kill_jobs meets the pop late.
+    wire [JW-1:0] head_job = occ_job_now[head_state];
+    wire head_hit = kill_valid && kill_ctx == head_state[3:1] && kill_jobs[head_job];
+    wire head_live = occ_valid_reg[head_state] && occ_alive_reg[head_state] && !head_hit &&
+        occ_geo_reg[head_state] == QUEUED;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -343,14 +348,17 @@ module brq_cd_jobs (
 
     // TABLE FIELDS
     // A waiting job can be promoted in the cycle after its job_valid, before its fields have
-    // left the entry registers.
+    // left the entry registers. The fields are copied without regard to a kill in that cycle,
+    // which keeps kill_jobs off the copy enables. A killed job's fields lie in a free state.
+    wire [15:0] promote_fields = ~occ_valid_reg & pend_valid_reg;
+
     always @(posedge clk) begin
         for (index = 0; index < 16; index = index + 1) begin
-            if (promote[index]) begin
-                occ_job_reg[index]  <= pend_job_now[index];
-                occ_k_reg[index]    <= entry_pend[index] ? entry_k_reg : pend_k_reg[index];
-                occ_cell_reg[index] <= entry_pend[index] ? entry_cell_reg : pend_cell_reg[index];
-                occ_grid_reg[index] <= entry_pend[index] ? entry_grid_reg : pend_grid_reg[index];
+            if (promote_fields[index]) begin
+                occ_job_reg[index] <= pend_job_now[index];
+                occ_k_reg[index] <= entry_pend_reg[index] ? entry_k_reg : pend_k_reg[index];
+                occ_cell_reg[index] <= entry_pend_reg[index] ? entry_cell_reg : pend_cell_reg[index];
+                occ_grid_reg[index] <= entry_pend_reg[index] ? entry_grid_reg : pend_grid_reg[index];
             end
         end
         if (entry_valid_reg && entry_take_reg) begin
@@ -396,7 +404,7 @@ module brq_cd_jobs (
         end
     end
 
-    wire head_entry = entry_occ[head_state];
+    wire head_entry = entry_occ_reg[head_state];
     wire [KW-1:0] head_k = head_entry ? entry_k_reg : occ_k_reg[head_state];
     wire [KW-1:0] head_k_less = head_k - {{(KW - 1) {1'b0}}, 1'b1};
     wire [112:0] head_grid = head_entry ? entry_grid_reg : occ_grid_reg[head_state];
@@ -515,7 +523,7 @@ module brq_cd_jobs (
     assign state_busy   = busy;
     assign state_ready  = ready;
     assign state_killed = occ_hit;
-    assign clear_states = promote | entry_occ;
+    assign clear_states = promote | entry_occ_reg;
 
     genvar state;
     generate
