@@ -50,7 +50,8 @@ module brq_cd_sva (
     input logic weight_mem_we,
     input logic weight_mem_read,
     input logic list_load,
-    input logic metric_valid
+    input logic metric_valid,
+    input logic read_idle  // no geometry read running or queued
 );
 
     localparam int SLOT = 512;
@@ -171,6 +172,11 @@ module brq_cd_sva (
     a_jobs_per_state :
     assert property (job_valid |-> owed[{job_ctx, job_state}] < 2)
     else $error("third job for one scan state");
+
+    a_request_after_job :
+    assert property (job_valid && !state_busy[{job_ctx, job_state}] && read_idle ##1
+        !kill_valid |=> geo_rd_req_valid)
+    else $error("geometry request not two cycles after the job of a free state");
 
     // STATES
     a_busy_after_job :
@@ -308,5 +314,6 @@ bind brq_cd brq_cd_sva u_sva (
     .weight_mem_we   (weight_write),
     .weight_mem_read (weight_rd_en),
     .list_load       (u_tail.list_load_reg),
-    .metric_valid    (u_tail.metric_valid)
+    .metric_valid    (u_tail.metric_valid),
+    .read_idle       (u_jobs.rd_phase_reg == 2'd0 && u_jobs.queue_empty)
 );
