@@ -571,11 +571,19 @@ previous job or by the kill of that job after its read is complete. Beats of a r
 whose job has been killed are discarded, and their error does not reach sched as a
 second event. Reads are served in the order in which their jobs took a state.
 
+Job entry. The flags of the job table (running, waiting, killed, geometry state) are
+set in the cycle of ``job_valid``, so ``state_busy`` and the read request keep their
+timing. The job's fields pass through entry registers and are written into the table
+one cycle later. In that cycle kills, means and the read request take the fields
+from the entry registers. The clear of the state's position and lists is sent from
+the entry registers too, one cycle after ``job_valid``.
+
 Weights. A mean is turned into ``e`` and ``R`` by a restoring divider with a 24-bit
 divisor, which takes two cycles per quotient bit because the trial subtraction is
 split into halves with a registered borrow. ``R`` and ``e`` are ready 35 cycles
 after the mean and are written to the weight memory. ``w = (WGT R + 128) >> 8`` and
-``s = e + 7`` are made when a state is loaded. A mean that arrives after the load
+``s = e + 7`` are made when a state is loaded, in three stages: the operands, two 8x8
+partial products, and their sum with the rounding. A mean that arrives after the load
 (the last cell's mean, by cycle 40) is also written straight into the active
 registers, so its weight is ready by cycle 80.
 
@@ -601,11 +609,11 @@ contributes 0. Stages are counted from the sequencer's issue.
        which hold all four because the second candidate's ``i`` is at most 7 above
        the first
    * - 7
-     - interpolation: difference in two 12-bit halves, product with ``f`` in two
-       partial products, three rounding adds of at most 16 bits, and the sum with
+     - interpolation: difference in two 12-bit halves, product with ``f`` in four
+       byte partial products, three rounding adds of at most 16 bits, and the sum with
        ``G[i]``
    * - 7
-     - ``Gi w`` as three 16x8 partial products and four adds of at most 16 bits,
+     - ``Gi w`` as six 8x8 partial products and four adds of at most 16 bits,
        shift by ``s - 1``, then rounding and clamp
    * - 5
      - sum over the four lanes and over the ``Q`` cycles of the pair, the 20-bit
@@ -624,14 +632,18 @@ candidate of a pair goes ahead of the first only with a strictly larger one, whi
 keeps equal metrics in scan order.
 
 Projection. One projection unit serves the active state, one satellite per cycle,
-in 12 stages: the table lookups, ``HN COS[t]`` and ``HE SIN[t]`` each as two 16x8
-partial products and their sum, the rounded sum in two halves, then the step
-``STEP p`` and ``rho_0 p`` as partial products, and the row start ``(TAUREF
-2``\ :sup:`8` ``+ rho_0 p) mod 2``\ :sup:`32` in two halves. It works on the next
+in 13 stages: the table lookups, the eight 8x8 partial products of ``HN COS[t]`` and
+``HE SIN[t]``, their rounded sum in four stages that add by byte position across both
+products, then the step
+``STEP p`` and ``rho_0 p`` from 8x8 partial products summed in three stages, and the
+row start ``(TAUREF 2``\ :sup:`8` ``+ rho_0 p) mod 2``\ :sup:`32`, whose low half is
+added as soon as the low half of ``rho_0 p`` is known. It works on the next
 bearing while the current one is scanned, which is why a bearing takes at least 32
 budget cycles. In the gap between the grids the best coarse candidate is read 30
 cycles after the last coarse pair, when its insertion has settled, and the first
-fine bearing is projected before the gap ends. ``SIN`` is a generated quarter-wave
+fine bearing is projected before the gap ends. The projection starts two cycles after
+that read, when the fine start values have settled, so that with 16 satellites the
+last base arrives in the last cycle of the gap. ``SIN`` is a generated quarter-wave
 table of 257 entries (``rtl/gen/gen_cd_sin.py``).
 
 Satellite words. Each lane keeps its outputs (``tau``, ``c_k`` and ``Gi`` of both

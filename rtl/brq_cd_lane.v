@@ -192,34 +192,47 @@ module brq_cd_lane (
             end
 
             // INTERPOLATION PRODUCT
-            reg [19:0] prod_low_reg;
-            reg signed [20:0] prod_high_reg;
-            reg [4:0] round_low_reg;  // bits 12:8 of the rounded low product
-            reg [7:0] prod_mid_reg;
-            reg signed [20:0] prod_high2_reg;
-            reg [16:0] mid_reg;
-            reg [3:0] top_high_reg;
-            reg [3:0] round_bits_reg;
+            // Both differences are split at bit 8. The low product is rounded at bit 7 as its
+            // two parts are summed.
+            reg [15:0] low_byte_reg;
+            reg [11:0] low_top_product_reg;
+            reg [15:0] high_byte_reg;
+            reg signed [12:0] high_top_product_reg;
             reg [ACC_W-1:0] low4_reg;
             reg [ACC_W-1:0] low5_reg;
             reg [ACC_W-1:0] low6_reg;
 
+            wire signed [13:0] high_top = $signed({1'b0, frac3_reg}) * $signed(diff_high_reg[12:8]);
+            wire unused_high_top = high_top[13];
+
             always @(posedge clk) begin
-                prod_low_reg <= frac3_reg * diff_low2_reg;
-                prod_high_reg <= $signed({1'b0, frac3_reg}) * diff_high_reg;
+                low_byte_reg <= frac3_reg * diff_low2_reg[7:0];
+                low_top_product_reg <= frac3_reg * diff_low2_reg[11:8];
+                high_byte_reg <= frac3_reg * diff_high_reg[7:0];
+                high_top_product_reg <= high_top[12:0];
                 low4_reg <= low3_reg;
-                round_low_reg <= {1'b0, prod_low_reg[11:8]} + {4'd0, prod_low_reg[7]};
-                prod_mid_reg <= prod_low_reg[19:12];
-                prod_high2_reg <= prod_high_reg;
+            end
+
+            reg [11:0] round_low_reg;  // bits 19:8 of the low product plus bit 7
+            reg signed [20:0] prod_high2_reg;
+            reg [16:0] mid_reg;
+            reg [3:0] top_high_reg;
+            reg [3:0] round_bits_reg;
+
+            always @(posedge clk) begin
+                round_low_reg <= {4'd0, low_byte_reg[15:8]} + low_top_product_reg +
+                    {11'd0, low_byte_reg[7]};
+                prod_high2_reg <= {
+                    high_top_product_reg + $signed({5'd0, high_byte_reg[15:8]}), high_byte_reg[7:0]
+                };
                 low5_reg <= low4_reg;
-                mid_reg         <= {1'b0, prod_high2_reg[15:0]} + {9'd0, prod_mid_reg} +
-                    {16'd0, round_low_reg[4]};
+                mid_reg <= {1'b0, prod_high2_reg[15:0]} + {9'd0, round_low_reg[11:4]};
                 top_high_reg <= prod_high2_reg[19:16];
                 round_bits_reg <= round_low_reg[3:0];
                 low6_reg <= low5_reg;
             end
 
-            wire unused_product_bits = ^{prod_low_reg[6:0], prod_high2_reg[20]};
+            wire unused_product_bits = ^{low_byte_reg[6:0], prod_high2_reg[20]};
 
             // INTERPOLATED VALUE
             reg [3:0] top_reg;
@@ -248,40 +261,66 @@ module brq_cd_lane (
                 weight_reg <= sat_weight[control_reg[12][1:0]*`BRQ_CD_W_W+:`BRQ_CD_W_W];
             end
 
-            reg [23:0] part_a_reg;
-            reg [23:0] part_b_reg;
-            reg [23:0] part_c_reg;
+            // Eight-bit partial products, summed by position in the next four stages: bytes
+            // v0 to v2 of the value against bytes w0 and w1 of the weight.
+            reg [15:0] v0w0_reg;
+            reg [15:0] v0w1_reg;
+            reg [15:0] v1w0_reg;
+            reg [15:0] v1w1_reg;
+            reg [15:0] v2w0_reg;
+            reg [15:0] v2w1_reg;
             reg [ACC_W-1:0] value2_reg;
 
             always @(posedge clk) begin
-                part_a_reg <= value_reg[15:0] * weight_reg[7:0];
-                part_b_reg <= value_reg[15:0] * weight_reg[15:8];
-                part_c_reg <= value_reg[23:16] * weight_reg;
+                v0w0_reg   <= value_reg[7:0] * weight_reg[7:0];
+                v0w1_reg   <= value_reg[7:0] * weight_reg[15:8];
+                v1w0_reg   <= value_reg[15:8] * weight_reg[7:0];
+                v1w1_reg   <= value_reg[15:8] * weight_reg[15:8];
+                v2w0_reg   <= value_reg[23:16] * weight_reg[7:0];
+                v2w1_reg   <= value_reg[23:16] * weight_reg[15:8];
                 value2_reg <= value_reg;
             end
 
-            reg [16:0] x_mid_reg;
-            reg [ 7:0] x_low_reg;
-            reg [ 7:0] part_b_high_reg;
-            reg [23:0] part_c2_reg;
-            reg [31:0] x_reg;
-            reg [23:0] part_c3_reg;
+            // Sums at bits 8 and 16
+            reg [16:0] sum8_reg;
+            reg [16:0] sum16_reg;
+            reg [15:0] v0w0_2_reg;
+            reg [15:0] v2w1_2_reg;
+
+            always @(posedge clk) begin
+                sum8_reg   <= {1'b0, v0w1_reg} + {1'b0, v1w0_reg};
+                sum16_reg  <= {1'b0, v1w1_reg} + {1'b0, v2w0_reg};
+                v0w0_2_reg <= v0w0_reg;
+                v2w1_2_reg <= v2w1_reg;
+            end
+
+            // Bits 15:8, and the upper sum from bit 16
+            reg [ 8:0] p_byte1_reg;
+            reg [ 7:0] p_byte0_reg;
+            reg [ 8:0] sum8_high_reg;
+            reg [23:0] upper_reg;
+
+            always @(posedge clk) begin
+                p_byte1_reg   <= {1'b0, v0w0_2_reg[15:8]} + {1'b0, sum8_reg[7:0]};
+                p_byte0_reg   <= v0w0_2_reg[7:0];
+                sum8_high_reg <= sum8_reg[16:8];
+                upper_reg     <= {v2w1_2_reg + {7'd0, sum16_reg[16:8]}, sum16_reg[7:0]};
+            end
+
             reg [16:0] p_mid_reg;
-            reg [15:0] x_low2_reg;
-            reg [ 7:0] part_c_high_reg;
+            reg [ 7:0] p_top_reg;
+            reg [15:0] p_low_reg;
+
+            always @(posedge clk) begin
+                p_mid_reg <= {1'b0, upper_reg[15:0]} + {8'd0, sum8_high_reg} + {16'd0, p_byte1_reg[8]};
+                p_top_reg <= upper_reg[23:16];
+                p_low_reg <= {p_byte1_reg[7:0], p_byte0_reg};
+            end
+
             reg [39:0] p_reg;
 
             always @(posedge clk) begin
-                x_mid_reg <= {1'b0, part_a_reg[23:8]} + {1'b0, part_b_reg[15:0]};
-                x_low_reg <= part_a_reg[7:0];
-                part_b_high_reg <= part_b_reg[23:16];
-                part_c2_reg <= part_c_reg;
-                x_reg <= {part_b_high_reg + {7'd0, x_mid_reg[16]}, x_mid_reg[15:0], x_low_reg};
-                part_c3_reg <= part_c2_reg;
-                p_mid_reg <= {1'b0, x_reg[31:16]} + {1'b0, part_c3_reg[15:0]};
-                x_low2_reg <= x_reg[15:0];
-                part_c_high_reg <= part_c3_reg[23:16];
-                p_reg <= {part_c_high_reg + {7'd0, p_mid_reg[16]}, p_mid_reg[15:0], x_low2_reg};
+                p_reg <= {p_top_reg + {7'd0, p_mid_reg[16]}, p_mid_reg[15:0], p_low_reg};
             end
 
             // SHIFT, ROUND AND CLAMP

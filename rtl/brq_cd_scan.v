@@ -234,8 +234,24 @@ module brq_cd_scan (
     assign active_state = state_reg;
     assign restored     = restore;
 
+    // LOAD WINDOWS
+    // The windows are compared a cycle ahead, which keeps scan_first out of the memory ports.
+    // Loading ends in cycle 93 and scan_first pulses are at least 512 cycles apart, so no
+    // window is open in a cycle of scan_first.
+    reg geo_window_reg;
+    reg weight_window_reg;
+    reg weight_busy_window_reg;
+
+    always @(posedge clk) begin
+        geo_window_reg <= slot_cycle >= GEO_FROM - 9'd1 && slot_cycle < GEO_FROM + NSAT - 1;
+        weight_window_reg <= slot_cycle >= WEIGHT_FROM - 9'd1 &&
+            slot_cycle < WEIGHT_FROM + NSAT - 1;
+        weight_busy_window_reg <= slot_cycle >= WEIGHT_FROM - 9'd2 &&
+            slot_cycle <= WEIGHT_FROM + NSAT;
+    end
+
     // GEOMETRY OF THE ACTIVE STATE
-    wire geo_read = loading_reg && slot_cycle >= GEO_FROM && slot_cycle < GEO_FROM + NSAT;
+    wire geo_read = loading_reg && geo_window_reg;
     wire [`BRQ_SLOT_W-1:0] geo_offset = slot_cycle - GEO_FROM;
     reg geo_read_reg;
     reg [SAT_W-1:0] geo_sat_reg;
@@ -267,7 +283,7 @@ module brq_cd_scan (
 
     // WEIGHTS
     // A mean that arrives after the load reaches the registers as a patch.
-    wire weight_read = loading_reg && slot_cycle >= WEIGHT_FROM && slot_cycle < WEIGHT_FROM + NSAT;
+    wire weight_read = loading_reg && weight_window_reg;
     wire [`BRQ_SLOT_W-1:0] weight_offset = slot_cycle - WEIGHT_FROM;
     reg weight_read_reg;
     reg [SAT_W-1:0] weight_sat_reg;
@@ -290,35 +306,49 @@ module brq_cd_scan (
     wire [`BRQ_CD_RECIP_W-1:0] weight_in_recip = weight_in_word[WORD_W-1:`BRQ_CD_MEXP_W];
     wire [`BRQ_CD_MEXP_W-1:0] weight_in_exp = weight_in_word[`BRQ_CD_MEXP_W-1:0];
 
+    // The operands are registered ahead of the product, and the product is formed from two
+    // byte products and summed with its rounding in the next stage.
+    reg weight_op_valid_reg;
+    reg [SAT_W-1:0] weight_op_sat_reg;
+    reg [7:0] weight_op_wgt_reg;
+    reg [`BRQ_CD_RECIP_W-1:0] weight_op_recip_reg;
+    reg [`BRQ_CD_MEXP_W-1:0] weight_op_exp_reg;
     reg weight_prod_valid_reg;
     reg [SAT_W-1:0] weight_prod_sat_reg;
-    reg [23:0] weight_prod_reg;
+    reg [15:0] weight_low_reg;
+    reg [15:0] weight_high_reg;
     reg [`BRQ_CD_MEXP_W-1:0] weight_exp_reg;
     reg [NSAT*`BRQ_CD_W_W-1:0] weight_reg;
     reg [NSAT*`BRQ_CD_MEXP_W-1:0] shift_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
+            weight_op_valid_reg   <= 1'b0;
             weight_prod_valid_reg <= 1'b0;
         end else begin
-            weight_prod_valid_reg <= weight_in_valid;
+            weight_op_valid_reg   <= weight_in_valid;
+            weight_prod_valid_reg <= weight_op_valid_reg;
         end
     end
 
     always @(posedge clk) begin
-        weight_prod_sat_reg <= weight_in_sat;
-        weight_prod_reg     <= wgt_reg[weight_in_sat*8+:8] * weight_in_recip;
-        weight_exp_reg      <= weight_in_exp;
+        weight_op_sat_reg <= weight_in_sat;
+        weight_op_wgt_reg <= wgt_reg[weight_in_sat*8+:8];
+        weight_op_recip_reg <= weight_in_recip;
+        weight_op_exp_reg <= weight_in_exp;
+        weight_prod_sat_reg <= weight_op_sat_reg;
+        weight_low_reg <= weight_op_wgt_reg * weight_op_recip_reg[7:0];
+        weight_high_reg <= weight_op_wgt_reg * weight_op_recip_reg[15:8];
+        weight_exp_reg <= weight_op_exp_reg;
         if (weight_prod_valid_reg) begin
             weight_reg[weight_prod_sat_reg*`BRQ_CD_W_W+:`BRQ_CD_W_W] <=
-                weight_prod_reg[23:8] + {15'd0, weight_prod_reg[7]};
+                weight_high_reg + {8'd0, weight_low_reg[15:8]} + {15'd0, weight_low_reg[7]};
             shift_reg[weight_prod_sat_reg*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W] <= weight_exp_reg + 5'd7;
         end
     end
 
-    assign weight_busy = loading_reg && slot_cycle >= WEIGHT_FROM - 1 &&
-        slot_cycle <= WEIGHT_FROM + NSAT + 1;
-    assign weight_rd_en = weight_read;
+    assign weight_busy   = loading_reg && weight_busy_window_reg;
+    assign weight_rd_en  = weight_read;
     assign weight_rd_sat = weight_offset[SAT_W-1:0];
 
     wire unused_bits = ^{
@@ -339,7 +369,7 @@ module brq_cd_scan (
         coarse_bearings_last[8],
         geo_offset[8:4],
         weight_offset[8:4],
-        weight_prod_reg[6:0]
+        weight_low_reg[6:0]
     };
 
     // SEQUENCER
@@ -363,7 +393,7 @@ module brq_cd_scan (
     reg [8:0] bias_extent_reg;
     reg [10:0] theta_extent_reg;
     reg [16:0] start_rho_low_reg;
-    reg [2:0] starts_delay_reg;
+    reg [1:0] starts_delay_reg;
 
     always @(posedge clk) begin
         rho_extent_reg <= frn * frstep;
@@ -378,15 +408,17 @@ module brq_cd_scan (
         fine_theta_reg <= center_theta_reg - theta_extent_reg[TW-1:0];
     end
 
+    // The fine starts settle two cycles after the latch. The gap projection starts in that
+    // cycle, because with 16 satellites its last base arrives just in time for the gap end.
     always @(posedge clk) begin
         if (!rst_n || restore) begin
-            starts_delay_reg <= 3'd0;
+            starts_delay_reg <= 2'd0;
         end else begin
-            starts_delay_reg <= {starts_delay_reg[1:0], latched_reg};
+            starts_delay_reg <= {starts_delay_reg[0], latched_reg};
         end
     end
 
-    wire starts_ready = starts_delay_reg[2] && latched_reg;
+    wire starts_ready = starts_delay_reg[1] && latched_reg;
     wire unused_theta_extent = theta_extent_reg[10];
 
     always @(posedge clk) begin
