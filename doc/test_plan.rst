@@ -16,8 +16,9 @@ CD build is integrated at the top.
 
 The checkers in ``dv/sva`` are bound into the units of every top-level build, and each
 unit bench binds the checker of its own unit. The runner charges a failed assertion to
-the test that was running. The top suite simulates the base build only. The CD build
-is linted and elaborated but not simulated.
+the test that was running. The top suite simulates the base build, and its ``cd`` build
+runs the collective detection tests on the CD build (see `Collective detection at the
+top`_).
 
 ``make test`` runs the model tests first (``make test-model`` alone), then every suite
 of ``dv/suites.txt``. A test listed in ``dv/known_failures.txt`` is reported but does
@@ -225,7 +226,8 @@ Targets
      - ``test_scan_slots_and_rate`` (model) counts the budget cycles pair by pair and
        checks ``C``, the scan-slot count and the rate on two grids. ``test_rate``
        (cd unit) runs one job per ``K`` through the RTL in exactly that many scan
-       slots and compares its result with the model.
+       slots and compares its result with the model. ``cd_rate_by_satellite_count``
+       (top) counts the job's scan slots at the launch port.
      - ``make test``
    * - grids and records
      - bit-identical to the model
@@ -412,7 +414,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        ``test_bus_errors.py``, ``load_bus_error_and_busy`` in ``test_codes.py``;
        ``test_bus_errors``, ``test_failures`` (sched unit). A geometry fetch error:
        ``test_geometry_bus_error`` (cd unit), which ends in one ``geo_done_valid``
-       with the error set. The GEOMETRY record has no test yet.
+       with the error set. The GEOMETRY record: ``geometry_bus_error`` in
+       ``test_cd.py``.
    * - backpressure on every AXI channel and the sample stream
      - ``every_channel_stalled`` in ``test_backpressure.py``
    * - AXI master burst rules (AXI master)
@@ -421,7 +424,9 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
    * - CD descriptor words, geometry words and the CD validation causes
        (Collective detection, Validation)
      - model: ``test_validation_causes``, ``test_scan_length_limit_edge`` and
-       ``test_cd_job_result_follows_peaks`` in ``test_cd.py``
+       ``test_cd_job_result_follows_peaks`` in ``test_cd.py``; top:
+       ``refused_cd_descriptors`` and ``cd_job_rejected_by_base_build`` in
+       ``dv/top/test_cd.py``
    * - projections, phase stepping, interpolated reads, reciprocal, weights and
        contributions (Predicted code phase, Metric)
      - model: ``test_sine_table_and_projection_width``,
@@ -437,7 +442,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        with the model.
    * - result words of a CD job (Result block of a CD job)
      - model: ``test_result_words_layout``, ``test_cd_job_result_follows_peaks``;
-       every hand-off of the cd unit bench
+       every hand-off of the cd unit bench; every completed CD job of
+       ``dv/top/test_cd.py``
    * - scan slots, budget and scan-slot count (Scan slots)
      - ``test_scan_slots_and_rate`` (model); ``test_rate`` (cd unit), which also
        checks that bank reads fall only in cycles 96 to 511 of scan slots and that
@@ -458,6 +464,124 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
      - ``test_model_against_float_search``,
        ``test_truth_found_where_single_detection_fails`` in ``test_cd.py``
        (see Collective detection above)
+
+Collective detection at the top
+-------------------------------
+
+``dv/top/test_cd.py`` runs CD jobs through ``brq_top`` in the ``cd`` build of the top
+suite (``CD_BUILD=1``, ``rtl/brq_cd.f`` and the checkers of ``dv/sva``). The
+``cd_on_base`` build runs the same module on the base build. Each test is skipped on
+the build it does not need, as read from the ``CD_BUILD`` parameter, and fails when
+``BUILD`` bit 0 disagrees with that parameter.
+
+A snapshot holds satellites with random codes at zero Doppler, each at a drawn code
+phase. Two to four of them are strong (amplitude 0.3 against unit noise) and the rest
+weak (0.08). The geometry table of a job is made for a drawn candidate, so that every
+satellite's predicted phase there is its true phase, with ``h_N`` and ``h_E`` taken
+from a random azimuth and elevation for a rho unit of 10 m. A CD job has one cell per
+satellite on consecutive cells, 1 ms spans and one to three blocks. Unless a test says
+otherwise the coarse grid has 16 bearings, 8 rho steps of 24 units and 24 bias steps of
+one sample, and the fine grid 5 x 5 x 5 candidates around the best. It takes 5 scan
+slots at ``K = 4`` and 8 at ``K = 5``.
+
+Every CD record is compared with the model, and for a completed job so are the peaks
+and all ``32 + K`` words of the collective result. A result block with no collective
+words ends the test at once. A job that ends aborted or failed may have its peaks
+written but none of its collective words. CD result blocks and geometry tables have
+host areas of their own, because a 16-satellite block is longer than the 1 KB spacing
+of the ordinary result blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - fails when
+   * - ``cd_job_against_model_and_float``
+     - one job of six satellites, two strong, with ``GEOADDR`` bits 6:0 set
+     - a record or result word differs from the model, the geometry is not read as one
+       burst of six beats from the table, the scan-slot count differs from the
+       specification, or the engine's best fine candidate does not agree with the
+       float search by the agreement rule of `Collective detection`_
+   * - ``cd_phase_wraps``
+     - five strong satellites, the candidate at rho 144 and bearing 0, satellite 0
+       with ``TAUREF`` about 15 samples below 2,048 and its phase there about 21
+       samples past it
+     - satellite 0's phase word does not wrap at the model's best candidate (the case
+       did not run), or a word differs from the model
+   * - ``cd_rate_by_satellite_count``
+     - one job each at ``K`` = 2, 5, 9 and 16 with ``BSTEP`` 7, a coarse grid of 16 x
+       16 x 64 and a fine grid of 3 x 3 x 3, one at a time in one context
+     - the job's scan slots at the launch port differ from ``ceil(C / 416)`` (21, 40,
+       60 and 80), the evaluations over 512 cycles per scan slot are below 3 (the
+       model gives 3.05, 4.01, 4.81 and 6.41), or the scan slots do not follow the last
+       block slot by slot
+   * - ``two_cd_jobs_back_to_back``, ``three_cd_jobs_back_to_back``
+     - jobs of four satellites in one context, each with its own geometry and grid,
+       alternating between two sets of four cells, so that the second job's geometry
+       is read while the first scans and the third reuses the first job's scan state
+     - a word differs from the model, or a job's geometry is not read exactly once
+   * - ``cd_jobs_of_two_contexts``
+     - two jobs of four satellites in context 4 and one of six in context 6, posted
+       together
+     - a word differs from the model, or the scan slots of the two contexts switch
+       fewer than two times
+   * - ``abort_during_scan``
+     - a four-satellite job with three blocks per cell beside a search of another
+       context, aborted about one slot into its scan, then a new job in the context
+     - the aborted record comes more than 1,024 + 8 x 512 cycles after the abort, a
+       slot of the job starts more than 1,024 cycles after it, the context has other
+       than one record, the other context's result or the new job differs from the
+       model
+   * - ``abort_before_first_scan``
+     - as above, aborted within a slot after the job's last block is launched
+     - as above, or a scan slot was launched before the abort (the case did not run)
+   * - ``abort_with_geometry_held_then_bus_error``
+     - as above, with the geometry burst held by the memory model, the abort written
+       while it is held, and the burst then released with SLVERR on every beat
+     - a record is written while the burst is held or before its last beat, the
+       context has other than one record (aborted), a scan slot is launched, or the
+       other context's result differs from the model
+   * - ``disable_during_scan_with_job_behind``
+     - a CD job of four satellites with a two-cell search accepted behind it, beside a
+       context of one-block jobs at weight 1, at the host latency of 200 cycles with
+       continuous capture, disabled after its first scan slot
+     - either record comes later after the disable than the bound of
+       ``disable_with_second_job_accepted`` counted over the scan slots and blocks
+       left, the context is still busy after both, or after the stream the ring
+       milliseconds of its window do not hold the new epochs, or capture is in
+       overflow
+   * - ``scan_beside_two_cell_jobs``
+     - a five-satellite job run alone, then again while another context at the same
+       weight runs one-block jobs of two cells
+     - the two collective results differ from each other or from the model, or no
+       scan slot directly follows a block of the other context (the case did not run)
+   * - ``cd_fairness_one_to_one``, ``cd_fairness_three_to_one``
+     - a context of four-satellite CD jobs with one block per cell and 5 scan slots
+       beside a context of one-block jobs, at weights 1:1 and 3:1, with the windows of
+       `Launch port`_ and scan slots counted as the context's work
+     - as in `Launch port`_, or no scan slot is launched in the first 32 slots
+   * - ``geometry_bus_error``
+     - SLVERR on the geometry burst of a four-satellite job, then the same job again
+     - the record is not failed with cause GEOMETRY (11), a scan slot is launched,
+       the context enters its error state or raises its error interrupt, or the next
+       job differs from the model
+   * - ``refused_cd_descriptors``
+     - ``K`` = 1, ``NTOP`` 0 and 9, ``THLOG`` 9, ``NRHO`` 0 and 65, ``BSTEP`` 0 and 8,
+       ``NBIAS`` 15 and 258, ``FBSTEP`` 0 and 57 and ``C`` above 2\ :sup:`20` (cause
+       COUNT), ``NCELL`` above ``NSAT``, cells not consecutive and cells descending
+       (ORDER), then an accepted job of one scan slot
+     - a record differs from the model, a refused job reads its geometry or writes its
+       result, or the accepted job differs from the model
+   * - ``cd_job_rejected_by_base_build`` (``cd_on_base`` build)
+     - on the base build, a CD job, a CD job of one satellite (both cause CD) and one
+       with a span of 0 (COUNT first), then an ordinary search
+     - a record differs from the model, a rejected job reads its geometry or writes
+       its result, or the search differs from the model
+
+The CD build does not yet connect ``brq_cd`` and runs a CD job as an ordinary search,
+so every test of the ``cd`` build fails there and is listed in
+``dv/known_failures.txt``.
 
 Launch port
 -----------
@@ -601,7 +725,7 @@ Corner cases
      - ``test_saturated_entry_next_cycle`` (ncacc unit)
    * - a CD candidate whose predicted phase wraps modulo the code period
      - model: ``test_wrap_scene_best_phase_wraps`` in ``test_cd.py``; ``test_wrap``
-       (cd unit)
+       (cd unit); ``cd_phase_wraps`` in ``dv/top/test_cd.py``
    * - a reload of a code that is in use
      - ``reload_refused_in_use_then_same_rate``, ``reload_right_after_busy`` in
        ``test_codes.py``
@@ -1030,8 +1154,9 @@ and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
 Not yet tested
 --------------
 
-* collective detection at the top, and the sched side of CD jobs (scan-slot grants,
-  ``job_valid``, the GEOMETRY record and the result written behind the peaks)
+* collective detection at the top against integrated RTL. The tests of
+  `Collective detection at the top`_ are written and have run only against a CD build
+  that does not yet connect ``brq_cd``.
 * line, branch and cover-point coverage (no coverage run yet)
 * the formal share bound and any other formal proof (no formal run yet)
 * a failed job (a span refused after acceptance) whose blocks are already folded.

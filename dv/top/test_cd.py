@@ -409,7 +409,7 @@ async def cd_phase_wraps(dut):
     truth = (0, 6 * SCAN_GRID.rstep, 8 * 12)
 
     # Satellite 0 faces away from the candidate at 20 degrees of elevation, so its phase
-    # there is about 12 samples past its TAUREF, which lies just below 2,048.
+    # there is about 21 samples past its TAUREF, which lies about 15 samples below 2,048.
     phases = sky_phases("phase wraps", len(codes))
     phases[0] = 6.5
     sky = {0: (math.pi, math.radians(20.0))}
