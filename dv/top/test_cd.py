@@ -172,7 +172,8 @@ def candidate_text(pair):
     if not word0 >> 63:
         return "empty" if word0 == 0 and word1 == 0 else f"invalid {word0:#x} {word1:#x}"
     return (f"M {word0 & 0xFFFFF} t {(word0 >> 20) & 0x3FF} "
-            f"rho {words.signed((word0 >> 32) & 0xFFFFFF, 24)} b {words.signed(word1 & 0xFFFF, 16)}")
+            f"rho {words.signed((word0 >> 32) & 0xFFFFFF, 24)} "
+            f"b {words.signed(word1 & 0xFFFF, 16)}")
 
 
 def collective_word_name(position):
@@ -233,7 +234,8 @@ def check_cd_record(env, c, record):
     else:
         # Peaks may be written ahead of the commit point, the collective result never.
         first = desc.resaddr if status == words.REJECTED else desc.resaddr + 8 * peaks
-        if env.mem.writes_to(first, end):
+        if any(address < end and address + 8 * len(data) > first
+               for _, address, data, _ in env.mem.write_log):
             env.fail(f"context {c} job {index}: result written from {first:#x} for a job "
                      f"that ended with status {status}")
     return index
@@ -250,13 +252,15 @@ async def run_cd_jobs(env, c, jobs, sharing=1):
     indices = [post_cd(env, c, desc, geometry) for desc, geometry in jobs]
     await env.ring(c)
     limit = sum(cd_job_cycles(desc, sharing) for desc, _ in jobs)
-    seen = await collect_cd(env, c, len(jobs), limit)
+    seen = []
+    for _ in jobs:
+        seen += await collect_cd(env, c, 1, limit)
     if seen != indices[:len(seen)]:
         env.fail(f"context {c}: records for {seen}, expected {indices}")
     return indices
 
 
-def geometry_reads(env, c, index, geometry=None):
+def geometry_reads(env, c, index):
     table = geometry_table(c, index)
     return [entry for entry in env.mem.read_log if table <= entry[1] < table + 0x80]
 
@@ -385,9 +389,9 @@ async def cd_job_against_model_and_float(dut):
                        words.signed(best[1] & 0xFFFF, 16))
         sats = [reference.Satellite.from_word(w, g) for w, g in zip(geometry, model.grids)]
         grid = reference.Grid.from_words(*SCAN_GRID.words())
-        (float_coarse, _), (float_best, _) = reference.search(sats, grid)
+        _, (float_best, _) = reference.search(sats, grid)
         agreed = reference.agrees(sats, grid, engine_best, float_best)
-        gap = float(reference.metric(sats, *float_best)) - float(reference.metric(sats, *engine_best))
+        gap = float(reference.metric(sats, *float_best) - reference.metric(sats, *engine_best))
         dut._log.info(f"truth {truth}, engine best {engine_best}, float best {float_best}, "
                       f"float metric gap {gap:.2f}, agreement {agreed}")
         if not agreed:
@@ -485,7 +489,7 @@ async def cd_rate_by_satellite_count(dut):
                 b - a != SLOT for a, b in zip(cycles_seen[job_blocks(desc) - 1:],
                                               cycles_seen[job_blocks(desc):])):
             env.fail(f"K = {k}: the scan slots do not follow the last block directly: "
-                     f"{[(l.kind, l.cycle - since) for l in launched][:24]}")
+                     f"{[(launch.kind, launch.cycle - since) for launch in launched][:24]}")
         if not scanned:
             env.finish()
     wall_time(dut, started)
@@ -567,7 +571,9 @@ async def cd_jobs_of_two_contexts(dut):
     await env.ring(6)
     limit = sum(cd_job_cycles(env.posted[c][i][0], 2) for c in posted for i in posted[c])
     for c, indices in posted.items():
-        seen = await collect_cd(env, c, len(indices), limit)
+        seen = []
+        for _ in indices:
+            seen += await collect_cd(env, c, 1, limit)
         if seen != indices:
             env.fail(f"context {c}: records for {seen}, expected {indices}")
 
@@ -632,8 +638,10 @@ async def abort_during_scan(dut):
     await env.ring(1)
     await env.ring(0)
 
-    first = await wait_for_launch(env, monitor, lambda l: l.kind == KIND_SCAN and l.ctx == 0,
-                                  cd_job_cycles(doomed, 2), "the first scan slot of context 0", c=0)
+    def first_scan(launch):
+        return launch.kind == KIND_SCAN and launch.ctx == 0
+    first = await wait_for_launch(env, monitor, first_scan, cd_job_cycles(doomed, 2),
+                                  "the first scan slot of context 0", c=0)
     await env.cycles(max(0, first.cycle + SLOT + 100 - env.mem.cycle))
     if len(scans(monitor, 0)) >= cd.scan_slots(SCAN_GRID, 4):
         env.fail("every scan slot was launched before the abort, so the case did not run")
@@ -661,9 +669,10 @@ async def abort_before_first_scan(dut):
     await env.ring(1)
     await env.ring(0)
 
-    last = await wait_for_launch(env, monitor,
-                                 lambda l: l.kind == KIND_BLOCK and l.ctx == 0 and l.jlast,
-                                 cd_job_cycles(doomed, 2), "the last block of context 0", c=0)
+    def last_block(launch):
+        return launch.kind == KIND_BLOCK and launch.ctx == 0 and launch.jlast
+    last = await wait_for_launch(env, monitor, last_block, cd_job_cycles(doomed, 2),
+                                 "the last block of context 0", c=0)
     issued = env.mem.cycle
     await env.abort(0)
     if scans(monitor, 0, until=issued + 1) or issued - last.cycle >= SLOT:
