@@ -535,7 +535,8 @@ of the ordinary result blocks.
        model
    * - ``abort_before_first_scan``
      - as above, aborted within a slot after the job's last block is launched
-     - as above, or a scan slot was launched before the abort (the case did not run)
+     - as above, or no geometry read was issued before the abort, or a scan slot was
+       launched before it (the case did not run)
    * - ``abort_with_geometry_held_then_bus_error``
      - as above, with the geometry burst held by the memory model, the abort written
        while it is held, and the burst then released with SLVERR on every beat

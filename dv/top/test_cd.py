@@ -675,6 +675,11 @@ async def abort_before_first_scan(dut):
                                  "the last block of context 0", c=0)
     issued = env.mem.cycle
     await env.abort(0)
+
+    # The geometry is read once the first block is granted, so it has been asked for by now.
+    if not geometry_reads(env, 0, index):
+        env.fail("no geometry read before the job's last block, so the job did not run as a "
+                 "CD job")
     if scans(monitor, 0, until=issued + 1) or issued - last.cycle >= SLOT:
         env.fail(f"abort written {issued - last.cycle} cycles after the last block, with "
                  f"{len(scans(monitor, 0))} scan slots launched, so the case did not run")
