@@ -2,6 +2,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 
 NAME = "poppy"
 
@@ -44,13 +45,25 @@ def run(job):
     env["GPI_USERS"] = ";".join([cocotb_config("--libpython"),
                                  cocotb_config("--pygpi-entry-point")])
 
+    # wait4 reports the CPU time of the run, compile steps included.
+    deadline = time.monotonic() + job.timeout
     with open(job.log, "w") as log:
-        try:
-            proc = subprocess.run(argv, cwd=job.build_dir, env=env, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=job.timeout)
-        except subprocess.TimeoutExpired:
-            return None, True
-    return proc.returncode, False
+        process = subprocess.Popen(argv, cwd=job.build_dir, env=env, stdout=log,
+                                   stderr=subprocess.STDOUT)
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() > deadline and not timed_out:
+                process.kill()
+                timed_out = True
+            time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    job.cpu_seconds = usage.ru_utime + usage.ru_stime
+    if timed_out:
+        return None, True
+    return process.returncode, False
 
 
 def failures(lines):
