@@ -4,2154 +4,2108 @@ module brq_fft_twiddle #(
     parameter MQ    = 1
 ) (
     input  wire [LOG2L-3:0] index,
-    output reg  [     15:0] w_re,
-    output reg  [     15:0] w_im
+    output wire [     15:0] w_re,
+    output wire [     15:0] w_im
 );
 
-    // The tables are kept as written, one entry a line.
+    // Each table is an OR of decoded entries, because Yosys infers a ROM from a case
+    // statement or a constant part-select, and the open flow refuses a memory over
+    // 4,096 bits.
     // verilog_format: off
     generate
         if (LOG2L == 11 && MQ == 1) begin : g_l2048_m1
-            always @(*) begin
-                case (index)
-                    9'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    9'd1: {w_re, w_im} = {16'h7fff, 16'hff9b};
-                    9'd2: {w_re, w_im} = {16'h7ffe, 16'hff37};
-                    9'd3: {w_re, w_im} = {16'h7ffe, 16'hfed2};
-                    9'd4: {w_re, w_im} = {16'h7ffd, 16'hfe6e};
-                    9'd5: {w_re, w_im} = {16'h7ffb, 16'hfe09};
-                    9'd6: {w_re, w_im} = {16'h7ff9, 16'hfda5};
-                    9'd7: {w_re, w_im} = {16'h7ff7, 16'hfd40};
-                    9'd8: {w_re, w_im} = {16'h7ff5, 16'hfcdc};
-                    9'd9: {w_re, w_im} = {16'h7ff3, 16'hfc77};
-                    9'd10: {w_re, w_im} = {16'h7ff0, 16'hfc13};
-                    9'd11: {w_re, w_im} = {16'h7fec, 16'hfbae};
-                    9'd12: {w_re, w_im} = {16'h7fe9, 16'hfb4a};
-                    9'd13: {w_re, w_im} = {16'h7fe5, 16'hfae5};
-                    9'd14: {w_re, w_im} = {16'h7fe1, 16'hfa81};
-                    9'd15: {w_re, w_im} = {16'h7fdc, 16'hfa1d};
-                    9'd16: {w_re, w_im} = {16'h7fd8, 16'hf9b8};
-                    9'd17: {w_re, w_im} = {16'h7fd2, 16'hf954};
-                    9'd18: {w_re, w_im} = {16'h7fcd, 16'hf8ef};
-                    9'd19: {w_re, w_im} = {16'h7fc7, 16'hf88b};
-                    9'd20: {w_re, w_im} = {16'h7fc1, 16'hf827};
-                    9'd21: {w_re, w_im} = {16'h7fbb, 16'hf7c2};
-                    9'd22: {w_re, w_im} = {16'h7fb4, 16'hf75e};
-                    9'd23: {w_re, w_im} = {16'h7fad, 16'hf6fa};
-                    9'd24: {w_re, w_im} = {16'h7fa6, 16'hf696};
-                    9'd25: {w_re, w_im} = {16'h7f9f, 16'hf631};
-                    9'd26: {w_re, w_im} = {16'h7f97, 16'hf5cd};
-                    9'd27: {w_re, w_im} = {16'h7f8f, 16'hf569};
-                    9'd28: {w_re, w_im} = {16'h7f86, 16'hf505};
-                    9'd29: {w_re, w_im} = {16'h7f7d, 16'hf4a1};
-                    9'd30: {w_re, w_im} = {16'h7f74, 16'hf43c};
-                    9'd31: {w_re, w_im} = {16'h7f6b, 16'hf3d8};
-                    9'd32: {w_re, w_im} = {16'h7f61, 16'hf374};
-                    9'd33: {w_re, w_im} = {16'h7f57, 16'hf310};
-                    9'd34: {w_re, w_im} = {16'h7f4d, 16'hf2ac};
-                    9'd35: {w_re, w_im} = {16'h7f42, 16'hf248};
-                    9'd36: {w_re, w_im} = {16'h7f37, 16'hf1e4};
-                    9'd37: {w_re, w_im} = {16'h7f2c, 16'hf180};
-                    9'd38: {w_re, w_im} = {16'h7f21, 16'hf11d};
-                    9'd39: {w_re, w_im} = {16'h7f15, 16'hf0b9};
-                    9'd40: {w_re, w_im} = {16'h7f09, 16'hf055};
-                    9'd41: {w_re, w_im} = {16'h7efc, 16'heff1};
-                    9'd42: {w_re, w_im} = {16'h7eef, 16'hef8e};
-                    9'd43: {w_re, w_im} = {16'h7ee2, 16'hef2a};
-                    9'd44: {w_re, w_im} = {16'h7ed5, 16'heec6};
-                    9'd45: {w_re, w_im} = {16'h7ec7, 16'hee63};
-                    9'd46: {w_re, w_im} = {16'h7eb9, 16'hedff};
-                    9'd47: {w_re, w_im} = {16'h7eab, 16'hed9c};
-                    9'd48: {w_re, w_im} = {16'h7e9c, 16'hed38};
-                    9'd49: {w_re, w_im} = {16'h7e8d, 16'hecd5};
-                    9'd50: {w_re, w_im} = {16'h7e7e, 16'hec71};
-                    9'd51: {w_re, w_im} = {16'h7e6f, 16'hec0e};
-                    9'd52: {w_re, w_im} = {16'h7e5f, 16'hebab};
-                    9'd53: {w_re, w_im} = {16'h7e4f, 16'heb47};
-                    9'd54: {w_re, w_im} = {16'h7e3e, 16'heae4};
-                    9'd55: {w_re, w_im} = {16'h7e2e, 16'hea81};
-                    9'd56: {w_re, w_im} = {16'h7e1d, 16'hea1e};
-                    9'd57: {w_re, w_im} = {16'h7e0b, 16'he9bb};
-                    9'd58: {w_re, w_im} = {16'h7dfa, 16'he958};
-                    9'd59: {w_re, w_im} = {16'h7de8, 16'he8f5};
-                    9'd60: {w_re, w_im} = {16'h7dd5, 16'he892};
-                    9'd61: {w_re, w_im} = {16'h7dc3, 16'he830};
-                    9'd62: {w_re, w_im} = {16'h7db0, 16'he7cd};
-                    9'd63: {w_re, w_im} = {16'h7d9d, 16'he76a};
-                    9'd64: {w_re, w_im} = {16'h7d89, 16'he707};
-                    9'd65: {w_re, w_im} = {16'h7d76, 16'he6a5};
-                    9'd66: {w_re, w_im} = {16'h7d62, 16'he642};
-                    9'd67: {w_re, w_im} = {16'h7d4d, 16'he5e0};
-                    9'd68: {w_re, w_im} = {16'h7d39, 16'he57e};
-                    9'd69: {w_re, w_im} = {16'h7d24, 16'he51b};
-                    9'd70: {w_re, w_im} = {16'h7d0e, 16'he4b9};
-                    9'd71: {w_re, w_im} = {16'h7cf9, 16'he457};
-                    9'd72: {w_re, w_im} = {16'h7ce3, 16'he3f5};
-                    9'd73: {w_re, w_im} = {16'h7ccd, 16'he393};
-                    9'd74: {w_re, w_im} = {16'h7cb6, 16'he331};
-                    9'd75: {w_re, w_im} = {16'h7c9f, 16'he2cf};
-                    9'd76: {w_re, w_im} = {16'h7c88, 16'he26d};
-                    9'd77: {w_re, w_im} = {16'h7c71, 16'he20b};
-                    9'd78: {w_re, w_im} = {16'h7c59, 16'he1a9};
-                    9'd79: {w_re, w_im} = {16'h7c41, 16'he148};
-                    9'd80: {w_re, w_im} = {16'h7c29, 16'he0e6};
-                    9'd81: {w_re, w_im} = {16'h7c10, 16'he085};
-                    9'd82: {w_re, w_im} = {16'h7bf8, 16'he023};
-                    9'd83: {w_re, w_im} = {16'h7bde, 16'hdfc2};
-                    9'd84: {w_re, w_im} = {16'h7bc5, 16'hdf61};
-                    9'd85: {w_re, w_im} = {16'h7bab, 16'hdf00};
-                    9'd86: {w_re, w_im} = {16'h7b91, 16'hde9f};
-                    9'd87: {w_re, w_im} = {16'h7b77, 16'hde3e};
-                    9'd88: {w_re, w_im} = {16'h7b5c, 16'hdddd};
-                    9'd89: {w_re, w_im} = {16'h7b41, 16'hdd7c};
-                    9'd90: {w_re, w_im} = {16'h7b26, 16'hdd1b};
-                    9'd91: {w_re, w_im} = {16'h7b0a, 16'hdcba};
-                    9'd92: {w_re, w_im} = {16'h7aee, 16'hdc5a};
-                    9'd93: {w_re, w_im} = {16'h7ad2, 16'hdbf9};
-                    9'd94: {w_re, w_im} = {16'h7ab6, 16'hdb99};
-                    9'd95: {w_re, w_im} = {16'h7a99, 16'hdb38};
-                    9'd96: {w_re, w_im} = {16'h7a7c, 16'hdad8};
-                    9'd97: {w_re, w_im} = {16'h7a5f, 16'hda78};
-                    9'd98: {w_re, w_im} = {16'h7a41, 16'hda18};
-                    9'd99: {w_re, w_im} = {16'h7a23, 16'hd9b8};
-                    9'd100: {w_re, w_im} = {16'h7a05, 16'hd958};
-                    9'd101: {w_re, w_im} = {16'h79e6, 16'hd8f8};
-                    9'd102: {w_re, w_im} = {16'h79c8, 16'hd899};
-                    9'd103: {w_re, w_im} = {16'h79a9, 16'hd839};
-                    9'd104: {w_re, w_im} = {16'h7989, 16'hd7da};
-                    9'd105: {w_re, w_im} = {16'h796a, 16'hd77a};
-                    9'd106: {w_re, w_im} = {16'h794a, 16'hd71b};
-                    9'd107: {w_re, w_im} = {16'h7929, 16'hd6bc};
-                    9'd108: {w_re, w_im} = {16'h7909, 16'hd65d};
-                    9'd109: {w_re, w_im} = {16'h78e8, 16'hd5fe};
-                    9'd110: {w_re, w_im} = {16'h78c7, 16'hd59f};
-                    9'd111: {w_re, w_im} = {16'h78a5, 16'hd540};
-                    9'd112: {w_re, w_im} = {16'h7884, 16'hd4e1};
-                    9'd113: {w_re, w_im} = {16'h7862, 16'hd483};
-                    9'd114: {w_re, w_im} = {16'h783f, 16'hd424};
-                    9'd115: {w_re, w_im} = {16'h781d, 16'hd3c6};
-                    9'd116: {w_re, w_im} = {16'h77fa, 16'hd367};
-                    9'd117: {w_re, w_im} = {16'h77d7, 16'hd309};
-                    9'd118: {w_re, w_im} = {16'h77b3, 16'hd2ab};
-                    9'd119: {w_re, w_im} = {16'h778f, 16'hd24d};
-                    9'd120: {w_re, w_im} = {16'h776b, 16'hd1ef};
-                    9'd121: {w_re, w_im} = {16'h7747, 16'hd192};
-                    9'd122: {w_re, w_im} = {16'h7722, 16'hd134};
-                    9'd123: {w_re, w_im} = {16'h76fe, 16'hd0d6};
-                    9'd124: {w_re, w_im} = {16'h76d8, 16'hd079};
-                    9'd125: {w_re, w_im} = {16'h76b3, 16'hd01c};
-                    9'd126: {w_re, w_im} = {16'h768d, 16'hcfbf};
-                    9'd127: {w_re, w_im} = {16'h7667, 16'hcf62};
-                    9'd128: {w_re, w_im} = {16'h7641, 16'hcf05};
-                    9'd129: {w_re, w_im} = {16'h761a, 16'hcea8};
-                    9'd130: {w_re, w_im} = {16'h75f3, 16'hce4b};
-                    9'd131: {w_re, w_im} = {16'h75cc, 16'hcdef};
-                    9'd132: {w_re, w_im} = {16'h75a5, 16'hcd92};
-                    9'd133: {w_re, w_im} = {16'h757d, 16'hcd36};
-                    9'd134: {w_re, w_im} = {16'h7555, 16'hccda};
-                    9'd135: {w_re, w_im} = {16'h752d, 16'hcc7d};
-                    9'd136: {w_re, w_im} = {16'h7504, 16'hcc21};
-                    9'd137: {w_re, w_im} = {16'h74db, 16'hcbc6};
-                    9'd138: {w_re, w_im} = {16'h74b2, 16'hcb6a};
-                    9'd139: {w_re, w_im} = {16'h7488, 16'hcb0e};
-                    9'd140: {w_re, w_im} = {16'h745f, 16'hcab3};
-                    9'd141: {w_re, w_im} = {16'h7435, 16'hca58};
-                    9'd142: {w_re, w_im} = {16'h740a, 16'hc9fc};
-                    9'd143: {w_re, w_im} = {16'h73e0, 16'hc9a1};
-                    9'd144: {w_re, w_im} = {16'h73b5, 16'hc946};
-                    9'd145: {w_re, w_im} = {16'h738a, 16'hc8eb};
-                    9'd146: {w_re, w_im} = {16'h735e, 16'hc891};
-                    9'd147: {w_re, w_im} = {16'h7333, 16'hc836};
-                    9'd148: {w_re, w_im} = {16'h7307, 16'hc7dc};
-                    9'd149: {w_re, w_im} = {16'h72db, 16'hc782};
-                    9'd150: {w_re, w_im} = {16'h72ae, 16'hc727};
-                    9'd151: {w_re, w_im} = {16'h7281, 16'hc6cd};
-                    9'd152: {w_re, w_im} = {16'h7254, 16'hc674};
-                    9'd153: {w_re, w_im} = {16'h7227, 16'hc61a};
-                    9'd154: {w_re, w_im} = {16'h71f9, 16'hc5c0};
-                    9'd155: {w_re, w_im} = {16'h71cb, 16'hc567};
-                    9'd156: {w_re, w_im} = {16'h719d, 16'hc50e};
-                    9'd157: {w_re, w_im} = {16'h716f, 16'hc4b4};
-                    9'd158: {w_re, w_im} = {16'h7140, 16'hc45b};
-                    9'd159: {w_re, w_im} = {16'h7111, 16'hc402};
-                    9'd160: {w_re, w_im} = {16'h70e2, 16'hc3aa};
-                    9'd161: {w_re, w_im} = {16'h70b2, 16'hc351};
-                    9'd162: {w_re, w_im} = {16'h7083, 16'hc2f9};
-                    9'd163: {w_re, w_im} = {16'h7053, 16'hc2a0};
-                    9'd164: {w_re, w_im} = {16'h7022, 16'hc248};
-                    9'd165: {w_re, w_im} = {16'h6ff2, 16'hc1f0};
-                    9'd166: {w_re, w_im} = {16'h6fc1, 16'hc198};
-                    9'd167: {w_re, w_im} = {16'h6f90, 16'hc141};
-                    9'd168: {w_re, w_im} = {16'h6f5e, 16'hc0e9};
-                    9'd169: {w_re, w_im} = {16'h6f2c, 16'hc092};
-                    9'd170: {w_re, w_im} = {16'h6efb, 16'hc03b};
-                    9'd171: {w_re, w_im} = {16'h6ec8, 16'hbfe3};
-                    9'd172: {w_re, w_im} = {16'h6e96, 16'hbf8d};
-                    9'd173: {w_re, w_im} = {16'h6e63, 16'hbf36};
-                    9'd174: {w_re, w_im} = {16'h6e30, 16'hbedf};
-                    9'd175: {w_re, w_im} = {16'h6dfd, 16'hbe89};
-                    9'd176: {w_re, w_im} = {16'h6dc9, 16'hbe32};
-                    9'd177: {w_re, w_im} = {16'h6d95, 16'hbddc};
-                    9'd178: {w_re, w_im} = {16'h6d61, 16'hbd86};
-                    9'd179: {w_re, w_im} = {16'h6d2d, 16'hbd30};
-                    9'd180: {w_re, w_im} = {16'h6cf8, 16'hbcdb};
-                    9'd181: {w_re, w_im} = {16'h6cc3, 16'hbc85};
-                    9'd182: {w_re, w_im} = {16'h6c8e, 16'hbc30};
-                    9'd183: {w_re, w_im} = {16'h6c59, 16'hbbdb};
-                    9'd184: {w_re, w_im} = {16'h6c23, 16'hbb86};
-                    9'd185: {w_re, w_im} = {16'h6bed, 16'hbb31};
-                    9'd186: {w_re, w_im} = {16'h6bb7, 16'hbadc};
-                    9'd187: {w_re, w_im} = {16'h6b81, 16'hba88};
-                    9'd188: {w_re, w_im} = {16'h6b4a, 16'hba33};
-                    9'd189: {w_re, w_im} = {16'h6b13, 16'hb9df};
-                    9'd190: {w_re, w_im} = {16'h6adc, 16'hb98b};
-                    9'd191: {w_re, w_im} = {16'h6aa4, 16'hb937};
-                    9'd192: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    9'd193: {w_re, w_im} = {16'h6a35, 16'hb890};
-                    9'd194: {w_re, w_im} = {16'h69fd, 16'hb83d};
-                    9'd195: {w_re, w_im} = {16'h69c4, 16'hb7ea};
-                    9'd196: {w_re, w_im} = {16'h698b, 16'hb797};
-                    9'd197: {w_re, w_im} = {16'h6952, 16'hb744};
-                    9'd198: {w_re, w_im} = {16'h6919, 16'hb6f1};
-                    9'd199: {w_re, w_im} = {16'h68e0, 16'hb69f};
-                    9'd200: {w_re, w_im} = {16'h68a6, 16'hb64c};
-                    9'd201: {w_re, w_im} = {16'h686c, 16'hb5fa};
-                    9'd202: {w_re, w_im} = {16'h6832, 16'hb5a8};
-                    9'd203: {w_re, w_im} = {16'h67f7, 16'hb557};
-                    9'd204: {w_re, w_im} = {16'h67bc, 16'hb505};
-                    9'd205: {w_re, w_im} = {16'h6781, 16'hb4b4};
-                    9'd206: {w_re, w_im} = {16'h6746, 16'hb463};
-                    9'd207: {w_re, w_im} = {16'h670a, 16'hb412};
-                    9'd208: {w_re, w_im} = {16'h66cf, 16'hb3c1};
-                    9'd209: {w_re, w_im} = {16'h6693, 16'hb370};
-                    9'd210: {w_re, w_im} = {16'h6656, 16'hb320};
-                    9'd211: {w_re, w_im} = {16'h661a, 16'hb2cf};
-                    9'd212: {w_re, w_im} = {16'h65dd, 16'hb27f};
-                    9'd213: {w_re, w_im} = {16'h65a0, 16'hb22f};
-                    9'd214: {w_re, w_im} = {16'h6563, 16'hb1e0};
-                    9'd215: {w_re, w_im} = {16'h6525, 16'hb190};
-                    9'd216: {w_re, w_im} = {16'h64e8, 16'hb141};
-                    9'd217: {w_re, w_im} = {16'h64aa, 16'hb0f2};
-                    9'd218: {w_re, w_im} = {16'h646c, 16'hb0a3};
-                    9'd219: {w_re, w_im} = {16'h642d, 16'hb054};
-                    9'd220: {w_re, w_im} = {16'h63ee, 16'hb005};
-                    9'd221: {w_re, w_im} = {16'h63af, 16'hafb7};
-                    9'd222: {w_re, w_im} = {16'h6370, 16'haf69};
-                    9'd223: {w_re, w_im} = {16'h6331, 16'haf1b};
-                    9'd224: {w_re, w_im} = {16'h62f1, 16'haecd};
-                    9'd225: {w_re, w_im} = {16'h62b1, 16'hae7f};
-                    9'd226: {w_re, w_im} = {16'h6271, 16'hae32};
-                    9'd227: {w_re, w_im} = {16'h6231, 16'hade5};
-                    9'd228: {w_re, w_im} = {16'h61f0, 16'had98};
-                    9'd229: {w_re, w_im} = {16'h61af, 16'had4b};
-                    9'd230: {w_re, w_im} = {16'h616e, 16'hacfe};
-                    9'd231: {w_re, w_im} = {16'h612d, 16'hacb2};
-                    9'd232: {w_re, w_im} = {16'h60eb, 16'hac65};
-                    9'd233: {w_re, w_im} = {16'h60aa, 16'hac19};
-                    9'd234: {w_re, w_im} = {16'h6068, 16'habce};
-                    9'd235: {w_re, w_im} = {16'h6025, 16'hab82};
-                    9'd236: {w_re, w_im} = {16'h5fe3, 16'hab37};
-                    9'd237: {w_re, w_im} = {16'h5fa0, 16'haaeb};
-                    9'd238: {w_re, w_im} = {16'h5f5d, 16'haaa0};
-                    9'd239: {w_re, w_im} = {16'h5f1a, 16'haa56};
-                    9'd240: {w_re, w_im} = {16'h5ed7, 16'haa0b};
-                    9'd241: {w_re, w_im} = {16'h5e93, 16'ha9c1};
-                    9'd242: {w_re, w_im} = {16'h5e4f, 16'ha976};
-                    9'd243: {w_re, w_im} = {16'h5e0b, 16'ha92d};
-                    9'd244: {w_re, w_im} = {16'h5dc7, 16'ha8e3};
-                    9'd245: {w_re, w_im} = {16'h5d82, 16'ha899};
-                    9'd246: {w_re, w_im} = {16'h5d3e, 16'ha850};
-                    9'd247: {w_re, w_im} = {16'h5cf9, 16'ha807};
-                    9'd248: {w_re, w_im} = {16'h5cb3, 16'ha7be};
-                    9'd249: {w_re, w_im} = {16'h5c6e, 16'ha775};
-                    9'd250: {w_re, w_im} = {16'h5c28, 16'ha72d};
-                    9'd251: {w_re, w_im} = {16'h5be2, 16'ha6e4};
-                    9'd252: {w_re, w_im} = {16'h5b9c, 16'ha69c};
-                    9'd253: {w_re, w_im} = {16'h5b56, 16'ha654};
-                    9'd254: {w_re, w_im} = {16'h5b0f, 16'ha60d};
-                    9'd255: {w_re, w_im} = {16'h5ac9, 16'ha5c5};
-                    9'd256: {w_re, w_im} = {16'h5a82, 16'ha57e};
-                    9'd257: {w_re, w_im} = {16'h5a3b, 16'ha537};
-                    9'd258: {w_re, w_im} = {16'h59f3, 16'ha4f1};
-                    9'd259: {w_re, w_im} = {16'h59ac, 16'ha4aa};
-                    9'd260: {w_re, w_im} = {16'h5964, 16'ha464};
-                    9'd261: {w_re, w_im} = {16'h591c, 16'ha41e};
-                    9'd262: {w_re, w_im} = {16'h58d3, 16'ha3d8};
-                    9'd263: {w_re, w_im} = {16'h588b, 16'ha392};
-                    9'd264: {w_re, w_im} = {16'h5842, 16'ha34d};
-                    9'd265: {w_re, w_im} = {16'h57f9, 16'ha307};
-                    9'd266: {w_re, w_im} = {16'h57b0, 16'ha2c2};
-                    9'd267: {w_re, w_im} = {16'h5767, 16'ha27e};
-                    9'd268: {w_re, w_im} = {16'h571d, 16'ha239};
-                    9'd269: {w_re, w_im} = {16'h56d3, 16'ha1f5};
-                    9'd270: {w_re, w_im} = {16'h568a, 16'ha1b1};
-                    9'd271: {w_re, w_im} = {16'h563f, 16'ha16d};
-                    9'd272: {w_re, w_im} = {16'h55f5, 16'ha129};
-                    9'd273: {w_re, w_im} = {16'h55aa, 16'ha0e6};
-                    9'd274: {w_re, w_im} = {16'h5560, 16'ha0a3};
-                    9'd275: {w_re, w_im} = {16'h5515, 16'ha060};
-                    9'd276: {w_re, w_im} = {16'h54c9, 16'ha01d};
-                    9'd277: {w_re, w_im} = {16'h547e, 16'h9fdb};
-                    9'd278: {w_re, w_im} = {16'h5432, 16'h9f98};
-                    9'd279: {w_re, w_im} = {16'h53e7, 16'h9f56};
-                    9'd280: {w_re, w_im} = {16'h539b, 16'h9f15};
-                    9'd281: {w_re, w_im} = {16'h534e, 16'h9ed3};
-                    9'd282: {w_re, w_im} = {16'h5302, 16'h9e92};
-                    9'd283: {w_re, w_im} = {16'h52b5, 16'h9e51};
-                    9'd284: {w_re, w_im} = {16'h5268, 16'h9e10};
-                    9'd285: {w_re, w_im} = {16'h521b, 16'h9dcf};
-                    9'd286: {w_re, w_im} = {16'h51ce, 16'h9d8f};
-                    9'd287: {w_re, w_im} = {16'h5181, 16'h9d4f};
-                    9'd288: {w_re, w_im} = {16'h5133, 16'h9d0f};
-                    9'd289: {w_re, w_im} = {16'h50e5, 16'h9ccf};
-                    9'd290: {w_re, w_im} = {16'h5097, 16'h9c90};
-                    9'd291: {w_re, w_im} = {16'h5049, 16'h9c51};
-                    9'd292: {w_re, w_im} = {16'h4ffb, 16'h9c12};
-                    9'd293: {w_re, w_im} = {16'h4fac, 16'h9bd3};
-                    9'd294: {w_re, w_im} = {16'h4f5d, 16'h9b94};
-                    9'd295: {w_re, w_im} = {16'h4f0e, 16'h9b56};
-                    9'd296: {w_re, w_im} = {16'h4ebf, 16'h9b18};
-                    9'd297: {w_re, w_im} = {16'h4e70, 16'h9adb};
-                    9'd298: {w_re, w_im} = {16'h4e20, 16'h9a9d};
-                    9'd299: {w_re, w_im} = {16'h4dd1, 16'h9a60};
-                    9'd300: {w_re, w_im} = {16'h4d81, 16'h9a23};
-                    9'd301: {w_re, w_im} = {16'h4d31, 16'h99e6};
-                    9'd302: {w_re, w_im} = {16'h4ce0, 16'h99aa};
-                    9'd303: {w_re, w_im} = {16'h4c90, 16'h996d};
-                    9'd304: {w_re, w_im} = {16'h4c3f, 16'h9931};
-                    9'd305: {w_re, w_im} = {16'h4bee, 16'h98f6};
-                    9'd306: {w_re, w_im} = {16'h4b9d, 16'h98ba};
-                    9'd307: {w_re, w_im} = {16'h4b4c, 16'h987f};
-                    9'd308: {w_re, w_im} = {16'h4afb, 16'h9844};
-                    9'd309: {w_re, w_im} = {16'h4aa9, 16'h9809};
-                    9'd310: {w_re, w_im} = {16'h4a58, 16'h97ce};
-                    9'd311: {w_re, w_im} = {16'h4a06, 16'h9794};
-                    9'd312: {w_re, w_im} = {16'h49b4, 16'h975a};
-                    9'd313: {w_re, w_im} = {16'h4961, 16'h9720};
-                    9'd314: {w_re, w_im} = {16'h490f, 16'h96e7};
-                    9'd315: {w_re, w_im} = {16'h48bc, 16'h96ae};
-                    9'd316: {w_re, w_im} = {16'h4869, 16'h9675};
-                    9'd317: {w_re, w_im} = {16'h4816, 16'h963c};
-                    9'd318: {w_re, w_im} = {16'h47c3, 16'h9603};
-                    9'd319: {w_re, w_im} = {16'h4770, 16'h95cb};
-                    9'd320: {w_re, w_im} = {16'h471c, 16'h9593};
-                    9'd321: {w_re, w_im} = {16'h46c9, 16'h955c};
-                    9'd322: {w_re, w_im} = {16'h4675, 16'h9524};
-                    9'd323: {w_re, w_im} = {16'h4621, 16'h94ed};
-                    9'd324: {w_re, w_im} = {16'h45cd, 16'h94b6};
-                    9'd325: {w_re, w_im} = {16'h4578, 16'h947f};
-                    9'd326: {w_re, w_im} = {16'h4524, 16'h9449};
-                    9'd327: {w_re, w_im} = {16'h44cf, 16'h9413};
-                    9'd328: {w_re, w_im} = {16'h447a, 16'h93dd};
-                    9'd329: {w_re, w_im} = {16'h4425, 16'h93a7};
-                    9'd330: {w_re, w_im} = {16'h43d0, 16'h9372};
-                    9'd331: {w_re, w_im} = {16'h437b, 16'h933d};
-                    9'd332: {w_re, w_im} = {16'h4325, 16'h9308};
-                    9'd333: {w_re, w_im} = {16'h42d0, 16'h92d3};
-                    9'd334: {w_re, w_im} = {16'h427a, 16'h929f};
-                    9'd335: {w_re, w_im} = {16'h4224, 16'h926b};
-                    9'd336: {w_re, w_im} = {16'h41ce, 16'h9237};
-                    9'd337: {w_re, w_im} = {16'h4177, 16'h9203};
-                    9'd338: {w_re, w_im} = {16'h4121, 16'h91d0};
-                    9'd339: {w_re, w_im} = {16'h40ca, 16'h919d};
-                    9'd340: {w_re, w_im} = {16'h4073, 16'h916a};
-                    9'd341: {w_re, w_im} = {16'h401d, 16'h9138};
-                    9'd342: {w_re, w_im} = {16'h3fc5, 16'h9105};
-                    9'd343: {w_re, w_im} = {16'h3f6e, 16'h90d4};
-                    9'd344: {w_re, w_im} = {16'h3f17, 16'h90a2};
-                    9'd345: {w_re, w_im} = {16'h3ebf, 16'h9070};
-                    9'd346: {w_re, w_im} = {16'h3e68, 16'h903f};
-                    9'd347: {w_re, w_im} = {16'h3e10, 16'h900e};
-                    9'd348: {w_re, w_im} = {16'h3db8, 16'h8fde};
-                    9'd349: {w_re, w_im} = {16'h3d60, 16'h8fad};
-                    9'd350: {w_re, w_im} = {16'h3d07, 16'h8f7d};
-                    9'd351: {w_re, w_im} = {16'h3caf, 16'h8f4e};
-                    9'd352: {w_re, w_im} = {16'h3c56, 16'h8f1e};
-                    9'd353: {w_re, w_im} = {16'h3bfe, 16'h8eef};
-                    9'd354: {w_re, w_im} = {16'h3ba5, 16'h8ec0};
-                    9'd355: {w_re, w_im} = {16'h3b4c, 16'h8e91};
-                    9'd356: {w_re, w_im} = {16'h3af2, 16'h8e63};
-                    9'd357: {w_re, w_im} = {16'h3a99, 16'h8e35};
-                    9'd358: {w_re, w_im} = {16'h3a40, 16'h8e07};
-                    9'd359: {w_re, w_im} = {16'h39e6, 16'h8dd9};
-                    9'd360: {w_re, w_im} = {16'h398c, 16'h8dac};
-                    9'd361: {w_re, w_im} = {16'h3933, 16'h8d7f};
-                    9'd362: {w_re, w_im} = {16'h38d9, 16'h8d52};
-                    9'd363: {w_re, w_im} = {16'h387e, 16'h8d25};
-                    9'd364: {w_re, w_im} = {16'h3824, 16'h8cf9};
-                    9'd365: {w_re, w_im} = {16'h37ca, 16'h8ccd};
-                    9'd366: {w_re, w_im} = {16'h376f, 16'h8ca2};
-                    9'd367: {w_re, w_im} = {16'h3715, 16'h8c76};
-                    9'd368: {w_re, w_im} = {16'h36ba, 16'h8c4b};
-                    9'd369: {w_re, w_im} = {16'h365f, 16'h8c20};
-                    9'd370: {w_re, w_im} = {16'h3604, 16'h8bf6};
-                    9'd371: {w_re, w_im} = {16'h35a8, 16'h8bcb};
-                    9'd372: {w_re, w_im} = {16'h354d, 16'h8ba1};
-                    9'd373: {w_re, w_im} = {16'h34f2, 16'h8b78};
-                    9'd374: {w_re, w_im} = {16'h3496, 16'h8b4e};
-                    9'd375: {w_re, w_im} = {16'h343a, 16'h8b25};
-                    9'd376: {w_re, w_im} = {16'h33df, 16'h8afc};
-                    9'd377: {w_re, w_im} = {16'h3383, 16'h8ad3};
-                    9'd378: {w_re, w_im} = {16'h3326, 16'h8aab};
-                    9'd379: {w_re, w_im} = {16'h32ca, 16'h8a83};
-                    9'd380: {w_re, w_im} = {16'h326e, 16'h8a5b};
-                    9'd381: {w_re, w_im} = {16'h3211, 16'h8a34};
-                    9'd382: {w_re, w_im} = {16'h31b5, 16'h8a0d};
-                    9'd383: {w_re, w_im} = {16'h3158, 16'h89e6};
-                    9'd384: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    9'd385: {w_re, w_im} = {16'h309e, 16'h8999};
-                    9'd386: {w_re, w_im} = {16'h3041, 16'h8973};
-                    9'd387: {w_re, w_im} = {16'h2fe4, 16'h894d};
-                    9'd388: {w_re, w_im} = {16'h2f87, 16'h8928};
-                    9'd389: {w_re, w_im} = {16'h2f2a, 16'h8902};
-                    9'd390: {w_re, w_im} = {16'h2ecc, 16'h88de};
-                    9'd391: {w_re, w_im} = {16'h2e6e, 16'h88b9};
-                    9'd392: {w_re, w_im} = {16'h2e11, 16'h8895};
-                    9'd393: {w_re, w_im} = {16'h2db3, 16'h8871};
-                    9'd394: {w_re, w_im} = {16'h2d55, 16'h884d};
-                    9'd395: {w_re, w_im} = {16'h2cf7, 16'h8829};
-                    9'd396: {w_re, w_im} = {16'h2c99, 16'h8806};
-                    9'd397: {w_re, w_im} = {16'h2c3a, 16'h87e3};
-                    9'd398: {w_re, w_im} = {16'h2bdc, 16'h87c1};
-                    9'd399: {w_re, w_im} = {16'h2b7d, 16'h879e};
-                    9'd400: {w_re, w_im} = {16'h2b1f, 16'h877c};
-                    9'd401: {w_re, w_im} = {16'h2ac0, 16'h875b};
-                    9'd402: {w_re, w_im} = {16'h2a61, 16'h8739};
-                    9'd403: {w_re, w_im} = {16'h2a02, 16'h8718};
-                    9'd404: {w_re, w_im} = {16'h29a3, 16'h86f7};
-                    9'd405: {w_re, w_im} = {16'h2944, 16'h86d7};
-                    9'd406: {w_re, w_im} = {16'h28e5, 16'h86b6};
-                    9'd407: {w_re, w_im} = {16'h2886, 16'h8696};
-                    9'd408: {w_re, w_im} = {16'h2826, 16'h8677};
-                    9'd409: {w_re, w_im} = {16'h27c7, 16'h8657};
-                    9'd410: {w_re, w_im} = {16'h2767, 16'h8638};
-                    9'd411: {w_re, w_im} = {16'h2708, 16'h861a};
-                    9'd412: {w_re, w_im} = {16'h26a8, 16'h85fb};
-                    9'd413: {w_re, w_im} = {16'h2648, 16'h85dd};
-                    9'd414: {w_re, w_im} = {16'h25e8, 16'h85bf};
-                    9'd415: {w_re, w_im} = {16'h2588, 16'h85a1};
-                    9'd416: {w_re, w_im} = {16'h2528, 16'h8584};
-                    9'd417: {w_re, w_im} = {16'h24c8, 16'h8567};
-                    9'd418: {w_re, w_im} = {16'h2467, 16'h854a};
-                    9'd419: {w_re, w_im} = {16'h2407, 16'h852e};
-                    9'd420: {w_re, w_im} = {16'h23a6, 16'h8512};
-                    9'd421: {w_re, w_im} = {16'h2346, 16'h84f6};
-                    9'd422: {w_re, w_im} = {16'h22e5, 16'h84da};
-                    9'd423: {w_re, w_im} = {16'h2284, 16'h84bf};
-                    9'd424: {w_re, w_im} = {16'h2223, 16'h84a4};
-                    9'd425: {w_re, w_im} = {16'h21c2, 16'h8489};
-                    9'd426: {w_re, w_im} = {16'h2161, 16'h846f};
-                    9'd427: {w_re, w_im} = {16'h2100, 16'h8455};
-                    9'd428: {w_re, w_im} = {16'h209f, 16'h843b};
-                    9'd429: {w_re, w_im} = {16'h203e, 16'h8422};
-                    9'd430: {w_re, w_im} = {16'h1fdd, 16'h8408};
-                    9'd431: {w_re, w_im} = {16'h1f7b, 16'h83f0};
-                    9'd432: {w_re, w_im} = {16'h1f1a, 16'h83d7};
-                    9'd433: {w_re, w_im} = {16'h1eb8, 16'h83bf};
-                    9'd434: {w_re, w_im} = {16'h1e57, 16'h83a7};
-                    9'd435: {w_re, w_im} = {16'h1df5, 16'h838f};
-                    9'd436: {w_re, w_im} = {16'h1d93, 16'h8378};
-                    9'd437: {w_re, w_im} = {16'h1d31, 16'h8361};
-                    9'd438: {w_re, w_im} = {16'h1ccf, 16'h834a};
-                    9'd439: {w_re, w_im} = {16'h1c6d, 16'h8333};
-                    9'd440: {w_re, w_im} = {16'h1c0b, 16'h831d};
-                    9'd441: {w_re, w_im} = {16'h1ba9, 16'h8307};
-                    9'd442: {w_re, w_im} = {16'h1b47, 16'h82f2};
-                    9'd443: {w_re, w_im} = {16'h1ae5, 16'h82dc};
-                    9'd444: {w_re, w_im} = {16'h1a82, 16'h82c7};
-                    9'd445: {w_re, w_im} = {16'h1a20, 16'h82b3};
-                    9'd446: {w_re, w_im} = {16'h19be, 16'h829e};
-                    9'd447: {w_re, w_im} = {16'h195b, 16'h828a};
-                    9'd448: {w_re, w_im} = {16'h18f9, 16'h8277};
-                    9'd449: {w_re, w_im} = {16'h1896, 16'h8263};
-                    9'd450: {w_re, w_im} = {16'h1833, 16'h8250};
-                    9'd451: {w_re, w_im} = {16'h17d0, 16'h823d};
-                    9'd452: {w_re, w_im} = {16'h176e, 16'h822b};
-                    9'd453: {w_re, w_im} = {16'h170b, 16'h8218};
-                    9'd454: {w_re, w_im} = {16'h16a8, 16'h8206};
-                    9'd455: {w_re, w_im} = {16'h1645, 16'h81f5};
-                    9'd456: {w_re, w_im} = {16'h15e2, 16'h81e3};
-                    9'd457: {w_re, w_im} = {16'h157f, 16'h81d2};
-                    9'd458: {w_re, w_im} = {16'h151c, 16'h81c2};
-                    9'd459: {w_re, w_im} = {16'h14b9, 16'h81b1};
-                    9'd460: {w_re, w_im} = {16'h1455, 16'h81a1};
-                    9'd461: {w_re, w_im} = {16'h13f2, 16'h8191};
-                    9'd462: {w_re, w_im} = {16'h138f, 16'h8182};
-                    9'd463: {w_re, w_im} = {16'h132b, 16'h8173};
-                    9'd464: {w_re, w_im} = {16'h12c8, 16'h8164};
-                    9'd465: {w_re, w_im} = {16'h1264, 16'h8155};
-                    9'd466: {w_re, w_im} = {16'h1201, 16'h8147};
-                    9'd467: {w_re, w_im} = {16'h119d, 16'h8139};
-                    9'd468: {w_re, w_im} = {16'h113a, 16'h812b};
-                    9'd469: {w_re, w_im} = {16'h10d6, 16'h811e};
-                    9'd470: {w_re, w_im} = {16'h1072, 16'h8111};
-                    9'd471: {w_re, w_im} = {16'h100f, 16'h8104};
-                    9'd472: {w_re, w_im} = {16'h0fab, 16'h80f7};
-                    9'd473: {w_re, w_im} = {16'h0f47, 16'h80eb};
-                    9'd474: {w_re, w_im} = {16'h0ee3, 16'h80df};
-                    9'd475: {w_re, w_im} = {16'h0e80, 16'h80d4};
-                    9'd476: {w_re, w_im} = {16'h0e1c, 16'h80c9};
-                    9'd477: {w_re, w_im} = {16'h0db8, 16'h80be};
-                    9'd478: {w_re, w_im} = {16'h0d54, 16'h80b3};
-                    9'd479: {w_re, w_im} = {16'h0cf0, 16'h80a9};
-                    9'd480: {w_re, w_im} = {16'h0c8c, 16'h809f};
-                    9'd481: {w_re, w_im} = {16'h0c28, 16'h8095};
-                    9'd482: {w_re, w_im} = {16'h0bc4, 16'h808c};
-                    9'd483: {w_re, w_im} = {16'h0b5f, 16'h8083};
-                    9'd484: {w_re, w_im} = {16'h0afb, 16'h807a};
-                    9'd485: {w_re, w_im} = {16'h0a97, 16'h8071};
-                    9'd486: {w_re, w_im} = {16'h0a33, 16'h8069};
-                    9'd487: {w_re, w_im} = {16'h09cf, 16'h8061};
-                    9'd488: {w_re, w_im} = {16'h096a, 16'h805a};
-                    9'd489: {w_re, w_im} = {16'h0906, 16'h8053};
-                    9'd490: {w_re, w_im} = {16'h08a2, 16'h804c};
-                    9'd491: {w_re, w_im} = {16'h083e, 16'h8045};
-                    9'd492: {w_re, w_im} = {16'h07d9, 16'h803f};
-                    9'd493: {w_re, w_im} = {16'h0775, 16'h8039};
-                    9'd494: {w_re, w_im} = {16'h0711, 16'h8033};
-                    9'd495: {w_re, w_im} = {16'h06ac, 16'h802e};
-                    9'd496: {w_re, w_im} = {16'h0648, 16'h8028};
-                    9'd497: {w_re, w_im} = {16'h05e3, 16'h8024};
-                    9'd498: {w_re, w_im} = {16'h057f, 16'h801f};
-                    9'd499: {w_re, w_im} = {16'h051b, 16'h801b};
-                    9'd500: {w_re, w_im} = {16'h04b6, 16'h8017};
-                    9'd501: {w_re, w_im} = {16'h0452, 16'h8014};
-                    9'd502: {w_re, w_im} = {16'h03ed, 16'h8010};
-                    9'd503: {w_re, w_im} = {16'h0389, 16'h800d};
-                    9'd504: {w_re, w_im} = {16'h0324, 16'h800b};
-                    9'd505: {w_re, w_im} = {16'h02c0, 16'h8009};
-                    9'd506: {w_re, w_im} = {16'h025b, 16'h8007};
-                    9'd507: {w_re, w_im} = {16'h01f7, 16'h8005};
-                    9'd508: {w_re, w_im} = {16'h0192, 16'h8003};
-                    9'd509: {w_re, w_im} = {16'h012e, 16'h8002};
-                    9'd510: {w_re, w_im} = {16'h00c9, 16'h8002};
-                    9'd511: {w_re, w_im} = {16'h0065, 16'h8001};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 9'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 9'd1}} & {16'h7fff, 16'hff9b}) |
+                ({32{index == 9'd2}} & {16'h7ffe, 16'hff37}) |
+                ({32{index == 9'd3}} & {16'h7ffe, 16'hfed2}) |
+                ({32{index == 9'd4}} & {16'h7ffd, 16'hfe6e}) |
+                ({32{index == 9'd5}} & {16'h7ffb, 16'hfe09}) |
+                ({32{index == 9'd6}} & {16'h7ff9, 16'hfda5}) |
+                ({32{index == 9'd7}} & {16'h7ff7, 16'hfd40}) |
+                ({32{index == 9'd8}} & {16'h7ff5, 16'hfcdc}) |
+                ({32{index == 9'd9}} & {16'h7ff3, 16'hfc77}) |
+                ({32{index == 9'd10}} & {16'h7ff0, 16'hfc13}) |
+                ({32{index == 9'd11}} & {16'h7fec, 16'hfbae}) |
+                ({32{index == 9'd12}} & {16'h7fe9, 16'hfb4a}) |
+                ({32{index == 9'd13}} & {16'h7fe5, 16'hfae5}) |
+                ({32{index == 9'd14}} & {16'h7fe1, 16'hfa81}) |
+                ({32{index == 9'd15}} & {16'h7fdc, 16'hfa1d}) |
+                ({32{index == 9'd16}} & {16'h7fd8, 16'hf9b8}) |
+                ({32{index == 9'd17}} & {16'h7fd2, 16'hf954}) |
+                ({32{index == 9'd18}} & {16'h7fcd, 16'hf8ef}) |
+                ({32{index == 9'd19}} & {16'h7fc7, 16'hf88b}) |
+                ({32{index == 9'd20}} & {16'h7fc1, 16'hf827}) |
+                ({32{index == 9'd21}} & {16'h7fbb, 16'hf7c2}) |
+                ({32{index == 9'd22}} & {16'h7fb4, 16'hf75e}) |
+                ({32{index == 9'd23}} & {16'h7fad, 16'hf6fa}) |
+                ({32{index == 9'd24}} & {16'h7fa6, 16'hf696}) |
+                ({32{index == 9'd25}} & {16'h7f9f, 16'hf631}) |
+                ({32{index == 9'd26}} & {16'h7f97, 16'hf5cd}) |
+                ({32{index == 9'd27}} & {16'h7f8f, 16'hf569}) |
+                ({32{index == 9'd28}} & {16'h7f86, 16'hf505}) |
+                ({32{index == 9'd29}} & {16'h7f7d, 16'hf4a1}) |
+                ({32{index == 9'd30}} & {16'h7f74, 16'hf43c}) |
+                ({32{index == 9'd31}} & {16'h7f6b, 16'hf3d8}) |
+                ({32{index == 9'd32}} & {16'h7f61, 16'hf374}) |
+                ({32{index == 9'd33}} & {16'h7f57, 16'hf310}) |
+                ({32{index == 9'd34}} & {16'h7f4d, 16'hf2ac}) |
+                ({32{index == 9'd35}} & {16'h7f42, 16'hf248}) |
+                ({32{index == 9'd36}} & {16'h7f37, 16'hf1e4}) |
+                ({32{index == 9'd37}} & {16'h7f2c, 16'hf180}) |
+                ({32{index == 9'd38}} & {16'h7f21, 16'hf11d}) |
+                ({32{index == 9'd39}} & {16'h7f15, 16'hf0b9}) |
+                ({32{index == 9'd40}} & {16'h7f09, 16'hf055}) |
+                ({32{index == 9'd41}} & {16'h7efc, 16'heff1}) |
+                ({32{index == 9'd42}} & {16'h7eef, 16'hef8e}) |
+                ({32{index == 9'd43}} & {16'h7ee2, 16'hef2a}) |
+                ({32{index == 9'd44}} & {16'h7ed5, 16'heec6}) |
+                ({32{index == 9'd45}} & {16'h7ec7, 16'hee63}) |
+                ({32{index == 9'd46}} & {16'h7eb9, 16'hedff}) |
+                ({32{index == 9'd47}} & {16'h7eab, 16'hed9c}) |
+                ({32{index == 9'd48}} & {16'h7e9c, 16'hed38}) |
+                ({32{index == 9'd49}} & {16'h7e8d, 16'hecd5}) |
+                ({32{index == 9'd50}} & {16'h7e7e, 16'hec71}) |
+                ({32{index == 9'd51}} & {16'h7e6f, 16'hec0e}) |
+                ({32{index == 9'd52}} & {16'h7e5f, 16'hebab}) |
+                ({32{index == 9'd53}} & {16'h7e4f, 16'heb47}) |
+                ({32{index == 9'd54}} & {16'h7e3e, 16'heae4}) |
+                ({32{index == 9'd55}} & {16'h7e2e, 16'hea81}) |
+                ({32{index == 9'd56}} & {16'h7e1d, 16'hea1e}) |
+                ({32{index == 9'd57}} & {16'h7e0b, 16'he9bb}) |
+                ({32{index == 9'd58}} & {16'h7dfa, 16'he958}) |
+                ({32{index == 9'd59}} & {16'h7de8, 16'he8f5}) |
+                ({32{index == 9'd60}} & {16'h7dd5, 16'he892}) |
+                ({32{index == 9'd61}} & {16'h7dc3, 16'he830}) |
+                ({32{index == 9'd62}} & {16'h7db0, 16'he7cd}) |
+                ({32{index == 9'd63}} & {16'h7d9d, 16'he76a}) |
+                ({32{index == 9'd64}} & {16'h7d89, 16'he707}) |
+                ({32{index == 9'd65}} & {16'h7d76, 16'he6a5}) |
+                ({32{index == 9'd66}} & {16'h7d62, 16'he642}) |
+                ({32{index == 9'd67}} & {16'h7d4d, 16'he5e0}) |
+                ({32{index == 9'd68}} & {16'h7d39, 16'he57e}) |
+                ({32{index == 9'd69}} & {16'h7d24, 16'he51b}) |
+                ({32{index == 9'd70}} & {16'h7d0e, 16'he4b9}) |
+                ({32{index == 9'd71}} & {16'h7cf9, 16'he457}) |
+                ({32{index == 9'd72}} & {16'h7ce3, 16'he3f5}) |
+                ({32{index == 9'd73}} & {16'h7ccd, 16'he393}) |
+                ({32{index == 9'd74}} & {16'h7cb6, 16'he331}) |
+                ({32{index == 9'd75}} & {16'h7c9f, 16'he2cf}) |
+                ({32{index == 9'd76}} & {16'h7c88, 16'he26d}) |
+                ({32{index == 9'd77}} & {16'h7c71, 16'he20b}) |
+                ({32{index == 9'd78}} & {16'h7c59, 16'he1a9}) |
+                ({32{index == 9'd79}} & {16'h7c41, 16'he148}) |
+                ({32{index == 9'd80}} & {16'h7c29, 16'he0e6}) |
+                ({32{index == 9'd81}} & {16'h7c10, 16'he085}) |
+                ({32{index == 9'd82}} & {16'h7bf8, 16'he023}) |
+                ({32{index == 9'd83}} & {16'h7bde, 16'hdfc2}) |
+                ({32{index == 9'd84}} & {16'h7bc5, 16'hdf61}) |
+                ({32{index == 9'd85}} & {16'h7bab, 16'hdf00}) |
+                ({32{index == 9'd86}} & {16'h7b91, 16'hde9f}) |
+                ({32{index == 9'd87}} & {16'h7b77, 16'hde3e}) |
+                ({32{index == 9'd88}} & {16'h7b5c, 16'hdddd}) |
+                ({32{index == 9'd89}} & {16'h7b41, 16'hdd7c}) |
+                ({32{index == 9'd90}} & {16'h7b26, 16'hdd1b}) |
+                ({32{index == 9'd91}} & {16'h7b0a, 16'hdcba}) |
+                ({32{index == 9'd92}} & {16'h7aee, 16'hdc5a}) |
+                ({32{index == 9'd93}} & {16'h7ad2, 16'hdbf9}) |
+                ({32{index == 9'd94}} & {16'h7ab6, 16'hdb99}) |
+                ({32{index == 9'd95}} & {16'h7a99, 16'hdb38}) |
+                ({32{index == 9'd96}} & {16'h7a7c, 16'hdad8}) |
+                ({32{index == 9'd97}} & {16'h7a5f, 16'hda78}) |
+                ({32{index == 9'd98}} & {16'h7a41, 16'hda18}) |
+                ({32{index == 9'd99}} & {16'h7a23, 16'hd9b8}) |
+                ({32{index == 9'd100}} & {16'h7a05, 16'hd958}) |
+                ({32{index == 9'd101}} & {16'h79e6, 16'hd8f8}) |
+                ({32{index == 9'd102}} & {16'h79c8, 16'hd899}) |
+                ({32{index == 9'd103}} & {16'h79a9, 16'hd839}) |
+                ({32{index == 9'd104}} & {16'h7989, 16'hd7da}) |
+                ({32{index == 9'd105}} & {16'h796a, 16'hd77a}) |
+                ({32{index == 9'd106}} & {16'h794a, 16'hd71b}) |
+                ({32{index == 9'd107}} & {16'h7929, 16'hd6bc}) |
+                ({32{index == 9'd108}} & {16'h7909, 16'hd65d}) |
+                ({32{index == 9'd109}} & {16'h78e8, 16'hd5fe}) |
+                ({32{index == 9'd110}} & {16'h78c7, 16'hd59f}) |
+                ({32{index == 9'd111}} & {16'h78a5, 16'hd540}) |
+                ({32{index == 9'd112}} & {16'h7884, 16'hd4e1}) |
+                ({32{index == 9'd113}} & {16'h7862, 16'hd483}) |
+                ({32{index == 9'd114}} & {16'h783f, 16'hd424}) |
+                ({32{index == 9'd115}} & {16'h781d, 16'hd3c6}) |
+                ({32{index == 9'd116}} & {16'h77fa, 16'hd367}) |
+                ({32{index == 9'd117}} & {16'h77d7, 16'hd309}) |
+                ({32{index == 9'd118}} & {16'h77b3, 16'hd2ab}) |
+                ({32{index == 9'd119}} & {16'h778f, 16'hd24d}) |
+                ({32{index == 9'd120}} & {16'h776b, 16'hd1ef}) |
+                ({32{index == 9'd121}} & {16'h7747, 16'hd192}) |
+                ({32{index == 9'd122}} & {16'h7722, 16'hd134}) |
+                ({32{index == 9'd123}} & {16'h76fe, 16'hd0d6}) |
+                ({32{index == 9'd124}} & {16'h76d8, 16'hd079}) |
+                ({32{index == 9'd125}} & {16'h76b3, 16'hd01c}) |
+                ({32{index == 9'd126}} & {16'h768d, 16'hcfbf}) |
+                ({32{index == 9'd127}} & {16'h7667, 16'hcf62}) |
+                ({32{index == 9'd128}} & {16'h7641, 16'hcf05}) |
+                ({32{index == 9'd129}} & {16'h761a, 16'hcea8}) |
+                ({32{index == 9'd130}} & {16'h75f3, 16'hce4b}) |
+                ({32{index == 9'd131}} & {16'h75cc, 16'hcdef}) |
+                ({32{index == 9'd132}} & {16'h75a5, 16'hcd92}) |
+                ({32{index == 9'd133}} & {16'h757d, 16'hcd36}) |
+                ({32{index == 9'd134}} & {16'h7555, 16'hccda}) |
+                ({32{index == 9'd135}} & {16'h752d, 16'hcc7d}) |
+                ({32{index == 9'd136}} & {16'h7504, 16'hcc21}) |
+                ({32{index == 9'd137}} & {16'h74db, 16'hcbc6}) |
+                ({32{index == 9'd138}} & {16'h74b2, 16'hcb6a}) |
+                ({32{index == 9'd139}} & {16'h7488, 16'hcb0e}) |
+                ({32{index == 9'd140}} & {16'h745f, 16'hcab3}) |
+                ({32{index == 9'd141}} & {16'h7435, 16'hca58}) |
+                ({32{index == 9'd142}} & {16'h740a, 16'hc9fc}) |
+                ({32{index == 9'd143}} & {16'h73e0, 16'hc9a1}) |
+                ({32{index == 9'd144}} & {16'h73b5, 16'hc946}) |
+                ({32{index == 9'd145}} & {16'h738a, 16'hc8eb}) |
+                ({32{index == 9'd146}} & {16'h735e, 16'hc891}) |
+                ({32{index == 9'd147}} & {16'h7333, 16'hc836}) |
+                ({32{index == 9'd148}} & {16'h7307, 16'hc7dc}) |
+                ({32{index == 9'd149}} & {16'h72db, 16'hc782}) |
+                ({32{index == 9'd150}} & {16'h72ae, 16'hc727}) |
+                ({32{index == 9'd151}} & {16'h7281, 16'hc6cd}) |
+                ({32{index == 9'd152}} & {16'h7254, 16'hc674}) |
+                ({32{index == 9'd153}} & {16'h7227, 16'hc61a}) |
+                ({32{index == 9'd154}} & {16'h71f9, 16'hc5c0}) |
+                ({32{index == 9'd155}} & {16'h71cb, 16'hc567}) |
+                ({32{index == 9'd156}} & {16'h719d, 16'hc50e}) |
+                ({32{index == 9'd157}} & {16'h716f, 16'hc4b4}) |
+                ({32{index == 9'd158}} & {16'h7140, 16'hc45b}) |
+                ({32{index == 9'd159}} & {16'h7111, 16'hc402}) |
+                ({32{index == 9'd160}} & {16'h70e2, 16'hc3aa}) |
+                ({32{index == 9'd161}} & {16'h70b2, 16'hc351}) |
+                ({32{index == 9'd162}} & {16'h7083, 16'hc2f9}) |
+                ({32{index == 9'd163}} & {16'h7053, 16'hc2a0}) |
+                ({32{index == 9'd164}} & {16'h7022, 16'hc248}) |
+                ({32{index == 9'd165}} & {16'h6ff2, 16'hc1f0}) |
+                ({32{index == 9'd166}} & {16'h6fc1, 16'hc198}) |
+                ({32{index == 9'd167}} & {16'h6f90, 16'hc141}) |
+                ({32{index == 9'd168}} & {16'h6f5e, 16'hc0e9}) |
+                ({32{index == 9'd169}} & {16'h6f2c, 16'hc092}) |
+                ({32{index == 9'd170}} & {16'h6efb, 16'hc03b}) |
+                ({32{index == 9'd171}} & {16'h6ec8, 16'hbfe3}) |
+                ({32{index == 9'd172}} & {16'h6e96, 16'hbf8d}) |
+                ({32{index == 9'd173}} & {16'h6e63, 16'hbf36}) |
+                ({32{index == 9'd174}} & {16'h6e30, 16'hbedf}) |
+                ({32{index == 9'd175}} & {16'h6dfd, 16'hbe89}) |
+                ({32{index == 9'd176}} & {16'h6dc9, 16'hbe32}) |
+                ({32{index == 9'd177}} & {16'h6d95, 16'hbddc}) |
+                ({32{index == 9'd178}} & {16'h6d61, 16'hbd86}) |
+                ({32{index == 9'd179}} & {16'h6d2d, 16'hbd30}) |
+                ({32{index == 9'd180}} & {16'h6cf8, 16'hbcdb}) |
+                ({32{index == 9'd181}} & {16'h6cc3, 16'hbc85}) |
+                ({32{index == 9'd182}} & {16'h6c8e, 16'hbc30}) |
+                ({32{index == 9'd183}} & {16'h6c59, 16'hbbdb}) |
+                ({32{index == 9'd184}} & {16'h6c23, 16'hbb86}) |
+                ({32{index == 9'd185}} & {16'h6bed, 16'hbb31}) |
+                ({32{index == 9'd186}} & {16'h6bb7, 16'hbadc}) |
+                ({32{index == 9'd187}} & {16'h6b81, 16'hba88}) |
+                ({32{index == 9'd188}} & {16'h6b4a, 16'hba33}) |
+                ({32{index == 9'd189}} & {16'h6b13, 16'hb9df}) |
+                ({32{index == 9'd190}} & {16'h6adc, 16'hb98b}) |
+                ({32{index == 9'd191}} & {16'h6aa4, 16'hb937}) |
+                ({32{index == 9'd192}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 9'd193}} & {16'h6a35, 16'hb890}) |
+                ({32{index == 9'd194}} & {16'h69fd, 16'hb83d}) |
+                ({32{index == 9'd195}} & {16'h69c4, 16'hb7ea}) |
+                ({32{index == 9'd196}} & {16'h698b, 16'hb797}) |
+                ({32{index == 9'd197}} & {16'h6952, 16'hb744}) |
+                ({32{index == 9'd198}} & {16'h6919, 16'hb6f1}) |
+                ({32{index == 9'd199}} & {16'h68e0, 16'hb69f}) |
+                ({32{index == 9'd200}} & {16'h68a6, 16'hb64c}) |
+                ({32{index == 9'd201}} & {16'h686c, 16'hb5fa}) |
+                ({32{index == 9'd202}} & {16'h6832, 16'hb5a8}) |
+                ({32{index == 9'd203}} & {16'h67f7, 16'hb557}) |
+                ({32{index == 9'd204}} & {16'h67bc, 16'hb505}) |
+                ({32{index == 9'd205}} & {16'h6781, 16'hb4b4}) |
+                ({32{index == 9'd206}} & {16'h6746, 16'hb463}) |
+                ({32{index == 9'd207}} & {16'h670a, 16'hb412}) |
+                ({32{index == 9'd208}} & {16'h66cf, 16'hb3c1}) |
+                ({32{index == 9'd209}} & {16'h6693, 16'hb370}) |
+                ({32{index == 9'd210}} & {16'h6656, 16'hb320}) |
+                ({32{index == 9'd211}} & {16'h661a, 16'hb2cf}) |
+                ({32{index == 9'd212}} & {16'h65dd, 16'hb27f}) |
+                ({32{index == 9'd213}} & {16'h65a0, 16'hb22f}) |
+                ({32{index == 9'd214}} & {16'h6563, 16'hb1e0}) |
+                ({32{index == 9'd215}} & {16'h6525, 16'hb190}) |
+                ({32{index == 9'd216}} & {16'h64e8, 16'hb141}) |
+                ({32{index == 9'd217}} & {16'h64aa, 16'hb0f2}) |
+                ({32{index == 9'd218}} & {16'h646c, 16'hb0a3}) |
+                ({32{index == 9'd219}} & {16'h642d, 16'hb054}) |
+                ({32{index == 9'd220}} & {16'h63ee, 16'hb005}) |
+                ({32{index == 9'd221}} & {16'h63af, 16'hafb7}) |
+                ({32{index == 9'd222}} & {16'h6370, 16'haf69}) |
+                ({32{index == 9'd223}} & {16'h6331, 16'haf1b}) |
+                ({32{index == 9'd224}} & {16'h62f1, 16'haecd}) |
+                ({32{index == 9'd225}} & {16'h62b1, 16'hae7f}) |
+                ({32{index == 9'd226}} & {16'h6271, 16'hae32}) |
+                ({32{index == 9'd227}} & {16'h6231, 16'hade5}) |
+                ({32{index == 9'd228}} & {16'h61f0, 16'had98}) |
+                ({32{index == 9'd229}} & {16'h61af, 16'had4b}) |
+                ({32{index == 9'd230}} & {16'h616e, 16'hacfe}) |
+                ({32{index == 9'd231}} & {16'h612d, 16'hacb2}) |
+                ({32{index == 9'd232}} & {16'h60eb, 16'hac65}) |
+                ({32{index == 9'd233}} & {16'h60aa, 16'hac19}) |
+                ({32{index == 9'd234}} & {16'h6068, 16'habce}) |
+                ({32{index == 9'd235}} & {16'h6025, 16'hab82}) |
+                ({32{index == 9'd236}} & {16'h5fe3, 16'hab37}) |
+                ({32{index == 9'd237}} & {16'h5fa0, 16'haaeb}) |
+                ({32{index == 9'd238}} & {16'h5f5d, 16'haaa0}) |
+                ({32{index == 9'd239}} & {16'h5f1a, 16'haa56}) |
+                ({32{index == 9'd240}} & {16'h5ed7, 16'haa0b}) |
+                ({32{index == 9'd241}} & {16'h5e93, 16'ha9c1}) |
+                ({32{index == 9'd242}} & {16'h5e4f, 16'ha976}) |
+                ({32{index == 9'd243}} & {16'h5e0b, 16'ha92d}) |
+                ({32{index == 9'd244}} & {16'h5dc7, 16'ha8e3}) |
+                ({32{index == 9'd245}} & {16'h5d82, 16'ha899}) |
+                ({32{index == 9'd246}} & {16'h5d3e, 16'ha850}) |
+                ({32{index == 9'd247}} & {16'h5cf9, 16'ha807}) |
+                ({32{index == 9'd248}} & {16'h5cb3, 16'ha7be}) |
+                ({32{index == 9'd249}} & {16'h5c6e, 16'ha775}) |
+                ({32{index == 9'd250}} & {16'h5c28, 16'ha72d}) |
+                ({32{index == 9'd251}} & {16'h5be2, 16'ha6e4}) |
+                ({32{index == 9'd252}} & {16'h5b9c, 16'ha69c}) |
+                ({32{index == 9'd253}} & {16'h5b56, 16'ha654}) |
+                ({32{index == 9'd254}} & {16'h5b0f, 16'ha60d}) |
+                ({32{index == 9'd255}} & {16'h5ac9, 16'ha5c5}) |
+                ({32{index == 9'd256}} & {16'h5a82, 16'ha57e}) |
+                ({32{index == 9'd257}} & {16'h5a3b, 16'ha537}) |
+                ({32{index == 9'd258}} & {16'h59f3, 16'ha4f1}) |
+                ({32{index == 9'd259}} & {16'h59ac, 16'ha4aa}) |
+                ({32{index == 9'd260}} & {16'h5964, 16'ha464}) |
+                ({32{index == 9'd261}} & {16'h591c, 16'ha41e}) |
+                ({32{index == 9'd262}} & {16'h58d3, 16'ha3d8}) |
+                ({32{index == 9'd263}} & {16'h588b, 16'ha392}) |
+                ({32{index == 9'd264}} & {16'h5842, 16'ha34d}) |
+                ({32{index == 9'd265}} & {16'h57f9, 16'ha307}) |
+                ({32{index == 9'd266}} & {16'h57b0, 16'ha2c2}) |
+                ({32{index == 9'd267}} & {16'h5767, 16'ha27e}) |
+                ({32{index == 9'd268}} & {16'h571d, 16'ha239}) |
+                ({32{index == 9'd269}} & {16'h56d3, 16'ha1f5}) |
+                ({32{index == 9'd270}} & {16'h568a, 16'ha1b1}) |
+                ({32{index == 9'd271}} & {16'h563f, 16'ha16d}) |
+                ({32{index == 9'd272}} & {16'h55f5, 16'ha129}) |
+                ({32{index == 9'd273}} & {16'h55aa, 16'ha0e6}) |
+                ({32{index == 9'd274}} & {16'h5560, 16'ha0a3}) |
+                ({32{index == 9'd275}} & {16'h5515, 16'ha060}) |
+                ({32{index == 9'd276}} & {16'h54c9, 16'ha01d}) |
+                ({32{index == 9'd277}} & {16'h547e, 16'h9fdb}) |
+                ({32{index == 9'd278}} & {16'h5432, 16'h9f98}) |
+                ({32{index == 9'd279}} & {16'h53e7, 16'h9f56}) |
+                ({32{index == 9'd280}} & {16'h539b, 16'h9f15}) |
+                ({32{index == 9'd281}} & {16'h534e, 16'h9ed3}) |
+                ({32{index == 9'd282}} & {16'h5302, 16'h9e92}) |
+                ({32{index == 9'd283}} & {16'h52b5, 16'h9e51}) |
+                ({32{index == 9'd284}} & {16'h5268, 16'h9e10}) |
+                ({32{index == 9'd285}} & {16'h521b, 16'h9dcf}) |
+                ({32{index == 9'd286}} & {16'h51ce, 16'h9d8f}) |
+                ({32{index == 9'd287}} & {16'h5181, 16'h9d4f}) |
+                ({32{index == 9'd288}} & {16'h5133, 16'h9d0f}) |
+                ({32{index == 9'd289}} & {16'h50e5, 16'h9ccf}) |
+                ({32{index == 9'd290}} & {16'h5097, 16'h9c90}) |
+                ({32{index == 9'd291}} & {16'h5049, 16'h9c51}) |
+                ({32{index == 9'd292}} & {16'h4ffb, 16'h9c12}) |
+                ({32{index == 9'd293}} & {16'h4fac, 16'h9bd3}) |
+                ({32{index == 9'd294}} & {16'h4f5d, 16'h9b94}) |
+                ({32{index == 9'd295}} & {16'h4f0e, 16'h9b56}) |
+                ({32{index == 9'd296}} & {16'h4ebf, 16'h9b18}) |
+                ({32{index == 9'd297}} & {16'h4e70, 16'h9adb}) |
+                ({32{index == 9'd298}} & {16'h4e20, 16'h9a9d}) |
+                ({32{index == 9'd299}} & {16'h4dd1, 16'h9a60}) |
+                ({32{index == 9'd300}} & {16'h4d81, 16'h9a23}) |
+                ({32{index == 9'd301}} & {16'h4d31, 16'h99e6}) |
+                ({32{index == 9'd302}} & {16'h4ce0, 16'h99aa}) |
+                ({32{index == 9'd303}} & {16'h4c90, 16'h996d}) |
+                ({32{index == 9'd304}} & {16'h4c3f, 16'h9931}) |
+                ({32{index == 9'd305}} & {16'h4bee, 16'h98f6}) |
+                ({32{index == 9'd306}} & {16'h4b9d, 16'h98ba}) |
+                ({32{index == 9'd307}} & {16'h4b4c, 16'h987f}) |
+                ({32{index == 9'd308}} & {16'h4afb, 16'h9844}) |
+                ({32{index == 9'd309}} & {16'h4aa9, 16'h9809}) |
+                ({32{index == 9'd310}} & {16'h4a58, 16'h97ce}) |
+                ({32{index == 9'd311}} & {16'h4a06, 16'h9794}) |
+                ({32{index == 9'd312}} & {16'h49b4, 16'h975a}) |
+                ({32{index == 9'd313}} & {16'h4961, 16'h9720}) |
+                ({32{index == 9'd314}} & {16'h490f, 16'h96e7}) |
+                ({32{index == 9'd315}} & {16'h48bc, 16'h96ae}) |
+                ({32{index == 9'd316}} & {16'h4869, 16'h9675}) |
+                ({32{index == 9'd317}} & {16'h4816, 16'h963c}) |
+                ({32{index == 9'd318}} & {16'h47c3, 16'h9603}) |
+                ({32{index == 9'd319}} & {16'h4770, 16'h95cb}) |
+                ({32{index == 9'd320}} & {16'h471c, 16'h9593}) |
+                ({32{index == 9'd321}} & {16'h46c9, 16'h955c}) |
+                ({32{index == 9'd322}} & {16'h4675, 16'h9524}) |
+                ({32{index == 9'd323}} & {16'h4621, 16'h94ed}) |
+                ({32{index == 9'd324}} & {16'h45cd, 16'h94b6}) |
+                ({32{index == 9'd325}} & {16'h4578, 16'h947f}) |
+                ({32{index == 9'd326}} & {16'h4524, 16'h9449}) |
+                ({32{index == 9'd327}} & {16'h44cf, 16'h9413}) |
+                ({32{index == 9'd328}} & {16'h447a, 16'h93dd}) |
+                ({32{index == 9'd329}} & {16'h4425, 16'h93a7}) |
+                ({32{index == 9'd330}} & {16'h43d0, 16'h9372}) |
+                ({32{index == 9'd331}} & {16'h437b, 16'h933d}) |
+                ({32{index == 9'd332}} & {16'h4325, 16'h9308}) |
+                ({32{index == 9'd333}} & {16'h42d0, 16'h92d3}) |
+                ({32{index == 9'd334}} & {16'h427a, 16'h929f}) |
+                ({32{index == 9'd335}} & {16'h4224, 16'h926b}) |
+                ({32{index == 9'd336}} & {16'h41ce, 16'h9237}) |
+                ({32{index == 9'd337}} & {16'h4177, 16'h9203}) |
+                ({32{index == 9'd338}} & {16'h4121, 16'h91d0}) |
+                ({32{index == 9'd339}} & {16'h40ca, 16'h919d}) |
+                ({32{index == 9'd340}} & {16'h4073, 16'h916a}) |
+                ({32{index == 9'd341}} & {16'h401d, 16'h9138}) |
+                ({32{index == 9'd342}} & {16'h3fc5, 16'h9105}) |
+                ({32{index == 9'd343}} & {16'h3f6e, 16'h90d4}) |
+                ({32{index == 9'd344}} & {16'h3f17, 16'h90a2}) |
+                ({32{index == 9'd345}} & {16'h3ebf, 16'h9070}) |
+                ({32{index == 9'd346}} & {16'h3e68, 16'h903f}) |
+                ({32{index == 9'd347}} & {16'h3e10, 16'h900e}) |
+                ({32{index == 9'd348}} & {16'h3db8, 16'h8fde}) |
+                ({32{index == 9'd349}} & {16'h3d60, 16'h8fad}) |
+                ({32{index == 9'd350}} & {16'h3d07, 16'h8f7d}) |
+                ({32{index == 9'd351}} & {16'h3caf, 16'h8f4e}) |
+                ({32{index == 9'd352}} & {16'h3c56, 16'h8f1e}) |
+                ({32{index == 9'd353}} & {16'h3bfe, 16'h8eef}) |
+                ({32{index == 9'd354}} & {16'h3ba5, 16'h8ec0}) |
+                ({32{index == 9'd355}} & {16'h3b4c, 16'h8e91}) |
+                ({32{index == 9'd356}} & {16'h3af2, 16'h8e63}) |
+                ({32{index == 9'd357}} & {16'h3a99, 16'h8e35}) |
+                ({32{index == 9'd358}} & {16'h3a40, 16'h8e07}) |
+                ({32{index == 9'd359}} & {16'h39e6, 16'h8dd9}) |
+                ({32{index == 9'd360}} & {16'h398c, 16'h8dac}) |
+                ({32{index == 9'd361}} & {16'h3933, 16'h8d7f}) |
+                ({32{index == 9'd362}} & {16'h38d9, 16'h8d52}) |
+                ({32{index == 9'd363}} & {16'h387e, 16'h8d25}) |
+                ({32{index == 9'd364}} & {16'h3824, 16'h8cf9}) |
+                ({32{index == 9'd365}} & {16'h37ca, 16'h8ccd}) |
+                ({32{index == 9'd366}} & {16'h376f, 16'h8ca2}) |
+                ({32{index == 9'd367}} & {16'h3715, 16'h8c76}) |
+                ({32{index == 9'd368}} & {16'h36ba, 16'h8c4b}) |
+                ({32{index == 9'd369}} & {16'h365f, 16'h8c20}) |
+                ({32{index == 9'd370}} & {16'h3604, 16'h8bf6}) |
+                ({32{index == 9'd371}} & {16'h35a8, 16'h8bcb}) |
+                ({32{index == 9'd372}} & {16'h354d, 16'h8ba1}) |
+                ({32{index == 9'd373}} & {16'h34f2, 16'h8b78}) |
+                ({32{index == 9'd374}} & {16'h3496, 16'h8b4e}) |
+                ({32{index == 9'd375}} & {16'h343a, 16'h8b25}) |
+                ({32{index == 9'd376}} & {16'h33df, 16'h8afc}) |
+                ({32{index == 9'd377}} & {16'h3383, 16'h8ad3}) |
+                ({32{index == 9'd378}} & {16'h3326, 16'h8aab}) |
+                ({32{index == 9'd379}} & {16'h32ca, 16'h8a83}) |
+                ({32{index == 9'd380}} & {16'h326e, 16'h8a5b}) |
+                ({32{index == 9'd381}} & {16'h3211, 16'h8a34}) |
+                ({32{index == 9'd382}} & {16'h31b5, 16'h8a0d}) |
+                ({32{index == 9'd383}} & {16'h3158, 16'h89e6}) |
+                ({32{index == 9'd384}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 9'd385}} & {16'h309e, 16'h8999}) |
+                ({32{index == 9'd386}} & {16'h3041, 16'h8973}) |
+                ({32{index == 9'd387}} & {16'h2fe4, 16'h894d}) |
+                ({32{index == 9'd388}} & {16'h2f87, 16'h8928}) |
+                ({32{index == 9'd389}} & {16'h2f2a, 16'h8902}) |
+                ({32{index == 9'd390}} & {16'h2ecc, 16'h88de}) |
+                ({32{index == 9'd391}} & {16'h2e6e, 16'h88b9}) |
+                ({32{index == 9'd392}} & {16'h2e11, 16'h8895}) |
+                ({32{index == 9'd393}} & {16'h2db3, 16'h8871}) |
+                ({32{index == 9'd394}} & {16'h2d55, 16'h884d}) |
+                ({32{index == 9'd395}} & {16'h2cf7, 16'h8829}) |
+                ({32{index == 9'd396}} & {16'h2c99, 16'h8806}) |
+                ({32{index == 9'd397}} & {16'h2c3a, 16'h87e3}) |
+                ({32{index == 9'd398}} & {16'h2bdc, 16'h87c1}) |
+                ({32{index == 9'd399}} & {16'h2b7d, 16'h879e}) |
+                ({32{index == 9'd400}} & {16'h2b1f, 16'h877c}) |
+                ({32{index == 9'd401}} & {16'h2ac0, 16'h875b}) |
+                ({32{index == 9'd402}} & {16'h2a61, 16'h8739}) |
+                ({32{index == 9'd403}} & {16'h2a02, 16'h8718}) |
+                ({32{index == 9'd404}} & {16'h29a3, 16'h86f7}) |
+                ({32{index == 9'd405}} & {16'h2944, 16'h86d7}) |
+                ({32{index == 9'd406}} & {16'h28e5, 16'h86b6}) |
+                ({32{index == 9'd407}} & {16'h2886, 16'h8696}) |
+                ({32{index == 9'd408}} & {16'h2826, 16'h8677}) |
+                ({32{index == 9'd409}} & {16'h27c7, 16'h8657}) |
+                ({32{index == 9'd410}} & {16'h2767, 16'h8638}) |
+                ({32{index == 9'd411}} & {16'h2708, 16'h861a}) |
+                ({32{index == 9'd412}} & {16'h26a8, 16'h85fb}) |
+                ({32{index == 9'd413}} & {16'h2648, 16'h85dd}) |
+                ({32{index == 9'd414}} & {16'h25e8, 16'h85bf}) |
+                ({32{index == 9'd415}} & {16'h2588, 16'h85a1}) |
+                ({32{index == 9'd416}} & {16'h2528, 16'h8584}) |
+                ({32{index == 9'd417}} & {16'h24c8, 16'h8567}) |
+                ({32{index == 9'd418}} & {16'h2467, 16'h854a}) |
+                ({32{index == 9'd419}} & {16'h2407, 16'h852e}) |
+                ({32{index == 9'd420}} & {16'h23a6, 16'h8512}) |
+                ({32{index == 9'd421}} & {16'h2346, 16'h84f6}) |
+                ({32{index == 9'd422}} & {16'h22e5, 16'h84da}) |
+                ({32{index == 9'd423}} & {16'h2284, 16'h84bf}) |
+                ({32{index == 9'd424}} & {16'h2223, 16'h84a4}) |
+                ({32{index == 9'd425}} & {16'h21c2, 16'h8489}) |
+                ({32{index == 9'd426}} & {16'h2161, 16'h846f}) |
+                ({32{index == 9'd427}} & {16'h2100, 16'h8455}) |
+                ({32{index == 9'd428}} & {16'h209f, 16'h843b}) |
+                ({32{index == 9'd429}} & {16'h203e, 16'h8422}) |
+                ({32{index == 9'd430}} & {16'h1fdd, 16'h8408}) |
+                ({32{index == 9'd431}} & {16'h1f7b, 16'h83f0}) |
+                ({32{index == 9'd432}} & {16'h1f1a, 16'h83d7}) |
+                ({32{index == 9'd433}} & {16'h1eb8, 16'h83bf}) |
+                ({32{index == 9'd434}} & {16'h1e57, 16'h83a7}) |
+                ({32{index == 9'd435}} & {16'h1df5, 16'h838f}) |
+                ({32{index == 9'd436}} & {16'h1d93, 16'h8378}) |
+                ({32{index == 9'd437}} & {16'h1d31, 16'h8361}) |
+                ({32{index == 9'd438}} & {16'h1ccf, 16'h834a}) |
+                ({32{index == 9'd439}} & {16'h1c6d, 16'h8333}) |
+                ({32{index == 9'd440}} & {16'h1c0b, 16'h831d}) |
+                ({32{index == 9'd441}} & {16'h1ba9, 16'h8307}) |
+                ({32{index == 9'd442}} & {16'h1b47, 16'h82f2}) |
+                ({32{index == 9'd443}} & {16'h1ae5, 16'h82dc}) |
+                ({32{index == 9'd444}} & {16'h1a82, 16'h82c7}) |
+                ({32{index == 9'd445}} & {16'h1a20, 16'h82b3}) |
+                ({32{index == 9'd446}} & {16'h19be, 16'h829e}) |
+                ({32{index == 9'd447}} & {16'h195b, 16'h828a}) |
+                ({32{index == 9'd448}} & {16'h18f9, 16'h8277}) |
+                ({32{index == 9'd449}} & {16'h1896, 16'h8263}) |
+                ({32{index == 9'd450}} & {16'h1833, 16'h8250}) |
+                ({32{index == 9'd451}} & {16'h17d0, 16'h823d}) |
+                ({32{index == 9'd452}} & {16'h176e, 16'h822b}) |
+                ({32{index == 9'd453}} & {16'h170b, 16'h8218}) |
+                ({32{index == 9'd454}} & {16'h16a8, 16'h8206}) |
+                ({32{index == 9'd455}} & {16'h1645, 16'h81f5}) |
+                ({32{index == 9'd456}} & {16'h15e2, 16'h81e3}) |
+                ({32{index == 9'd457}} & {16'h157f, 16'h81d2}) |
+                ({32{index == 9'd458}} & {16'h151c, 16'h81c2}) |
+                ({32{index == 9'd459}} & {16'h14b9, 16'h81b1}) |
+                ({32{index == 9'd460}} & {16'h1455, 16'h81a1}) |
+                ({32{index == 9'd461}} & {16'h13f2, 16'h8191}) |
+                ({32{index == 9'd462}} & {16'h138f, 16'h8182}) |
+                ({32{index == 9'd463}} & {16'h132b, 16'h8173}) |
+                ({32{index == 9'd464}} & {16'h12c8, 16'h8164}) |
+                ({32{index == 9'd465}} & {16'h1264, 16'h8155}) |
+                ({32{index == 9'd466}} & {16'h1201, 16'h8147}) |
+                ({32{index == 9'd467}} & {16'h119d, 16'h8139}) |
+                ({32{index == 9'd468}} & {16'h113a, 16'h812b}) |
+                ({32{index == 9'd469}} & {16'h10d6, 16'h811e}) |
+                ({32{index == 9'd470}} & {16'h1072, 16'h8111}) |
+                ({32{index == 9'd471}} & {16'h100f, 16'h8104}) |
+                ({32{index == 9'd472}} & {16'h0fab, 16'h80f7}) |
+                ({32{index == 9'd473}} & {16'h0f47, 16'h80eb}) |
+                ({32{index == 9'd474}} & {16'h0ee3, 16'h80df}) |
+                ({32{index == 9'd475}} & {16'h0e80, 16'h80d4}) |
+                ({32{index == 9'd476}} & {16'h0e1c, 16'h80c9}) |
+                ({32{index == 9'd477}} & {16'h0db8, 16'h80be}) |
+                ({32{index == 9'd478}} & {16'h0d54, 16'h80b3}) |
+                ({32{index == 9'd479}} & {16'h0cf0, 16'h80a9}) |
+                ({32{index == 9'd480}} & {16'h0c8c, 16'h809f}) |
+                ({32{index == 9'd481}} & {16'h0c28, 16'h8095}) |
+                ({32{index == 9'd482}} & {16'h0bc4, 16'h808c}) |
+                ({32{index == 9'd483}} & {16'h0b5f, 16'h8083}) |
+                ({32{index == 9'd484}} & {16'h0afb, 16'h807a}) |
+                ({32{index == 9'd485}} & {16'h0a97, 16'h8071}) |
+                ({32{index == 9'd486}} & {16'h0a33, 16'h8069}) |
+                ({32{index == 9'd487}} & {16'h09cf, 16'h8061}) |
+                ({32{index == 9'd488}} & {16'h096a, 16'h805a}) |
+                ({32{index == 9'd489}} & {16'h0906, 16'h8053}) |
+                ({32{index == 9'd490}} & {16'h08a2, 16'h804c}) |
+                ({32{index == 9'd491}} & {16'h083e, 16'h8045}) |
+                ({32{index == 9'd492}} & {16'h07d9, 16'h803f}) |
+                ({32{index == 9'd493}} & {16'h0775, 16'h8039}) |
+                ({32{index == 9'd494}} & {16'h0711, 16'h8033}) |
+                ({32{index == 9'd495}} & {16'h06ac, 16'h802e}) |
+                ({32{index == 9'd496}} & {16'h0648, 16'h8028}) |
+                ({32{index == 9'd497}} & {16'h05e3, 16'h8024}) |
+                ({32{index == 9'd498}} & {16'h057f, 16'h801f}) |
+                ({32{index == 9'd499}} & {16'h051b, 16'h801b}) |
+                ({32{index == 9'd500}} & {16'h04b6, 16'h8017}) |
+                ({32{index == 9'd501}} & {16'h0452, 16'h8014}) |
+                ({32{index == 9'd502}} & {16'h03ed, 16'h8010}) |
+                ({32{index == 9'd503}} & {16'h0389, 16'h800d}) |
+                ({32{index == 9'd504}} & {16'h0324, 16'h800b}) |
+                ({32{index == 9'd505}} & {16'h02c0, 16'h8009}) |
+                ({32{index == 9'd506}} & {16'h025b, 16'h8007}) |
+                ({32{index == 9'd507}} & {16'h01f7, 16'h8005}) |
+                ({32{index == 9'd508}} & {16'h0192, 16'h8003}) |
+                ({32{index == 9'd509}} & {16'h012e, 16'h8002}) |
+                ({32{index == 9'd510}} & {16'h00c9, 16'h8002}) |
+                ({32{index == 9'd511}} & {16'h0065, 16'h8001});
         end
         else if (LOG2L == 11 && MQ == 2) begin : g_l2048_m2
-            always @(*) begin
-                case (index)
-                    9'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    9'd1: {w_re, w_im} = {16'h7ffe, 16'hff37};
-                    9'd2: {w_re, w_im} = {16'h7ffd, 16'hfe6e};
-                    9'd3: {w_re, w_im} = {16'h7ff9, 16'hfda5};
-                    9'd4: {w_re, w_im} = {16'h7ff5, 16'hfcdc};
-                    9'd5: {w_re, w_im} = {16'h7ff0, 16'hfc13};
-                    9'd6: {w_re, w_im} = {16'h7fe9, 16'hfb4a};
-                    9'd7: {w_re, w_im} = {16'h7fe1, 16'hfa81};
-                    9'd8: {w_re, w_im} = {16'h7fd8, 16'hf9b8};
-                    9'd9: {w_re, w_im} = {16'h7fcd, 16'hf8ef};
-                    9'd10: {w_re, w_im} = {16'h7fc1, 16'hf827};
-                    9'd11: {w_re, w_im} = {16'h7fb4, 16'hf75e};
-                    9'd12: {w_re, w_im} = {16'h7fa6, 16'hf696};
-                    9'd13: {w_re, w_im} = {16'h7f97, 16'hf5cd};
-                    9'd14: {w_re, w_im} = {16'h7f86, 16'hf505};
-                    9'd15: {w_re, w_im} = {16'h7f74, 16'hf43c};
-                    9'd16: {w_re, w_im} = {16'h7f61, 16'hf374};
-                    9'd17: {w_re, w_im} = {16'h7f4d, 16'hf2ac};
-                    9'd18: {w_re, w_im} = {16'h7f37, 16'hf1e4};
-                    9'd19: {w_re, w_im} = {16'h7f21, 16'hf11d};
-                    9'd20: {w_re, w_im} = {16'h7f09, 16'hf055};
-                    9'd21: {w_re, w_im} = {16'h7eef, 16'hef8e};
-                    9'd22: {w_re, w_im} = {16'h7ed5, 16'heec6};
-                    9'd23: {w_re, w_im} = {16'h7eb9, 16'hedff};
-                    9'd24: {w_re, w_im} = {16'h7e9c, 16'hed38};
-                    9'd25: {w_re, w_im} = {16'h7e7e, 16'hec71};
-                    9'd26: {w_re, w_im} = {16'h7e5f, 16'hebab};
-                    9'd27: {w_re, w_im} = {16'h7e3e, 16'heae4};
-                    9'd28: {w_re, w_im} = {16'h7e1d, 16'hea1e};
-                    9'd29: {w_re, w_im} = {16'h7dfa, 16'he958};
-                    9'd30: {w_re, w_im} = {16'h7dd5, 16'he892};
-                    9'd31: {w_re, w_im} = {16'h7db0, 16'he7cd};
-                    9'd32: {w_re, w_im} = {16'h7d89, 16'he707};
-                    9'd33: {w_re, w_im} = {16'h7d62, 16'he642};
-                    9'd34: {w_re, w_im} = {16'h7d39, 16'he57e};
-                    9'd35: {w_re, w_im} = {16'h7d0e, 16'he4b9};
-                    9'd36: {w_re, w_im} = {16'h7ce3, 16'he3f5};
-                    9'd37: {w_re, w_im} = {16'h7cb6, 16'he331};
-                    9'd38: {w_re, w_im} = {16'h7c88, 16'he26d};
-                    9'd39: {w_re, w_im} = {16'h7c59, 16'he1a9};
-                    9'd40: {w_re, w_im} = {16'h7c29, 16'he0e6};
-                    9'd41: {w_re, w_im} = {16'h7bf8, 16'he023};
-                    9'd42: {w_re, w_im} = {16'h7bc5, 16'hdf61};
-                    9'd43: {w_re, w_im} = {16'h7b91, 16'hde9f};
-                    9'd44: {w_re, w_im} = {16'h7b5c, 16'hdddd};
-                    9'd45: {w_re, w_im} = {16'h7b26, 16'hdd1b};
-                    9'd46: {w_re, w_im} = {16'h7aee, 16'hdc5a};
-                    9'd47: {w_re, w_im} = {16'h7ab6, 16'hdb99};
-                    9'd48: {w_re, w_im} = {16'h7a7c, 16'hdad8};
-                    9'd49: {w_re, w_im} = {16'h7a41, 16'hda18};
-                    9'd50: {w_re, w_im} = {16'h7a05, 16'hd958};
-                    9'd51: {w_re, w_im} = {16'h79c8, 16'hd899};
-                    9'd52: {w_re, w_im} = {16'h7989, 16'hd7da};
-                    9'd53: {w_re, w_im} = {16'h794a, 16'hd71b};
-                    9'd54: {w_re, w_im} = {16'h7909, 16'hd65d};
-                    9'd55: {w_re, w_im} = {16'h78c7, 16'hd59f};
-                    9'd56: {w_re, w_im} = {16'h7884, 16'hd4e1};
-                    9'd57: {w_re, w_im} = {16'h783f, 16'hd424};
-                    9'd58: {w_re, w_im} = {16'h77fa, 16'hd367};
-                    9'd59: {w_re, w_im} = {16'h77b3, 16'hd2ab};
-                    9'd60: {w_re, w_im} = {16'h776b, 16'hd1ef};
-                    9'd61: {w_re, w_im} = {16'h7722, 16'hd134};
-                    9'd62: {w_re, w_im} = {16'h76d8, 16'hd079};
-                    9'd63: {w_re, w_im} = {16'h768d, 16'hcfbf};
-                    9'd64: {w_re, w_im} = {16'h7641, 16'hcf05};
-                    9'd65: {w_re, w_im} = {16'h75f3, 16'hce4b};
-                    9'd66: {w_re, w_im} = {16'h75a5, 16'hcd92};
-                    9'd67: {w_re, w_im} = {16'h7555, 16'hccda};
-                    9'd68: {w_re, w_im} = {16'h7504, 16'hcc21};
-                    9'd69: {w_re, w_im} = {16'h74b2, 16'hcb6a};
-                    9'd70: {w_re, w_im} = {16'h745f, 16'hcab3};
-                    9'd71: {w_re, w_im} = {16'h740a, 16'hc9fc};
-                    9'd72: {w_re, w_im} = {16'h73b5, 16'hc946};
-                    9'd73: {w_re, w_im} = {16'h735e, 16'hc891};
-                    9'd74: {w_re, w_im} = {16'h7307, 16'hc7dc};
-                    9'd75: {w_re, w_im} = {16'h72ae, 16'hc727};
-                    9'd76: {w_re, w_im} = {16'h7254, 16'hc674};
-                    9'd77: {w_re, w_im} = {16'h71f9, 16'hc5c0};
-                    9'd78: {w_re, w_im} = {16'h719d, 16'hc50e};
-                    9'd79: {w_re, w_im} = {16'h7140, 16'hc45b};
-                    9'd80: {w_re, w_im} = {16'h70e2, 16'hc3aa};
-                    9'd81: {w_re, w_im} = {16'h7083, 16'hc2f9};
-                    9'd82: {w_re, w_im} = {16'h7022, 16'hc248};
-                    9'd83: {w_re, w_im} = {16'h6fc1, 16'hc198};
-                    9'd84: {w_re, w_im} = {16'h6f5e, 16'hc0e9};
-                    9'd85: {w_re, w_im} = {16'h6efb, 16'hc03b};
-                    9'd86: {w_re, w_im} = {16'h6e96, 16'hbf8d};
-                    9'd87: {w_re, w_im} = {16'h6e30, 16'hbedf};
-                    9'd88: {w_re, w_im} = {16'h6dc9, 16'hbe32};
-                    9'd89: {w_re, w_im} = {16'h6d61, 16'hbd86};
-                    9'd90: {w_re, w_im} = {16'h6cf8, 16'hbcdb};
-                    9'd91: {w_re, w_im} = {16'h6c8e, 16'hbc30};
-                    9'd92: {w_re, w_im} = {16'h6c23, 16'hbb86};
-                    9'd93: {w_re, w_im} = {16'h6bb7, 16'hbadc};
-                    9'd94: {w_re, w_im} = {16'h6b4a, 16'hba33};
-                    9'd95: {w_re, w_im} = {16'h6adc, 16'hb98b};
-                    9'd96: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    9'd97: {w_re, w_im} = {16'h69fd, 16'hb83d};
-                    9'd98: {w_re, w_im} = {16'h698b, 16'hb797};
-                    9'd99: {w_re, w_im} = {16'h6919, 16'hb6f1};
-                    9'd100: {w_re, w_im} = {16'h68a6, 16'hb64c};
-                    9'd101: {w_re, w_im} = {16'h6832, 16'hb5a8};
-                    9'd102: {w_re, w_im} = {16'h67bc, 16'hb505};
-                    9'd103: {w_re, w_im} = {16'h6746, 16'hb463};
-                    9'd104: {w_re, w_im} = {16'h66cf, 16'hb3c1};
-                    9'd105: {w_re, w_im} = {16'h6656, 16'hb320};
-                    9'd106: {w_re, w_im} = {16'h65dd, 16'hb27f};
-                    9'd107: {w_re, w_im} = {16'h6563, 16'hb1e0};
-                    9'd108: {w_re, w_im} = {16'h64e8, 16'hb141};
-                    9'd109: {w_re, w_im} = {16'h646c, 16'hb0a3};
-                    9'd110: {w_re, w_im} = {16'h63ee, 16'hb005};
-                    9'd111: {w_re, w_im} = {16'h6370, 16'haf69};
-                    9'd112: {w_re, w_im} = {16'h62f1, 16'haecd};
-                    9'd113: {w_re, w_im} = {16'h6271, 16'hae32};
-                    9'd114: {w_re, w_im} = {16'h61f0, 16'had98};
-                    9'd115: {w_re, w_im} = {16'h616e, 16'hacfe};
-                    9'd116: {w_re, w_im} = {16'h60eb, 16'hac65};
-                    9'd117: {w_re, w_im} = {16'h6068, 16'habce};
-                    9'd118: {w_re, w_im} = {16'h5fe3, 16'hab37};
-                    9'd119: {w_re, w_im} = {16'h5f5d, 16'haaa0};
-                    9'd120: {w_re, w_im} = {16'h5ed7, 16'haa0b};
-                    9'd121: {w_re, w_im} = {16'h5e4f, 16'ha976};
-                    9'd122: {w_re, w_im} = {16'h5dc7, 16'ha8e3};
-                    9'd123: {w_re, w_im} = {16'h5d3e, 16'ha850};
-                    9'd124: {w_re, w_im} = {16'h5cb3, 16'ha7be};
-                    9'd125: {w_re, w_im} = {16'h5c28, 16'ha72d};
-                    9'd126: {w_re, w_im} = {16'h5b9c, 16'ha69c};
-                    9'd127: {w_re, w_im} = {16'h5b0f, 16'ha60d};
-                    9'd128: {w_re, w_im} = {16'h5a82, 16'ha57e};
-                    9'd129: {w_re, w_im} = {16'h59f3, 16'ha4f1};
-                    9'd130: {w_re, w_im} = {16'h5964, 16'ha464};
-                    9'd131: {w_re, w_im} = {16'h58d3, 16'ha3d8};
-                    9'd132: {w_re, w_im} = {16'h5842, 16'ha34d};
-                    9'd133: {w_re, w_im} = {16'h57b0, 16'ha2c2};
-                    9'd134: {w_re, w_im} = {16'h571d, 16'ha239};
-                    9'd135: {w_re, w_im} = {16'h568a, 16'ha1b1};
-                    9'd136: {w_re, w_im} = {16'h55f5, 16'ha129};
-                    9'd137: {w_re, w_im} = {16'h5560, 16'ha0a3};
-                    9'd138: {w_re, w_im} = {16'h54c9, 16'ha01d};
-                    9'd139: {w_re, w_im} = {16'h5432, 16'h9f98};
-                    9'd140: {w_re, w_im} = {16'h539b, 16'h9f15};
-                    9'd141: {w_re, w_im} = {16'h5302, 16'h9e92};
-                    9'd142: {w_re, w_im} = {16'h5268, 16'h9e10};
-                    9'd143: {w_re, w_im} = {16'h51ce, 16'h9d8f};
-                    9'd144: {w_re, w_im} = {16'h5133, 16'h9d0f};
-                    9'd145: {w_re, w_im} = {16'h5097, 16'h9c90};
-                    9'd146: {w_re, w_im} = {16'h4ffb, 16'h9c12};
-                    9'd147: {w_re, w_im} = {16'h4f5d, 16'h9b94};
-                    9'd148: {w_re, w_im} = {16'h4ebf, 16'h9b18};
-                    9'd149: {w_re, w_im} = {16'h4e20, 16'h9a9d};
-                    9'd150: {w_re, w_im} = {16'h4d81, 16'h9a23};
-                    9'd151: {w_re, w_im} = {16'h4ce0, 16'h99aa};
-                    9'd152: {w_re, w_im} = {16'h4c3f, 16'h9931};
-                    9'd153: {w_re, w_im} = {16'h4b9d, 16'h98ba};
-                    9'd154: {w_re, w_im} = {16'h4afb, 16'h9844};
-                    9'd155: {w_re, w_im} = {16'h4a58, 16'h97ce};
-                    9'd156: {w_re, w_im} = {16'h49b4, 16'h975a};
-                    9'd157: {w_re, w_im} = {16'h490f, 16'h96e7};
-                    9'd158: {w_re, w_im} = {16'h4869, 16'h9675};
-                    9'd159: {w_re, w_im} = {16'h47c3, 16'h9603};
-                    9'd160: {w_re, w_im} = {16'h471c, 16'h9593};
-                    9'd161: {w_re, w_im} = {16'h4675, 16'h9524};
-                    9'd162: {w_re, w_im} = {16'h45cd, 16'h94b6};
-                    9'd163: {w_re, w_im} = {16'h4524, 16'h9449};
-                    9'd164: {w_re, w_im} = {16'h447a, 16'h93dd};
-                    9'd165: {w_re, w_im} = {16'h43d0, 16'h9372};
-                    9'd166: {w_re, w_im} = {16'h4325, 16'h9308};
-                    9'd167: {w_re, w_im} = {16'h427a, 16'h929f};
-                    9'd168: {w_re, w_im} = {16'h41ce, 16'h9237};
-                    9'd169: {w_re, w_im} = {16'h4121, 16'h91d0};
-                    9'd170: {w_re, w_im} = {16'h4073, 16'h916a};
-                    9'd171: {w_re, w_im} = {16'h3fc5, 16'h9105};
-                    9'd172: {w_re, w_im} = {16'h3f17, 16'h90a2};
-                    9'd173: {w_re, w_im} = {16'h3e68, 16'h903f};
-                    9'd174: {w_re, w_im} = {16'h3db8, 16'h8fde};
-                    9'd175: {w_re, w_im} = {16'h3d07, 16'h8f7d};
-                    9'd176: {w_re, w_im} = {16'h3c56, 16'h8f1e};
-                    9'd177: {w_re, w_im} = {16'h3ba5, 16'h8ec0};
-                    9'd178: {w_re, w_im} = {16'h3af2, 16'h8e63};
-                    9'd179: {w_re, w_im} = {16'h3a40, 16'h8e07};
-                    9'd180: {w_re, w_im} = {16'h398c, 16'h8dac};
-                    9'd181: {w_re, w_im} = {16'h38d9, 16'h8d52};
-                    9'd182: {w_re, w_im} = {16'h3824, 16'h8cf9};
-                    9'd183: {w_re, w_im} = {16'h376f, 16'h8ca2};
-                    9'd184: {w_re, w_im} = {16'h36ba, 16'h8c4b};
-                    9'd185: {w_re, w_im} = {16'h3604, 16'h8bf6};
-                    9'd186: {w_re, w_im} = {16'h354d, 16'h8ba1};
-                    9'd187: {w_re, w_im} = {16'h3496, 16'h8b4e};
-                    9'd188: {w_re, w_im} = {16'h33df, 16'h8afc};
-                    9'd189: {w_re, w_im} = {16'h3326, 16'h8aab};
-                    9'd190: {w_re, w_im} = {16'h326e, 16'h8a5b};
-                    9'd191: {w_re, w_im} = {16'h31b5, 16'h8a0d};
-                    9'd192: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    9'd193: {w_re, w_im} = {16'h3041, 16'h8973};
-                    9'd194: {w_re, w_im} = {16'h2f87, 16'h8928};
-                    9'd195: {w_re, w_im} = {16'h2ecc, 16'h88de};
-                    9'd196: {w_re, w_im} = {16'h2e11, 16'h8895};
-                    9'd197: {w_re, w_im} = {16'h2d55, 16'h884d};
-                    9'd198: {w_re, w_im} = {16'h2c99, 16'h8806};
-                    9'd199: {w_re, w_im} = {16'h2bdc, 16'h87c1};
-                    9'd200: {w_re, w_im} = {16'h2b1f, 16'h877c};
-                    9'd201: {w_re, w_im} = {16'h2a61, 16'h8739};
-                    9'd202: {w_re, w_im} = {16'h29a3, 16'h86f7};
-                    9'd203: {w_re, w_im} = {16'h28e5, 16'h86b6};
-                    9'd204: {w_re, w_im} = {16'h2826, 16'h8677};
-                    9'd205: {w_re, w_im} = {16'h2767, 16'h8638};
-                    9'd206: {w_re, w_im} = {16'h26a8, 16'h85fb};
-                    9'd207: {w_re, w_im} = {16'h25e8, 16'h85bf};
-                    9'd208: {w_re, w_im} = {16'h2528, 16'h8584};
-                    9'd209: {w_re, w_im} = {16'h2467, 16'h854a};
-                    9'd210: {w_re, w_im} = {16'h23a6, 16'h8512};
-                    9'd211: {w_re, w_im} = {16'h22e5, 16'h84da};
-                    9'd212: {w_re, w_im} = {16'h2223, 16'h84a4};
-                    9'd213: {w_re, w_im} = {16'h2161, 16'h846f};
-                    9'd214: {w_re, w_im} = {16'h209f, 16'h843b};
-                    9'd215: {w_re, w_im} = {16'h1fdd, 16'h8408};
-                    9'd216: {w_re, w_im} = {16'h1f1a, 16'h83d7};
-                    9'd217: {w_re, w_im} = {16'h1e57, 16'h83a7};
-                    9'd218: {w_re, w_im} = {16'h1d93, 16'h8378};
-                    9'd219: {w_re, w_im} = {16'h1ccf, 16'h834a};
-                    9'd220: {w_re, w_im} = {16'h1c0b, 16'h831d};
-                    9'd221: {w_re, w_im} = {16'h1b47, 16'h82f2};
-                    9'd222: {w_re, w_im} = {16'h1a82, 16'h82c7};
-                    9'd223: {w_re, w_im} = {16'h19be, 16'h829e};
-                    9'd224: {w_re, w_im} = {16'h18f9, 16'h8277};
-                    9'd225: {w_re, w_im} = {16'h1833, 16'h8250};
-                    9'd226: {w_re, w_im} = {16'h176e, 16'h822b};
-                    9'd227: {w_re, w_im} = {16'h16a8, 16'h8206};
-                    9'd228: {w_re, w_im} = {16'h15e2, 16'h81e3};
-                    9'd229: {w_re, w_im} = {16'h151c, 16'h81c2};
-                    9'd230: {w_re, w_im} = {16'h1455, 16'h81a1};
-                    9'd231: {w_re, w_im} = {16'h138f, 16'h8182};
-                    9'd232: {w_re, w_im} = {16'h12c8, 16'h8164};
-                    9'd233: {w_re, w_im} = {16'h1201, 16'h8147};
-                    9'd234: {w_re, w_im} = {16'h113a, 16'h812b};
-                    9'd235: {w_re, w_im} = {16'h1072, 16'h8111};
-                    9'd236: {w_re, w_im} = {16'h0fab, 16'h80f7};
-                    9'd237: {w_re, w_im} = {16'h0ee3, 16'h80df};
-                    9'd238: {w_re, w_im} = {16'h0e1c, 16'h80c9};
-                    9'd239: {w_re, w_im} = {16'h0d54, 16'h80b3};
-                    9'd240: {w_re, w_im} = {16'h0c8c, 16'h809f};
-                    9'd241: {w_re, w_im} = {16'h0bc4, 16'h808c};
-                    9'd242: {w_re, w_im} = {16'h0afb, 16'h807a};
-                    9'd243: {w_re, w_im} = {16'h0a33, 16'h8069};
-                    9'd244: {w_re, w_im} = {16'h096a, 16'h805a};
-                    9'd245: {w_re, w_im} = {16'h08a2, 16'h804c};
-                    9'd246: {w_re, w_im} = {16'h07d9, 16'h803f};
-                    9'd247: {w_re, w_im} = {16'h0711, 16'h8033};
-                    9'd248: {w_re, w_im} = {16'h0648, 16'h8028};
-                    9'd249: {w_re, w_im} = {16'h057f, 16'h801f};
-                    9'd250: {w_re, w_im} = {16'h04b6, 16'h8017};
-                    9'd251: {w_re, w_im} = {16'h03ed, 16'h8010};
-                    9'd252: {w_re, w_im} = {16'h0324, 16'h800b};
-                    9'd253: {w_re, w_im} = {16'h025b, 16'h8007};
-                    9'd254: {w_re, w_im} = {16'h0192, 16'h8003};
-                    9'd255: {w_re, w_im} = {16'h00c9, 16'h8002};
-                    9'd256: {w_re, w_im} = {16'h0000, 16'h8001};
-                    9'd257: {w_re, w_im} = {16'hff37, 16'h8002};
-                    9'd258: {w_re, w_im} = {16'hfe6e, 16'h8003};
-                    9'd259: {w_re, w_im} = {16'hfda5, 16'h8007};
-                    9'd260: {w_re, w_im} = {16'hfcdc, 16'h800b};
-                    9'd261: {w_re, w_im} = {16'hfc13, 16'h8010};
-                    9'd262: {w_re, w_im} = {16'hfb4a, 16'h8017};
-                    9'd263: {w_re, w_im} = {16'hfa81, 16'h801f};
-                    9'd264: {w_re, w_im} = {16'hf9b8, 16'h8028};
-                    9'd265: {w_re, w_im} = {16'hf8ef, 16'h8033};
-                    9'd266: {w_re, w_im} = {16'hf827, 16'h803f};
-                    9'd267: {w_re, w_im} = {16'hf75e, 16'h804c};
-                    9'd268: {w_re, w_im} = {16'hf696, 16'h805a};
-                    9'd269: {w_re, w_im} = {16'hf5cd, 16'h8069};
-                    9'd270: {w_re, w_im} = {16'hf505, 16'h807a};
-                    9'd271: {w_re, w_im} = {16'hf43c, 16'h808c};
-                    9'd272: {w_re, w_im} = {16'hf374, 16'h809f};
-                    9'd273: {w_re, w_im} = {16'hf2ac, 16'h80b3};
-                    9'd274: {w_re, w_im} = {16'hf1e4, 16'h80c9};
-                    9'd275: {w_re, w_im} = {16'hf11d, 16'h80df};
-                    9'd276: {w_re, w_im} = {16'hf055, 16'h80f7};
-                    9'd277: {w_re, w_im} = {16'hef8e, 16'h8111};
-                    9'd278: {w_re, w_im} = {16'heec6, 16'h812b};
-                    9'd279: {w_re, w_im} = {16'hedff, 16'h8147};
-                    9'd280: {w_re, w_im} = {16'hed38, 16'h8164};
-                    9'd281: {w_re, w_im} = {16'hec71, 16'h8182};
-                    9'd282: {w_re, w_im} = {16'hebab, 16'h81a1};
-                    9'd283: {w_re, w_im} = {16'heae4, 16'h81c2};
-                    9'd284: {w_re, w_im} = {16'hea1e, 16'h81e3};
-                    9'd285: {w_re, w_im} = {16'he958, 16'h8206};
-                    9'd286: {w_re, w_im} = {16'he892, 16'h822b};
-                    9'd287: {w_re, w_im} = {16'he7cd, 16'h8250};
-                    9'd288: {w_re, w_im} = {16'he707, 16'h8277};
-                    9'd289: {w_re, w_im} = {16'he642, 16'h829e};
-                    9'd290: {w_re, w_im} = {16'he57e, 16'h82c7};
-                    9'd291: {w_re, w_im} = {16'he4b9, 16'h82f2};
-                    9'd292: {w_re, w_im} = {16'he3f5, 16'h831d};
-                    9'd293: {w_re, w_im} = {16'he331, 16'h834a};
-                    9'd294: {w_re, w_im} = {16'he26d, 16'h8378};
-                    9'd295: {w_re, w_im} = {16'he1a9, 16'h83a7};
-                    9'd296: {w_re, w_im} = {16'he0e6, 16'h83d7};
-                    9'd297: {w_re, w_im} = {16'he023, 16'h8408};
-                    9'd298: {w_re, w_im} = {16'hdf61, 16'h843b};
-                    9'd299: {w_re, w_im} = {16'hde9f, 16'h846f};
-                    9'd300: {w_re, w_im} = {16'hdddd, 16'h84a4};
-                    9'd301: {w_re, w_im} = {16'hdd1b, 16'h84da};
-                    9'd302: {w_re, w_im} = {16'hdc5a, 16'h8512};
-                    9'd303: {w_re, w_im} = {16'hdb99, 16'h854a};
-                    9'd304: {w_re, w_im} = {16'hdad8, 16'h8584};
-                    9'd305: {w_re, w_im} = {16'hda18, 16'h85bf};
-                    9'd306: {w_re, w_im} = {16'hd958, 16'h85fb};
-                    9'd307: {w_re, w_im} = {16'hd899, 16'h8638};
-                    9'd308: {w_re, w_im} = {16'hd7da, 16'h8677};
-                    9'd309: {w_re, w_im} = {16'hd71b, 16'h86b6};
-                    9'd310: {w_re, w_im} = {16'hd65d, 16'h86f7};
-                    9'd311: {w_re, w_im} = {16'hd59f, 16'h8739};
-                    9'd312: {w_re, w_im} = {16'hd4e1, 16'h877c};
-                    9'd313: {w_re, w_im} = {16'hd424, 16'h87c1};
-                    9'd314: {w_re, w_im} = {16'hd367, 16'h8806};
-                    9'd315: {w_re, w_im} = {16'hd2ab, 16'h884d};
-                    9'd316: {w_re, w_im} = {16'hd1ef, 16'h8895};
-                    9'd317: {w_re, w_im} = {16'hd134, 16'h88de};
-                    9'd318: {w_re, w_im} = {16'hd079, 16'h8928};
-                    9'd319: {w_re, w_im} = {16'hcfbf, 16'h8973};
-                    9'd320: {w_re, w_im} = {16'hcf05, 16'h89bf};
-                    9'd321: {w_re, w_im} = {16'hce4b, 16'h8a0d};
-                    9'd322: {w_re, w_im} = {16'hcd92, 16'h8a5b};
-                    9'd323: {w_re, w_im} = {16'hccda, 16'h8aab};
-                    9'd324: {w_re, w_im} = {16'hcc21, 16'h8afc};
-                    9'd325: {w_re, w_im} = {16'hcb6a, 16'h8b4e};
-                    9'd326: {w_re, w_im} = {16'hcab3, 16'h8ba1};
-                    9'd327: {w_re, w_im} = {16'hc9fc, 16'h8bf6};
-                    9'd328: {w_re, w_im} = {16'hc946, 16'h8c4b};
-                    9'd329: {w_re, w_im} = {16'hc891, 16'h8ca2};
-                    9'd330: {w_re, w_im} = {16'hc7dc, 16'h8cf9};
-                    9'd331: {w_re, w_im} = {16'hc727, 16'h8d52};
-                    9'd332: {w_re, w_im} = {16'hc674, 16'h8dac};
-                    9'd333: {w_re, w_im} = {16'hc5c0, 16'h8e07};
-                    9'd334: {w_re, w_im} = {16'hc50e, 16'h8e63};
-                    9'd335: {w_re, w_im} = {16'hc45b, 16'h8ec0};
-                    9'd336: {w_re, w_im} = {16'hc3aa, 16'h8f1e};
-                    9'd337: {w_re, w_im} = {16'hc2f9, 16'h8f7d};
-                    9'd338: {w_re, w_im} = {16'hc248, 16'h8fde};
-                    9'd339: {w_re, w_im} = {16'hc198, 16'h903f};
-                    9'd340: {w_re, w_im} = {16'hc0e9, 16'h90a2};
-                    9'd341: {w_re, w_im} = {16'hc03b, 16'h9105};
-                    9'd342: {w_re, w_im} = {16'hbf8d, 16'h916a};
-                    9'd343: {w_re, w_im} = {16'hbedf, 16'h91d0};
-                    9'd344: {w_re, w_im} = {16'hbe32, 16'h9237};
-                    9'd345: {w_re, w_im} = {16'hbd86, 16'h929f};
-                    9'd346: {w_re, w_im} = {16'hbcdb, 16'h9308};
-                    9'd347: {w_re, w_im} = {16'hbc30, 16'h9372};
-                    9'd348: {w_re, w_im} = {16'hbb86, 16'h93dd};
-                    9'd349: {w_re, w_im} = {16'hbadc, 16'h9449};
-                    9'd350: {w_re, w_im} = {16'hba33, 16'h94b6};
-                    9'd351: {w_re, w_im} = {16'hb98b, 16'h9524};
-                    9'd352: {w_re, w_im} = {16'hb8e4, 16'h9593};
-                    9'd353: {w_re, w_im} = {16'hb83d, 16'h9603};
-                    9'd354: {w_re, w_im} = {16'hb797, 16'h9675};
-                    9'd355: {w_re, w_im} = {16'hb6f1, 16'h96e7};
-                    9'd356: {w_re, w_im} = {16'hb64c, 16'h975a};
-                    9'd357: {w_re, w_im} = {16'hb5a8, 16'h97ce};
-                    9'd358: {w_re, w_im} = {16'hb505, 16'h9844};
-                    9'd359: {w_re, w_im} = {16'hb463, 16'h98ba};
-                    9'd360: {w_re, w_im} = {16'hb3c1, 16'h9931};
-                    9'd361: {w_re, w_im} = {16'hb320, 16'h99aa};
-                    9'd362: {w_re, w_im} = {16'hb27f, 16'h9a23};
-                    9'd363: {w_re, w_im} = {16'hb1e0, 16'h9a9d};
-                    9'd364: {w_re, w_im} = {16'hb141, 16'h9b18};
-                    9'd365: {w_re, w_im} = {16'hb0a3, 16'h9b94};
-                    9'd366: {w_re, w_im} = {16'hb005, 16'h9c12};
-                    9'd367: {w_re, w_im} = {16'haf69, 16'h9c90};
-                    9'd368: {w_re, w_im} = {16'haecd, 16'h9d0f};
-                    9'd369: {w_re, w_im} = {16'hae32, 16'h9d8f};
-                    9'd370: {w_re, w_im} = {16'had98, 16'h9e10};
-                    9'd371: {w_re, w_im} = {16'hacfe, 16'h9e92};
-                    9'd372: {w_re, w_im} = {16'hac65, 16'h9f15};
-                    9'd373: {w_re, w_im} = {16'habce, 16'h9f98};
-                    9'd374: {w_re, w_im} = {16'hab37, 16'ha01d};
-                    9'd375: {w_re, w_im} = {16'haaa0, 16'ha0a3};
-                    9'd376: {w_re, w_im} = {16'haa0b, 16'ha129};
-                    9'd377: {w_re, w_im} = {16'ha976, 16'ha1b1};
-                    9'd378: {w_re, w_im} = {16'ha8e3, 16'ha239};
-                    9'd379: {w_re, w_im} = {16'ha850, 16'ha2c2};
-                    9'd380: {w_re, w_im} = {16'ha7be, 16'ha34d};
-                    9'd381: {w_re, w_im} = {16'ha72d, 16'ha3d8};
-                    9'd382: {w_re, w_im} = {16'ha69c, 16'ha464};
-                    9'd383: {w_re, w_im} = {16'ha60d, 16'ha4f1};
-                    9'd384: {w_re, w_im} = {16'ha57e, 16'ha57e};
-                    9'd385: {w_re, w_im} = {16'ha4f1, 16'ha60d};
-                    9'd386: {w_re, w_im} = {16'ha464, 16'ha69c};
-                    9'd387: {w_re, w_im} = {16'ha3d8, 16'ha72d};
-                    9'd388: {w_re, w_im} = {16'ha34d, 16'ha7be};
-                    9'd389: {w_re, w_im} = {16'ha2c2, 16'ha850};
-                    9'd390: {w_re, w_im} = {16'ha239, 16'ha8e3};
-                    9'd391: {w_re, w_im} = {16'ha1b1, 16'ha976};
-                    9'd392: {w_re, w_im} = {16'ha129, 16'haa0b};
-                    9'd393: {w_re, w_im} = {16'ha0a3, 16'haaa0};
-                    9'd394: {w_re, w_im} = {16'ha01d, 16'hab37};
-                    9'd395: {w_re, w_im} = {16'h9f98, 16'habce};
-                    9'd396: {w_re, w_im} = {16'h9f15, 16'hac65};
-                    9'd397: {w_re, w_im} = {16'h9e92, 16'hacfe};
-                    9'd398: {w_re, w_im} = {16'h9e10, 16'had98};
-                    9'd399: {w_re, w_im} = {16'h9d8f, 16'hae32};
-                    9'd400: {w_re, w_im} = {16'h9d0f, 16'haecd};
-                    9'd401: {w_re, w_im} = {16'h9c90, 16'haf69};
-                    9'd402: {w_re, w_im} = {16'h9c12, 16'hb005};
-                    9'd403: {w_re, w_im} = {16'h9b94, 16'hb0a3};
-                    9'd404: {w_re, w_im} = {16'h9b18, 16'hb141};
-                    9'd405: {w_re, w_im} = {16'h9a9d, 16'hb1e0};
-                    9'd406: {w_re, w_im} = {16'h9a23, 16'hb27f};
-                    9'd407: {w_re, w_im} = {16'h99aa, 16'hb320};
-                    9'd408: {w_re, w_im} = {16'h9931, 16'hb3c1};
-                    9'd409: {w_re, w_im} = {16'h98ba, 16'hb463};
-                    9'd410: {w_re, w_im} = {16'h9844, 16'hb505};
-                    9'd411: {w_re, w_im} = {16'h97ce, 16'hb5a8};
-                    9'd412: {w_re, w_im} = {16'h975a, 16'hb64c};
-                    9'd413: {w_re, w_im} = {16'h96e7, 16'hb6f1};
-                    9'd414: {w_re, w_im} = {16'h9675, 16'hb797};
-                    9'd415: {w_re, w_im} = {16'h9603, 16'hb83d};
-                    9'd416: {w_re, w_im} = {16'h9593, 16'hb8e4};
-                    9'd417: {w_re, w_im} = {16'h9524, 16'hb98b};
-                    9'd418: {w_re, w_im} = {16'h94b6, 16'hba33};
-                    9'd419: {w_re, w_im} = {16'h9449, 16'hbadc};
-                    9'd420: {w_re, w_im} = {16'h93dd, 16'hbb86};
-                    9'd421: {w_re, w_im} = {16'h9372, 16'hbc30};
-                    9'd422: {w_re, w_im} = {16'h9308, 16'hbcdb};
-                    9'd423: {w_re, w_im} = {16'h929f, 16'hbd86};
-                    9'd424: {w_re, w_im} = {16'h9237, 16'hbe32};
-                    9'd425: {w_re, w_im} = {16'h91d0, 16'hbedf};
-                    9'd426: {w_re, w_im} = {16'h916a, 16'hbf8d};
-                    9'd427: {w_re, w_im} = {16'h9105, 16'hc03b};
-                    9'd428: {w_re, w_im} = {16'h90a2, 16'hc0e9};
-                    9'd429: {w_re, w_im} = {16'h903f, 16'hc198};
-                    9'd430: {w_re, w_im} = {16'h8fde, 16'hc248};
-                    9'd431: {w_re, w_im} = {16'h8f7d, 16'hc2f9};
-                    9'd432: {w_re, w_im} = {16'h8f1e, 16'hc3aa};
-                    9'd433: {w_re, w_im} = {16'h8ec0, 16'hc45b};
-                    9'd434: {w_re, w_im} = {16'h8e63, 16'hc50e};
-                    9'd435: {w_re, w_im} = {16'h8e07, 16'hc5c0};
-                    9'd436: {w_re, w_im} = {16'h8dac, 16'hc674};
-                    9'd437: {w_re, w_im} = {16'h8d52, 16'hc727};
-                    9'd438: {w_re, w_im} = {16'h8cf9, 16'hc7dc};
-                    9'd439: {w_re, w_im} = {16'h8ca2, 16'hc891};
-                    9'd440: {w_re, w_im} = {16'h8c4b, 16'hc946};
-                    9'd441: {w_re, w_im} = {16'h8bf6, 16'hc9fc};
-                    9'd442: {w_re, w_im} = {16'h8ba1, 16'hcab3};
-                    9'd443: {w_re, w_im} = {16'h8b4e, 16'hcb6a};
-                    9'd444: {w_re, w_im} = {16'h8afc, 16'hcc21};
-                    9'd445: {w_re, w_im} = {16'h8aab, 16'hccda};
-                    9'd446: {w_re, w_im} = {16'h8a5b, 16'hcd92};
-                    9'd447: {w_re, w_im} = {16'h8a0d, 16'hce4b};
-                    9'd448: {w_re, w_im} = {16'h89bf, 16'hcf05};
-                    9'd449: {w_re, w_im} = {16'h8973, 16'hcfbf};
-                    9'd450: {w_re, w_im} = {16'h8928, 16'hd079};
-                    9'd451: {w_re, w_im} = {16'h88de, 16'hd134};
-                    9'd452: {w_re, w_im} = {16'h8895, 16'hd1ef};
-                    9'd453: {w_re, w_im} = {16'h884d, 16'hd2ab};
-                    9'd454: {w_re, w_im} = {16'h8806, 16'hd367};
-                    9'd455: {w_re, w_im} = {16'h87c1, 16'hd424};
-                    9'd456: {w_re, w_im} = {16'h877c, 16'hd4e1};
-                    9'd457: {w_re, w_im} = {16'h8739, 16'hd59f};
-                    9'd458: {w_re, w_im} = {16'h86f7, 16'hd65d};
-                    9'd459: {w_re, w_im} = {16'h86b6, 16'hd71b};
-                    9'd460: {w_re, w_im} = {16'h8677, 16'hd7da};
-                    9'd461: {w_re, w_im} = {16'h8638, 16'hd899};
-                    9'd462: {w_re, w_im} = {16'h85fb, 16'hd958};
-                    9'd463: {w_re, w_im} = {16'h85bf, 16'hda18};
-                    9'd464: {w_re, w_im} = {16'h8584, 16'hdad8};
-                    9'd465: {w_re, w_im} = {16'h854a, 16'hdb99};
-                    9'd466: {w_re, w_im} = {16'h8512, 16'hdc5a};
-                    9'd467: {w_re, w_im} = {16'h84da, 16'hdd1b};
-                    9'd468: {w_re, w_im} = {16'h84a4, 16'hdddd};
-                    9'd469: {w_re, w_im} = {16'h846f, 16'hde9f};
-                    9'd470: {w_re, w_im} = {16'h843b, 16'hdf61};
-                    9'd471: {w_re, w_im} = {16'h8408, 16'he023};
-                    9'd472: {w_re, w_im} = {16'h83d7, 16'he0e6};
-                    9'd473: {w_re, w_im} = {16'h83a7, 16'he1a9};
-                    9'd474: {w_re, w_im} = {16'h8378, 16'he26d};
-                    9'd475: {w_re, w_im} = {16'h834a, 16'he331};
-                    9'd476: {w_re, w_im} = {16'h831d, 16'he3f5};
-                    9'd477: {w_re, w_im} = {16'h82f2, 16'he4b9};
-                    9'd478: {w_re, w_im} = {16'h82c7, 16'he57e};
-                    9'd479: {w_re, w_im} = {16'h829e, 16'he642};
-                    9'd480: {w_re, w_im} = {16'h8277, 16'he707};
-                    9'd481: {w_re, w_im} = {16'h8250, 16'he7cd};
-                    9'd482: {w_re, w_im} = {16'h822b, 16'he892};
-                    9'd483: {w_re, w_im} = {16'h8206, 16'he958};
-                    9'd484: {w_re, w_im} = {16'h81e3, 16'hea1e};
-                    9'd485: {w_re, w_im} = {16'h81c2, 16'heae4};
-                    9'd486: {w_re, w_im} = {16'h81a1, 16'hebab};
-                    9'd487: {w_re, w_im} = {16'h8182, 16'hec71};
-                    9'd488: {w_re, w_im} = {16'h8164, 16'hed38};
-                    9'd489: {w_re, w_im} = {16'h8147, 16'hedff};
-                    9'd490: {w_re, w_im} = {16'h812b, 16'heec6};
-                    9'd491: {w_re, w_im} = {16'h8111, 16'hef8e};
-                    9'd492: {w_re, w_im} = {16'h80f7, 16'hf055};
-                    9'd493: {w_re, w_im} = {16'h80df, 16'hf11d};
-                    9'd494: {w_re, w_im} = {16'h80c9, 16'hf1e4};
-                    9'd495: {w_re, w_im} = {16'h80b3, 16'hf2ac};
-                    9'd496: {w_re, w_im} = {16'h809f, 16'hf374};
-                    9'd497: {w_re, w_im} = {16'h808c, 16'hf43c};
-                    9'd498: {w_re, w_im} = {16'h807a, 16'hf505};
-                    9'd499: {w_re, w_im} = {16'h8069, 16'hf5cd};
-                    9'd500: {w_re, w_im} = {16'h805a, 16'hf696};
-                    9'd501: {w_re, w_im} = {16'h804c, 16'hf75e};
-                    9'd502: {w_re, w_im} = {16'h803f, 16'hf827};
-                    9'd503: {w_re, w_im} = {16'h8033, 16'hf8ef};
-                    9'd504: {w_re, w_im} = {16'h8028, 16'hf9b8};
-                    9'd505: {w_re, w_im} = {16'h801f, 16'hfa81};
-                    9'd506: {w_re, w_im} = {16'h8017, 16'hfb4a};
-                    9'd507: {w_re, w_im} = {16'h8010, 16'hfc13};
-                    9'd508: {w_re, w_im} = {16'h800b, 16'hfcdc};
-                    9'd509: {w_re, w_im} = {16'h8007, 16'hfda5};
-                    9'd510: {w_re, w_im} = {16'h8003, 16'hfe6e};
-                    9'd511: {w_re, w_im} = {16'h8002, 16'hff37};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 9'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 9'd1}} & {16'h7ffe, 16'hff37}) |
+                ({32{index == 9'd2}} & {16'h7ffd, 16'hfe6e}) |
+                ({32{index == 9'd3}} & {16'h7ff9, 16'hfda5}) |
+                ({32{index == 9'd4}} & {16'h7ff5, 16'hfcdc}) |
+                ({32{index == 9'd5}} & {16'h7ff0, 16'hfc13}) |
+                ({32{index == 9'd6}} & {16'h7fe9, 16'hfb4a}) |
+                ({32{index == 9'd7}} & {16'h7fe1, 16'hfa81}) |
+                ({32{index == 9'd8}} & {16'h7fd8, 16'hf9b8}) |
+                ({32{index == 9'd9}} & {16'h7fcd, 16'hf8ef}) |
+                ({32{index == 9'd10}} & {16'h7fc1, 16'hf827}) |
+                ({32{index == 9'd11}} & {16'h7fb4, 16'hf75e}) |
+                ({32{index == 9'd12}} & {16'h7fa6, 16'hf696}) |
+                ({32{index == 9'd13}} & {16'h7f97, 16'hf5cd}) |
+                ({32{index == 9'd14}} & {16'h7f86, 16'hf505}) |
+                ({32{index == 9'd15}} & {16'h7f74, 16'hf43c}) |
+                ({32{index == 9'd16}} & {16'h7f61, 16'hf374}) |
+                ({32{index == 9'd17}} & {16'h7f4d, 16'hf2ac}) |
+                ({32{index == 9'd18}} & {16'h7f37, 16'hf1e4}) |
+                ({32{index == 9'd19}} & {16'h7f21, 16'hf11d}) |
+                ({32{index == 9'd20}} & {16'h7f09, 16'hf055}) |
+                ({32{index == 9'd21}} & {16'h7eef, 16'hef8e}) |
+                ({32{index == 9'd22}} & {16'h7ed5, 16'heec6}) |
+                ({32{index == 9'd23}} & {16'h7eb9, 16'hedff}) |
+                ({32{index == 9'd24}} & {16'h7e9c, 16'hed38}) |
+                ({32{index == 9'd25}} & {16'h7e7e, 16'hec71}) |
+                ({32{index == 9'd26}} & {16'h7e5f, 16'hebab}) |
+                ({32{index == 9'd27}} & {16'h7e3e, 16'heae4}) |
+                ({32{index == 9'd28}} & {16'h7e1d, 16'hea1e}) |
+                ({32{index == 9'd29}} & {16'h7dfa, 16'he958}) |
+                ({32{index == 9'd30}} & {16'h7dd5, 16'he892}) |
+                ({32{index == 9'd31}} & {16'h7db0, 16'he7cd}) |
+                ({32{index == 9'd32}} & {16'h7d89, 16'he707}) |
+                ({32{index == 9'd33}} & {16'h7d62, 16'he642}) |
+                ({32{index == 9'd34}} & {16'h7d39, 16'he57e}) |
+                ({32{index == 9'd35}} & {16'h7d0e, 16'he4b9}) |
+                ({32{index == 9'd36}} & {16'h7ce3, 16'he3f5}) |
+                ({32{index == 9'd37}} & {16'h7cb6, 16'he331}) |
+                ({32{index == 9'd38}} & {16'h7c88, 16'he26d}) |
+                ({32{index == 9'd39}} & {16'h7c59, 16'he1a9}) |
+                ({32{index == 9'd40}} & {16'h7c29, 16'he0e6}) |
+                ({32{index == 9'd41}} & {16'h7bf8, 16'he023}) |
+                ({32{index == 9'd42}} & {16'h7bc5, 16'hdf61}) |
+                ({32{index == 9'd43}} & {16'h7b91, 16'hde9f}) |
+                ({32{index == 9'd44}} & {16'h7b5c, 16'hdddd}) |
+                ({32{index == 9'd45}} & {16'h7b26, 16'hdd1b}) |
+                ({32{index == 9'd46}} & {16'h7aee, 16'hdc5a}) |
+                ({32{index == 9'd47}} & {16'h7ab6, 16'hdb99}) |
+                ({32{index == 9'd48}} & {16'h7a7c, 16'hdad8}) |
+                ({32{index == 9'd49}} & {16'h7a41, 16'hda18}) |
+                ({32{index == 9'd50}} & {16'h7a05, 16'hd958}) |
+                ({32{index == 9'd51}} & {16'h79c8, 16'hd899}) |
+                ({32{index == 9'd52}} & {16'h7989, 16'hd7da}) |
+                ({32{index == 9'd53}} & {16'h794a, 16'hd71b}) |
+                ({32{index == 9'd54}} & {16'h7909, 16'hd65d}) |
+                ({32{index == 9'd55}} & {16'h78c7, 16'hd59f}) |
+                ({32{index == 9'd56}} & {16'h7884, 16'hd4e1}) |
+                ({32{index == 9'd57}} & {16'h783f, 16'hd424}) |
+                ({32{index == 9'd58}} & {16'h77fa, 16'hd367}) |
+                ({32{index == 9'd59}} & {16'h77b3, 16'hd2ab}) |
+                ({32{index == 9'd60}} & {16'h776b, 16'hd1ef}) |
+                ({32{index == 9'd61}} & {16'h7722, 16'hd134}) |
+                ({32{index == 9'd62}} & {16'h76d8, 16'hd079}) |
+                ({32{index == 9'd63}} & {16'h768d, 16'hcfbf}) |
+                ({32{index == 9'd64}} & {16'h7641, 16'hcf05}) |
+                ({32{index == 9'd65}} & {16'h75f3, 16'hce4b}) |
+                ({32{index == 9'd66}} & {16'h75a5, 16'hcd92}) |
+                ({32{index == 9'd67}} & {16'h7555, 16'hccda}) |
+                ({32{index == 9'd68}} & {16'h7504, 16'hcc21}) |
+                ({32{index == 9'd69}} & {16'h74b2, 16'hcb6a}) |
+                ({32{index == 9'd70}} & {16'h745f, 16'hcab3}) |
+                ({32{index == 9'd71}} & {16'h740a, 16'hc9fc}) |
+                ({32{index == 9'd72}} & {16'h73b5, 16'hc946}) |
+                ({32{index == 9'd73}} & {16'h735e, 16'hc891}) |
+                ({32{index == 9'd74}} & {16'h7307, 16'hc7dc}) |
+                ({32{index == 9'd75}} & {16'h72ae, 16'hc727}) |
+                ({32{index == 9'd76}} & {16'h7254, 16'hc674}) |
+                ({32{index == 9'd77}} & {16'h71f9, 16'hc5c0}) |
+                ({32{index == 9'd78}} & {16'h719d, 16'hc50e}) |
+                ({32{index == 9'd79}} & {16'h7140, 16'hc45b}) |
+                ({32{index == 9'd80}} & {16'h70e2, 16'hc3aa}) |
+                ({32{index == 9'd81}} & {16'h7083, 16'hc2f9}) |
+                ({32{index == 9'd82}} & {16'h7022, 16'hc248}) |
+                ({32{index == 9'd83}} & {16'h6fc1, 16'hc198}) |
+                ({32{index == 9'd84}} & {16'h6f5e, 16'hc0e9}) |
+                ({32{index == 9'd85}} & {16'h6efb, 16'hc03b}) |
+                ({32{index == 9'd86}} & {16'h6e96, 16'hbf8d}) |
+                ({32{index == 9'd87}} & {16'h6e30, 16'hbedf}) |
+                ({32{index == 9'd88}} & {16'h6dc9, 16'hbe32}) |
+                ({32{index == 9'd89}} & {16'h6d61, 16'hbd86}) |
+                ({32{index == 9'd90}} & {16'h6cf8, 16'hbcdb}) |
+                ({32{index == 9'd91}} & {16'h6c8e, 16'hbc30}) |
+                ({32{index == 9'd92}} & {16'h6c23, 16'hbb86}) |
+                ({32{index == 9'd93}} & {16'h6bb7, 16'hbadc}) |
+                ({32{index == 9'd94}} & {16'h6b4a, 16'hba33}) |
+                ({32{index == 9'd95}} & {16'h6adc, 16'hb98b}) |
+                ({32{index == 9'd96}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 9'd97}} & {16'h69fd, 16'hb83d}) |
+                ({32{index == 9'd98}} & {16'h698b, 16'hb797}) |
+                ({32{index == 9'd99}} & {16'h6919, 16'hb6f1}) |
+                ({32{index == 9'd100}} & {16'h68a6, 16'hb64c}) |
+                ({32{index == 9'd101}} & {16'h6832, 16'hb5a8}) |
+                ({32{index == 9'd102}} & {16'h67bc, 16'hb505}) |
+                ({32{index == 9'd103}} & {16'h6746, 16'hb463}) |
+                ({32{index == 9'd104}} & {16'h66cf, 16'hb3c1}) |
+                ({32{index == 9'd105}} & {16'h6656, 16'hb320}) |
+                ({32{index == 9'd106}} & {16'h65dd, 16'hb27f}) |
+                ({32{index == 9'd107}} & {16'h6563, 16'hb1e0}) |
+                ({32{index == 9'd108}} & {16'h64e8, 16'hb141}) |
+                ({32{index == 9'd109}} & {16'h646c, 16'hb0a3}) |
+                ({32{index == 9'd110}} & {16'h63ee, 16'hb005}) |
+                ({32{index == 9'd111}} & {16'h6370, 16'haf69}) |
+                ({32{index == 9'd112}} & {16'h62f1, 16'haecd}) |
+                ({32{index == 9'd113}} & {16'h6271, 16'hae32}) |
+                ({32{index == 9'd114}} & {16'h61f0, 16'had98}) |
+                ({32{index == 9'd115}} & {16'h616e, 16'hacfe}) |
+                ({32{index == 9'd116}} & {16'h60eb, 16'hac65}) |
+                ({32{index == 9'd117}} & {16'h6068, 16'habce}) |
+                ({32{index == 9'd118}} & {16'h5fe3, 16'hab37}) |
+                ({32{index == 9'd119}} & {16'h5f5d, 16'haaa0}) |
+                ({32{index == 9'd120}} & {16'h5ed7, 16'haa0b}) |
+                ({32{index == 9'd121}} & {16'h5e4f, 16'ha976}) |
+                ({32{index == 9'd122}} & {16'h5dc7, 16'ha8e3}) |
+                ({32{index == 9'd123}} & {16'h5d3e, 16'ha850}) |
+                ({32{index == 9'd124}} & {16'h5cb3, 16'ha7be}) |
+                ({32{index == 9'd125}} & {16'h5c28, 16'ha72d}) |
+                ({32{index == 9'd126}} & {16'h5b9c, 16'ha69c}) |
+                ({32{index == 9'd127}} & {16'h5b0f, 16'ha60d}) |
+                ({32{index == 9'd128}} & {16'h5a82, 16'ha57e}) |
+                ({32{index == 9'd129}} & {16'h59f3, 16'ha4f1}) |
+                ({32{index == 9'd130}} & {16'h5964, 16'ha464}) |
+                ({32{index == 9'd131}} & {16'h58d3, 16'ha3d8}) |
+                ({32{index == 9'd132}} & {16'h5842, 16'ha34d}) |
+                ({32{index == 9'd133}} & {16'h57b0, 16'ha2c2}) |
+                ({32{index == 9'd134}} & {16'h571d, 16'ha239}) |
+                ({32{index == 9'd135}} & {16'h568a, 16'ha1b1}) |
+                ({32{index == 9'd136}} & {16'h55f5, 16'ha129}) |
+                ({32{index == 9'd137}} & {16'h5560, 16'ha0a3}) |
+                ({32{index == 9'd138}} & {16'h54c9, 16'ha01d}) |
+                ({32{index == 9'd139}} & {16'h5432, 16'h9f98}) |
+                ({32{index == 9'd140}} & {16'h539b, 16'h9f15}) |
+                ({32{index == 9'd141}} & {16'h5302, 16'h9e92}) |
+                ({32{index == 9'd142}} & {16'h5268, 16'h9e10}) |
+                ({32{index == 9'd143}} & {16'h51ce, 16'h9d8f}) |
+                ({32{index == 9'd144}} & {16'h5133, 16'h9d0f}) |
+                ({32{index == 9'd145}} & {16'h5097, 16'h9c90}) |
+                ({32{index == 9'd146}} & {16'h4ffb, 16'h9c12}) |
+                ({32{index == 9'd147}} & {16'h4f5d, 16'h9b94}) |
+                ({32{index == 9'd148}} & {16'h4ebf, 16'h9b18}) |
+                ({32{index == 9'd149}} & {16'h4e20, 16'h9a9d}) |
+                ({32{index == 9'd150}} & {16'h4d81, 16'h9a23}) |
+                ({32{index == 9'd151}} & {16'h4ce0, 16'h99aa}) |
+                ({32{index == 9'd152}} & {16'h4c3f, 16'h9931}) |
+                ({32{index == 9'd153}} & {16'h4b9d, 16'h98ba}) |
+                ({32{index == 9'd154}} & {16'h4afb, 16'h9844}) |
+                ({32{index == 9'd155}} & {16'h4a58, 16'h97ce}) |
+                ({32{index == 9'd156}} & {16'h49b4, 16'h975a}) |
+                ({32{index == 9'd157}} & {16'h490f, 16'h96e7}) |
+                ({32{index == 9'd158}} & {16'h4869, 16'h9675}) |
+                ({32{index == 9'd159}} & {16'h47c3, 16'h9603}) |
+                ({32{index == 9'd160}} & {16'h471c, 16'h9593}) |
+                ({32{index == 9'd161}} & {16'h4675, 16'h9524}) |
+                ({32{index == 9'd162}} & {16'h45cd, 16'h94b6}) |
+                ({32{index == 9'd163}} & {16'h4524, 16'h9449}) |
+                ({32{index == 9'd164}} & {16'h447a, 16'h93dd}) |
+                ({32{index == 9'd165}} & {16'h43d0, 16'h9372}) |
+                ({32{index == 9'd166}} & {16'h4325, 16'h9308}) |
+                ({32{index == 9'd167}} & {16'h427a, 16'h929f}) |
+                ({32{index == 9'd168}} & {16'h41ce, 16'h9237}) |
+                ({32{index == 9'd169}} & {16'h4121, 16'h91d0}) |
+                ({32{index == 9'd170}} & {16'h4073, 16'h916a}) |
+                ({32{index == 9'd171}} & {16'h3fc5, 16'h9105}) |
+                ({32{index == 9'd172}} & {16'h3f17, 16'h90a2}) |
+                ({32{index == 9'd173}} & {16'h3e68, 16'h903f}) |
+                ({32{index == 9'd174}} & {16'h3db8, 16'h8fde}) |
+                ({32{index == 9'd175}} & {16'h3d07, 16'h8f7d}) |
+                ({32{index == 9'd176}} & {16'h3c56, 16'h8f1e}) |
+                ({32{index == 9'd177}} & {16'h3ba5, 16'h8ec0}) |
+                ({32{index == 9'd178}} & {16'h3af2, 16'h8e63}) |
+                ({32{index == 9'd179}} & {16'h3a40, 16'h8e07}) |
+                ({32{index == 9'd180}} & {16'h398c, 16'h8dac}) |
+                ({32{index == 9'd181}} & {16'h38d9, 16'h8d52}) |
+                ({32{index == 9'd182}} & {16'h3824, 16'h8cf9}) |
+                ({32{index == 9'd183}} & {16'h376f, 16'h8ca2}) |
+                ({32{index == 9'd184}} & {16'h36ba, 16'h8c4b}) |
+                ({32{index == 9'd185}} & {16'h3604, 16'h8bf6}) |
+                ({32{index == 9'd186}} & {16'h354d, 16'h8ba1}) |
+                ({32{index == 9'd187}} & {16'h3496, 16'h8b4e}) |
+                ({32{index == 9'd188}} & {16'h33df, 16'h8afc}) |
+                ({32{index == 9'd189}} & {16'h3326, 16'h8aab}) |
+                ({32{index == 9'd190}} & {16'h326e, 16'h8a5b}) |
+                ({32{index == 9'd191}} & {16'h31b5, 16'h8a0d}) |
+                ({32{index == 9'd192}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 9'd193}} & {16'h3041, 16'h8973}) |
+                ({32{index == 9'd194}} & {16'h2f87, 16'h8928}) |
+                ({32{index == 9'd195}} & {16'h2ecc, 16'h88de}) |
+                ({32{index == 9'd196}} & {16'h2e11, 16'h8895}) |
+                ({32{index == 9'd197}} & {16'h2d55, 16'h884d}) |
+                ({32{index == 9'd198}} & {16'h2c99, 16'h8806}) |
+                ({32{index == 9'd199}} & {16'h2bdc, 16'h87c1}) |
+                ({32{index == 9'd200}} & {16'h2b1f, 16'h877c}) |
+                ({32{index == 9'd201}} & {16'h2a61, 16'h8739}) |
+                ({32{index == 9'd202}} & {16'h29a3, 16'h86f7}) |
+                ({32{index == 9'd203}} & {16'h28e5, 16'h86b6}) |
+                ({32{index == 9'd204}} & {16'h2826, 16'h8677}) |
+                ({32{index == 9'd205}} & {16'h2767, 16'h8638}) |
+                ({32{index == 9'd206}} & {16'h26a8, 16'h85fb}) |
+                ({32{index == 9'd207}} & {16'h25e8, 16'h85bf}) |
+                ({32{index == 9'd208}} & {16'h2528, 16'h8584}) |
+                ({32{index == 9'd209}} & {16'h2467, 16'h854a}) |
+                ({32{index == 9'd210}} & {16'h23a6, 16'h8512}) |
+                ({32{index == 9'd211}} & {16'h22e5, 16'h84da}) |
+                ({32{index == 9'd212}} & {16'h2223, 16'h84a4}) |
+                ({32{index == 9'd213}} & {16'h2161, 16'h846f}) |
+                ({32{index == 9'd214}} & {16'h209f, 16'h843b}) |
+                ({32{index == 9'd215}} & {16'h1fdd, 16'h8408}) |
+                ({32{index == 9'd216}} & {16'h1f1a, 16'h83d7}) |
+                ({32{index == 9'd217}} & {16'h1e57, 16'h83a7}) |
+                ({32{index == 9'd218}} & {16'h1d93, 16'h8378}) |
+                ({32{index == 9'd219}} & {16'h1ccf, 16'h834a}) |
+                ({32{index == 9'd220}} & {16'h1c0b, 16'h831d}) |
+                ({32{index == 9'd221}} & {16'h1b47, 16'h82f2}) |
+                ({32{index == 9'd222}} & {16'h1a82, 16'h82c7}) |
+                ({32{index == 9'd223}} & {16'h19be, 16'h829e}) |
+                ({32{index == 9'd224}} & {16'h18f9, 16'h8277}) |
+                ({32{index == 9'd225}} & {16'h1833, 16'h8250}) |
+                ({32{index == 9'd226}} & {16'h176e, 16'h822b}) |
+                ({32{index == 9'd227}} & {16'h16a8, 16'h8206}) |
+                ({32{index == 9'd228}} & {16'h15e2, 16'h81e3}) |
+                ({32{index == 9'd229}} & {16'h151c, 16'h81c2}) |
+                ({32{index == 9'd230}} & {16'h1455, 16'h81a1}) |
+                ({32{index == 9'd231}} & {16'h138f, 16'h8182}) |
+                ({32{index == 9'd232}} & {16'h12c8, 16'h8164}) |
+                ({32{index == 9'd233}} & {16'h1201, 16'h8147}) |
+                ({32{index == 9'd234}} & {16'h113a, 16'h812b}) |
+                ({32{index == 9'd235}} & {16'h1072, 16'h8111}) |
+                ({32{index == 9'd236}} & {16'h0fab, 16'h80f7}) |
+                ({32{index == 9'd237}} & {16'h0ee3, 16'h80df}) |
+                ({32{index == 9'd238}} & {16'h0e1c, 16'h80c9}) |
+                ({32{index == 9'd239}} & {16'h0d54, 16'h80b3}) |
+                ({32{index == 9'd240}} & {16'h0c8c, 16'h809f}) |
+                ({32{index == 9'd241}} & {16'h0bc4, 16'h808c}) |
+                ({32{index == 9'd242}} & {16'h0afb, 16'h807a}) |
+                ({32{index == 9'd243}} & {16'h0a33, 16'h8069}) |
+                ({32{index == 9'd244}} & {16'h096a, 16'h805a}) |
+                ({32{index == 9'd245}} & {16'h08a2, 16'h804c}) |
+                ({32{index == 9'd246}} & {16'h07d9, 16'h803f}) |
+                ({32{index == 9'd247}} & {16'h0711, 16'h8033}) |
+                ({32{index == 9'd248}} & {16'h0648, 16'h8028}) |
+                ({32{index == 9'd249}} & {16'h057f, 16'h801f}) |
+                ({32{index == 9'd250}} & {16'h04b6, 16'h8017}) |
+                ({32{index == 9'd251}} & {16'h03ed, 16'h8010}) |
+                ({32{index == 9'd252}} & {16'h0324, 16'h800b}) |
+                ({32{index == 9'd253}} & {16'h025b, 16'h8007}) |
+                ({32{index == 9'd254}} & {16'h0192, 16'h8003}) |
+                ({32{index == 9'd255}} & {16'h00c9, 16'h8002}) |
+                ({32{index == 9'd256}} & {16'h0000, 16'h8001}) |
+                ({32{index == 9'd257}} & {16'hff37, 16'h8002}) |
+                ({32{index == 9'd258}} & {16'hfe6e, 16'h8003}) |
+                ({32{index == 9'd259}} & {16'hfda5, 16'h8007}) |
+                ({32{index == 9'd260}} & {16'hfcdc, 16'h800b}) |
+                ({32{index == 9'd261}} & {16'hfc13, 16'h8010}) |
+                ({32{index == 9'd262}} & {16'hfb4a, 16'h8017}) |
+                ({32{index == 9'd263}} & {16'hfa81, 16'h801f}) |
+                ({32{index == 9'd264}} & {16'hf9b8, 16'h8028}) |
+                ({32{index == 9'd265}} & {16'hf8ef, 16'h8033}) |
+                ({32{index == 9'd266}} & {16'hf827, 16'h803f}) |
+                ({32{index == 9'd267}} & {16'hf75e, 16'h804c}) |
+                ({32{index == 9'd268}} & {16'hf696, 16'h805a}) |
+                ({32{index == 9'd269}} & {16'hf5cd, 16'h8069}) |
+                ({32{index == 9'd270}} & {16'hf505, 16'h807a}) |
+                ({32{index == 9'd271}} & {16'hf43c, 16'h808c}) |
+                ({32{index == 9'd272}} & {16'hf374, 16'h809f}) |
+                ({32{index == 9'd273}} & {16'hf2ac, 16'h80b3}) |
+                ({32{index == 9'd274}} & {16'hf1e4, 16'h80c9}) |
+                ({32{index == 9'd275}} & {16'hf11d, 16'h80df}) |
+                ({32{index == 9'd276}} & {16'hf055, 16'h80f7}) |
+                ({32{index == 9'd277}} & {16'hef8e, 16'h8111}) |
+                ({32{index == 9'd278}} & {16'heec6, 16'h812b}) |
+                ({32{index == 9'd279}} & {16'hedff, 16'h8147}) |
+                ({32{index == 9'd280}} & {16'hed38, 16'h8164}) |
+                ({32{index == 9'd281}} & {16'hec71, 16'h8182}) |
+                ({32{index == 9'd282}} & {16'hebab, 16'h81a1}) |
+                ({32{index == 9'd283}} & {16'heae4, 16'h81c2}) |
+                ({32{index == 9'd284}} & {16'hea1e, 16'h81e3}) |
+                ({32{index == 9'd285}} & {16'he958, 16'h8206}) |
+                ({32{index == 9'd286}} & {16'he892, 16'h822b}) |
+                ({32{index == 9'd287}} & {16'he7cd, 16'h8250}) |
+                ({32{index == 9'd288}} & {16'he707, 16'h8277}) |
+                ({32{index == 9'd289}} & {16'he642, 16'h829e}) |
+                ({32{index == 9'd290}} & {16'he57e, 16'h82c7}) |
+                ({32{index == 9'd291}} & {16'he4b9, 16'h82f2}) |
+                ({32{index == 9'd292}} & {16'he3f5, 16'h831d}) |
+                ({32{index == 9'd293}} & {16'he331, 16'h834a}) |
+                ({32{index == 9'd294}} & {16'he26d, 16'h8378}) |
+                ({32{index == 9'd295}} & {16'he1a9, 16'h83a7}) |
+                ({32{index == 9'd296}} & {16'he0e6, 16'h83d7}) |
+                ({32{index == 9'd297}} & {16'he023, 16'h8408}) |
+                ({32{index == 9'd298}} & {16'hdf61, 16'h843b}) |
+                ({32{index == 9'd299}} & {16'hde9f, 16'h846f}) |
+                ({32{index == 9'd300}} & {16'hdddd, 16'h84a4}) |
+                ({32{index == 9'd301}} & {16'hdd1b, 16'h84da}) |
+                ({32{index == 9'd302}} & {16'hdc5a, 16'h8512}) |
+                ({32{index == 9'd303}} & {16'hdb99, 16'h854a}) |
+                ({32{index == 9'd304}} & {16'hdad8, 16'h8584}) |
+                ({32{index == 9'd305}} & {16'hda18, 16'h85bf}) |
+                ({32{index == 9'd306}} & {16'hd958, 16'h85fb}) |
+                ({32{index == 9'd307}} & {16'hd899, 16'h8638}) |
+                ({32{index == 9'd308}} & {16'hd7da, 16'h8677}) |
+                ({32{index == 9'd309}} & {16'hd71b, 16'h86b6}) |
+                ({32{index == 9'd310}} & {16'hd65d, 16'h86f7}) |
+                ({32{index == 9'd311}} & {16'hd59f, 16'h8739}) |
+                ({32{index == 9'd312}} & {16'hd4e1, 16'h877c}) |
+                ({32{index == 9'd313}} & {16'hd424, 16'h87c1}) |
+                ({32{index == 9'd314}} & {16'hd367, 16'h8806}) |
+                ({32{index == 9'd315}} & {16'hd2ab, 16'h884d}) |
+                ({32{index == 9'd316}} & {16'hd1ef, 16'h8895}) |
+                ({32{index == 9'd317}} & {16'hd134, 16'h88de}) |
+                ({32{index == 9'd318}} & {16'hd079, 16'h8928}) |
+                ({32{index == 9'd319}} & {16'hcfbf, 16'h8973}) |
+                ({32{index == 9'd320}} & {16'hcf05, 16'h89bf}) |
+                ({32{index == 9'd321}} & {16'hce4b, 16'h8a0d}) |
+                ({32{index == 9'd322}} & {16'hcd92, 16'h8a5b}) |
+                ({32{index == 9'd323}} & {16'hccda, 16'h8aab}) |
+                ({32{index == 9'd324}} & {16'hcc21, 16'h8afc}) |
+                ({32{index == 9'd325}} & {16'hcb6a, 16'h8b4e}) |
+                ({32{index == 9'd326}} & {16'hcab3, 16'h8ba1}) |
+                ({32{index == 9'd327}} & {16'hc9fc, 16'h8bf6}) |
+                ({32{index == 9'd328}} & {16'hc946, 16'h8c4b}) |
+                ({32{index == 9'd329}} & {16'hc891, 16'h8ca2}) |
+                ({32{index == 9'd330}} & {16'hc7dc, 16'h8cf9}) |
+                ({32{index == 9'd331}} & {16'hc727, 16'h8d52}) |
+                ({32{index == 9'd332}} & {16'hc674, 16'h8dac}) |
+                ({32{index == 9'd333}} & {16'hc5c0, 16'h8e07}) |
+                ({32{index == 9'd334}} & {16'hc50e, 16'h8e63}) |
+                ({32{index == 9'd335}} & {16'hc45b, 16'h8ec0}) |
+                ({32{index == 9'd336}} & {16'hc3aa, 16'h8f1e}) |
+                ({32{index == 9'd337}} & {16'hc2f9, 16'h8f7d}) |
+                ({32{index == 9'd338}} & {16'hc248, 16'h8fde}) |
+                ({32{index == 9'd339}} & {16'hc198, 16'h903f}) |
+                ({32{index == 9'd340}} & {16'hc0e9, 16'h90a2}) |
+                ({32{index == 9'd341}} & {16'hc03b, 16'h9105}) |
+                ({32{index == 9'd342}} & {16'hbf8d, 16'h916a}) |
+                ({32{index == 9'd343}} & {16'hbedf, 16'h91d0}) |
+                ({32{index == 9'd344}} & {16'hbe32, 16'h9237}) |
+                ({32{index == 9'd345}} & {16'hbd86, 16'h929f}) |
+                ({32{index == 9'd346}} & {16'hbcdb, 16'h9308}) |
+                ({32{index == 9'd347}} & {16'hbc30, 16'h9372}) |
+                ({32{index == 9'd348}} & {16'hbb86, 16'h93dd}) |
+                ({32{index == 9'd349}} & {16'hbadc, 16'h9449}) |
+                ({32{index == 9'd350}} & {16'hba33, 16'h94b6}) |
+                ({32{index == 9'd351}} & {16'hb98b, 16'h9524}) |
+                ({32{index == 9'd352}} & {16'hb8e4, 16'h9593}) |
+                ({32{index == 9'd353}} & {16'hb83d, 16'h9603}) |
+                ({32{index == 9'd354}} & {16'hb797, 16'h9675}) |
+                ({32{index == 9'd355}} & {16'hb6f1, 16'h96e7}) |
+                ({32{index == 9'd356}} & {16'hb64c, 16'h975a}) |
+                ({32{index == 9'd357}} & {16'hb5a8, 16'h97ce}) |
+                ({32{index == 9'd358}} & {16'hb505, 16'h9844}) |
+                ({32{index == 9'd359}} & {16'hb463, 16'h98ba}) |
+                ({32{index == 9'd360}} & {16'hb3c1, 16'h9931}) |
+                ({32{index == 9'd361}} & {16'hb320, 16'h99aa}) |
+                ({32{index == 9'd362}} & {16'hb27f, 16'h9a23}) |
+                ({32{index == 9'd363}} & {16'hb1e0, 16'h9a9d}) |
+                ({32{index == 9'd364}} & {16'hb141, 16'h9b18}) |
+                ({32{index == 9'd365}} & {16'hb0a3, 16'h9b94}) |
+                ({32{index == 9'd366}} & {16'hb005, 16'h9c12}) |
+                ({32{index == 9'd367}} & {16'haf69, 16'h9c90}) |
+                ({32{index == 9'd368}} & {16'haecd, 16'h9d0f}) |
+                ({32{index == 9'd369}} & {16'hae32, 16'h9d8f}) |
+                ({32{index == 9'd370}} & {16'had98, 16'h9e10}) |
+                ({32{index == 9'd371}} & {16'hacfe, 16'h9e92}) |
+                ({32{index == 9'd372}} & {16'hac65, 16'h9f15}) |
+                ({32{index == 9'd373}} & {16'habce, 16'h9f98}) |
+                ({32{index == 9'd374}} & {16'hab37, 16'ha01d}) |
+                ({32{index == 9'd375}} & {16'haaa0, 16'ha0a3}) |
+                ({32{index == 9'd376}} & {16'haa0b, 16'ha129}) |
+                ({32{index == 9'd377}} & {16'ha976, 16'ha1b1}) |
+                ({32{index == 9'd378}} & {16'ha8e3, 16'ha239}) |
+                ({32{index == 9'd379}} & {16'ha850, 16'ha2c2}) |
+                ({32{index == 9'd380}} & {16'ha7be, 16'ha34d}) |
+                ({32{index == 9'd381}} & {16'ha72d, 16'ha3d8}) |
+                ({32{index == 9'd382}} & {16'ha69c, 16'ha464}) |
+                ({32{index == 9'd383}} & {16'ha60d, 16'ha4f1}) |
+                ({32{index == 9'd384}} & {16'ha57e, 16'ha57e}) |
+                ({32{index == 9'd385}} & {16'ha4f1, 16'ha60d}) |
+                ({32{index == 9'd386}} & {16'ha464, 16'ha69c}) |
+                ({32{index == 9'd387}} & {16'ha3d8, 16'ha72d}) |
+                ({32{index == 9'd388}} & {16'ha34d, 16'ha7be}) |
+                ({32{index == 9'd389}} & {16'ha2c2, 16'ha850}) |
+                ({32{index == 9'd390}} & {16'ha239, 16'ha8e3}) |
+                ({32{index == 9'd391}} & {16'ha1b1, 16'ha976}) |
+                ({32{index == 9'd392}} & {16'ha129, 16'haa0b}) |
+                ({32{index == 9'd393}} & {16'ha0a3, 16'haaa0}) |
+                ({32{index == 9'd394}} & {16'ha01d, 16'hab37}) |
+                ({32{index == 9'd395}} & {16'h9f98, 16'habce}) |
+                ({32{index == 9'd396}} & {16'h9f15, 16'hac65}) |
+                ({32{index == 9'd397}} & {16'h9e92, 16'hacfe}) |
+                ({32{index == 9'd398}} & {16'h9e10, 16'had98}) |
+                ({32{index == 9'd399}} & {16'h9d8f, 16'hae32}) |
+                ({32{index == 9'd400}} & {16'h9d0f, 16'haecd}) |
+                ({32{index == 9'd401}} & {16'h9c90, 16'haf69}) |
+                ({32{index == 9'd402}} & {16'h9c12, 16'hb005}) |
+                ({32{index == 9'd403}} & {16'h9b94, 16'hb0a3}) |
+                ({32{index == 9'd404}} & {16'h9b18, 16'hb141}) |
+                ({32{index == 9'd405}} & {16'h9a9d, 16'hb1e0}) |
+                ({32{index == 9'd406}} & {16'h9a23, 16'hb27f}) |
+                ({32{index == 9'd407}} & {16'h99aa, 16'hb320}) |
+                ({32{index == 9'd408}} & {16'h9931, 16'hb3c1}) |
+                ({32{index == 9'd409}} & {16'h98ba, 16'hb463}) |
+                ({32{index == 9'd410}} & {16'h9844, 16'hb505}) |
+                ({32{index == 9'd411}} & {16'h97ce, 16'hb5a8}) |
+                ({32{index == 9'd412}} & {16'h975a, 16'hb64c}) |
+                ({32{index == 9'd413}} & {16'h96e7, 16'hb6f1}) |
+                ({32{index == 9'd414}} & {16'h9675, 16'hb797}) |
+                ({32{index == 9'd415}} & {16'h9603, 16'hb83d}) |
+                ({32{index == 9'd416}} & {16'h9593, 16'hb8e4}) |
+                ({32{index == 9'd417}} & {16'h9524, 16'hb98b}) |
+                ({32{index == 9'd418}} & {16'h94b6, 16'hba33}) |
+                ({32{index == 9'd419}} & {16'h9449, 16'hbadc}) |
+                ({32{index == 9'd420}} & {16'h93dd, 16'hbb86}) |
+                ({32{index == 9'd421}} & {16'h9372, 16'hbc30}) |
+                ({32{index == 9'd422}} & {16'h9308, 16'hbcdb}) |
+                ({32{index == 9'd423}} & {16'h929f, 16'hbd86}) |
+                ({32{index == 9'd424}} & {16'h9237, 16'hbe32}) |
+                ({32{index == 9'd425}} & {16'h91d0, 16'hbedf}) |
+                ({32{index == 9'd426}} & {16'h916a, 16'hbf8d}) |
+                ({32{index == 9'd427}} & {16'h9105, 16'hc03b}) |
+                ({32{index == 9'd428}} & {16'h90a2, 16'hc0e9}) |
+                ({32{index == 9'd429}} & {16'h903f, 16'hc198}) |
+                ({32{index == 9'd430}} & {16'h8fde, 16'hc248}) |
+                ({32{index == 9'd431}} & {16'h8f7d, 16'hc2f9}) |
+                ({32{index == 9'd432}} & {16'h8f1e, 16'hc3aa}) |
+                ({32{index == 9'd433}} & {16'h8ec0, 16'hc45b}) |
+                ({32{index == 9'd434}} & {16'h8e63, 16'hc50e}) |
+                ({32{index == 9'd435}} & {16'h8e07, 16'hc5c0}) |
+                ({32{index == 9'd436}} & {16'h8dac, 16'hc674}) |
+                ({32{index == 9'd437}} & {16'h8d52, 16'hc727}) |
+                ({32{index == 9'd438}} & {16'h8cf9, 16'hc7dc}) |
+                ({32{index == 9'd439}} & {16'h8ca2, 16'hc891}) |
+                ({32{index == 9'd440}} & {16'h8c4b, 16'hc946}) |
+                ({32{index == 9'd441}} & {16'h8bf6, 16'hc9fc}) |
+                ({32{index == 9'd442}} & {16'h8ba1, 16'hcab3}) |
+                ({32{index == 9'd443}} & {16'h8b4e, 16'hcb6a}) |
+                ({32{index == 9'd444}} & {16'h8afc, 16'hcc21}) |
+                ({32{index == 9'd445}} & {16'h8aab, 16'hccda}) |
+                ({32{index == 9'd446}} & {16'h8a5b, 16'hcd92}) |
+                ({32{index == 9'd447}} & {16'h8a0d, 16'hce4b}) |
+                ({32{index == 9'd448}} & {16'h89bf, 16'hcf05}) |
+                ({32{index == 9'd449}} & {16'h8973, 16'hcfbf}) |
+                ({32{index == 9'd450}} & {16'h8928, 16'hd079}) |
+                ({32{index == 9'd451}} & {16'h88de, 16'hd134}) |
+                ({32{index == 9'd452}} & {16'h8895, 16'hd1ef}) |
+                ({32{index == 9'd453}} & {16'h884d, 16'hd2ab}) |
+                ({32{index == 9'd454}} & {16'h8806, 16'hd367}) |
+                ({32{index == 9'd455}} & {16'h87c1, 16'hd424}) |
+                ({32{index == 9'd456}} & {16'h877c, 16'hd4e1}) |
+                ({32{index == 9'd457}} & {16'h8739, 16'hd59f}) |
+                ({32{index == 9'd458}} & {16'h86f7, 16'hd65d}) |
+                ({32{index == 9'd459}} & {16'h86b6, 16'hd71b}) |
+                ({32{index == 9'd460}} & {16'h8677, 16'hd7da}) |
+                ({32{index == 9'd461}} & {16'h8638, 16'hd899}) |
+                ({32{index == 9'd462}} & {16'h85fb, 16'hd958}) |
+                ({32{index == 9'd463}} & {16'h85bf, 16'hda18}) |
+                ({32{index == 9'd464}} & {16'h8584, 16'hdad8}) |
+                ({32{index == 9'd465}} & {16'h854a, 16'hdb99}) |
+                ({32{index == 9'd466}} & {16'h8512, 16'hdc5a}) |
+                ({32{index == 9'd467}} & {16'h84da, 16'hdd1b}) |
+                ({32{index == 9'd468}} & {16'h84a4, 16'hdddd}) |
+                ({32{index == 9'd469}} & {16'h846f, 16'hde9f}) |
+                ({32{index == 9'd470}} & {16'h843b, 16'hdf61}) |
+                ({32{index == 9'd471}} & {16'h8408, 16'he023}) |
+                ({32{index == 9'd472}} & {16'h83d7, 16'he0e6}) |
+                ({32{index == 9'd473}} & {16'h83a7, 16'he1a9}) |
+                ({32{index == 9'd474}} & {16'h8378, 16'he26d}) |
+                ({32{index == 9'd475}} & {16'h834a, 16'he331}) |
+                ({32{index == 9'd476}} & {16'h831d, 16'he3f5}) |
+                ({32{index == 9'd477}} & {16'h82f2, 16'he4b9}) |
+                ({32{index == 9'd478}} & {16'h82c7, 16'he57e}) |
+                ({32{index == 9'd479}} & {16'h829e, 16'he642}) |
+                ({32{index == 9'd480}} & {16'h8277, 16'he707}) |
+                ({32{index == 9'd481}} & {16'h8250, 16'he7cd}) |
+                ({32{index == 9'd482}} & {16'h822b, 16'he892}) |
+                ({32{index == 9'd483}} & {16'h8206, 16'he958}) |
+                ({32{index == 9'd484}} & {16'h81e3, 16'hea1e}) |
+                ({32{index == 9'd485}} & {16'h81c2, 16'heae4}) |
+                ({32{index == 9'd486}} & {16'h81a1, 16'hebab}) |
+                ({32{index == 9'd487}} & {16'h8182, 16'hec71}) |
+                ({32{index == 9'd488}} & {16'h8164, 16'hed38}) |
+                ({32{index == 9'd489}} & {16'h8147, 16'hedff}) |
+                ({32{index == 9'd490}} & {16'h812b, 16'heec6}) |
+                ({32{index == 9'd491}} & {16'h8111, 16'hef8e}) |
+                ({32{index == 9'd492}} & {16'h80f7, 16'hf055}) |
+                ({32{index == 9'd493}} & {16'h80df, 16'hf11d}) |
+                ({32{index == 9'd494}} & {16'h80c9, 16'hf1e4}) |
+                ({32{index == 9'd495}} & {16'h80b3, 16'hf2ac}) |
+                ({32{index == 9'd496}} & {16'h809f, 16'hf374}) |
+                ({32{index == 9'd497}} & {16'h808c, 16'hf43c}) |
+                ({32{index == 9'd498}} & {16'h807a, 16'hf505}) |
+                ({32{index == 9'd499}} & {16'h8069, 16'hf5cd}) |
+                ({32{index == 9'd500}} & {16'h805a, 16'hf696}) |
+                ({32{index == 9'd501}} & {16'h804c, 16'hf75e}) |
+                ({32{index == 9'd502}} & {16'h803f, 16'hf827}) |
+                ({32{index == 9'd503}} & {16'h8033, 16'hf8ef}) |
+                ({32{index == 9'd504}} & {16'h8028, 16'hf9b8}) |
+                ({32{index == 9'd505}} & {16'h801f, 16'hfa81}) |
+                ({32{index == 9'd506}} & {16'h8017, 16'hfb4a}) |
+                ({32{index == 9'd507}} & {16'h8010, 16'hfc13}) |
+                ({32{index == 9'd508}} & {16'h800b, 16'hfcdc}) |
+                ({32{index == 9'd509}} & {16'h8007, 16'hfda5}) |
+                ({32{index == 9'd510}} & {16'h8003, 16'hfe6e}) |
+                ({32{index == 9'd511}} & {16'h8002, 16'hff37});
         end
         else if (LOG2L == 11 && MQ == 3) begin : g_l2048_m3
-            always @(*) begin
-                case (index)
-                    9'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    9'd1: {w_re, w_im} = {16'h7ffe, 16'hfed2};
-                    9'd2: {w_re, w_im} = {16'h7ff9, 16'hfda5};
-                    9'd3: {w_re, w_im} = {16'h7ff3, 16'hfc77};
-                    9'd4: {w_re, w_im} = {16'h7fe9, 16'hfb4a};
-                    9'd5: {w_re, w_im} = {16'h7fdc, 16'hfa1d};
-                    9'd6: {w_re, w_im} = {16'h7fcd, 16'hf8ef};
-                    9'd7: {w_re, w_im} = {16'h7fbb, 16'hf7c2};
-                    9'd8: {w_re, w_im} = {16'h7fa6, 16'hf696};
-                    9'd9: {w_re, w_im} = {16'h7f8f, 16'hf569};
-                    9'd10: {w_re, w_im} = {16'h7f74, 16'hf43c};
-                    9'd11: {w_re, w_im} = {16'h7f57, 16'hf310};
-                    9'd12: {w_re, w_im} = {16'h7f37, 16'hf1e4};
-                    9'd13: {w_re, w_im} = {16'h7f15, 16'hf0b9};
-                    9'd14: {w_re, w_im} = {16'h7eef, 16'hef8e};
-                    9'd15: {w_re, w_im} = {16'h7ec7, 16'hee63};
-                    9'd16: {w_re, w_im} = {16'h7e9c, 16'hed38};
-                    9'd17: {w_re, w_im} = {16'h7e6f, 16'hec0e};
-                    9'd18: {w_re, w_im} = {16'h7e3e, 16'heae4};
-                    9'd19: {w_re, w_im} = {16'h7e0b, 16'he9bb};
-                    9'd20: {w_re, w_im} = {16'h7dd5, 16'he892};
-                    9'd21: {w_re, w_im} = {16'h7d9d, 16'he76a};
-                    9'd22: {w_re, w_im} = {16'h7d62, 16'he642};
-                    9'd23: {w_re, w_im} = {16'h7d24, 16'he51b};
-                    9'd24: {w_re, w_im} = {16'h7ce3, 16'he3f5};
-                    9'd25: {w_re, w_im} = {16'h7c9f, 16'he2cf};
-                    9'd26: {w_re, w_im} = {16'h7c59, 16'he1a9};
-                    9'd27: {w_re, w_im} = {16'h7c10, 16'he085};
-                    9'd28: {w_re, w_im} = {16'h7bc5, 16'hdf61};
-                    9'd29: {w_re, w_im} = {16'h7b77, 16'hde3e};
-                    9'd30: {w_re, w_im} = {16'h7b26, 16'hdd1b};
-                    9'd31: {w_re, w_im} = {16'h7ad2, 16'hdbf9};
-                    9'd32: {w_re, w_im} = {16'h7a7c, 16'hdad8};
-                    9'd33: {w_re, w_im} = {16'h7a23, 16'hd9b8};
-                    9'd34: {w_re, w_im} = {16'h79c8, 16'hd899};
-                    9'd35: {w_re, w_im} = {16'h796a, 16'hd77a};
-                    9'd36: {w_re, w_im} = {16'h7909, 16'hd65d};
-                    9'd37: {w_re, w_im} = {16'h78a5, 16'hd540};
-                    9'd38: {w_re, w_im} = {16'h783f, 16'hd424};
-                    9'd39: {w_re, w_im} = {16'h77d7, 16'hd309};
-                    9'd40: {w_re, w_im} = {16'h776b, 16'hd1ef};
-                    9'd41: {w_re, w_im} = {16'h76fe, 16'hd0d6};
-                    9'd42: {w_re, w_im} = {16'h768d, 16'hcfbf};
-                    9'd43: {w_re, w_im} = {16'h761a, 16'hcea8};
-                    9'd44: {w_re, w_im} = {16'h75a5, 16'hcd92};
-                    9'd45: {w_re, w_im} = {16'h752d, 16'hcc7d};
-                    9'd46: {w_re, w_im} = {16'h74b2, 16'hcb6a};
-                    9'd47: {w_re, w_im} = {16'h7435, 16'hca58};
-                    9'd48: {w_re, w_im} = {16'h73b5, 16'hc946};
-                    9'd49: {w_re, w_im} = {16'h7333, 16'hc836};
-                    9'd50: {w_re, w_im} = {16'h72ae, 16'hc727};
-                    9'd51: {w_re, w_im} = {16'h7227, 16'hc61a};
-                    9'd52: {w_re, w_im} = {16'h719d, 16'hc50e};
-                    9'd53: {w_re, w_im} = {16'h7111, 16'hc402};
-                    9'd54: {w_re, w_im} = {16'h7083, 16'hc2f9};
-                    9'd55: {w_re, w_im} = {16'h6ff2, 16'hc1f0};
-                    9'd56: {w_re, w_im} = {16'h6f5e, 16'hc0e9};
-                    9'd57: {w_re, w_im} = {16'h6ec8, 16'hbfe3};
-                    9'd58: {w_re, w_im} = {16'h6e30, 16'hbedf};
-                    9'd59: {w_re, w_im} = {16'h6d95, 16'hbddc};
-                    9'd60: {w_re, w_im} = {16'h6cf8, 16'hbcdb};
-                    9'd61: {w_re, w_im} = {16'h6c59, 16'hbbdb};
-                    9'd62: {w_re, w_im} = {16'h6bb7, 16'hbadc};
-                    9'd63: {w_re, w_im} = {16'h6b13, 16'hb9df};
-                    9'd64: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    9'd65: {w_re, w_im} = {16'h69c4, 16'hb7ea};
-                    9'd66: {w_re, w_im} = {16'h6919, 16'hb6f1};
-                    9'd67: {w_re, w_im} = {16'h686c, 16'hb5fa};
-                    9'd68: {w_re, w_im} = {16'h67bc, 16'hb505};
-                    9'd69: {w_re, w_im} = {16'h670a, 16'hb412};
-                    9'd70: {w_re, w_im} = {16'h6656, 16'hb320};
-                    9'd71: {w_re, w_im} = {16'h65a0, 16'hb22f};
-                    9'd72: {w_re, w_im} = {16'h64e8, 16'hb141};
-                    9'd73: {w_re, w_im} = {16'h642d, 16'hb054};
-                    9'd74: {w_re, w_im} = {16'h6370, 16'haf69};
-                    9'd75: {w_re, w_im} = {16'h62b1, 16'hae7f};
-                    9'd76: {w_re, w_im} = {16'h61f0, 16'had98};
-                    9'd77: {w_re, w_im} = {16'h612d, 16'hacb2};
-                    9'd78: {w_re, w_im} = {16'h6068, 16'habce};
-                    9'd79: {w_re, w_im} = {16'h5fa0, 16'haaeb};
-                    9'd80: {w_re, w_im} = {16'h5ed7, 16'haa0b};
-                    9'd81: {w_re, w_im} = {16'h5e0b, 16'ha92d};
-                    9'd82: {w_re, w_im} = {16'h5d3e, 16'ha850};
-                    9'd83: {w_re, w_im} = {16'h5c6e, 16'ha775};
-                    9'd84: {w_re, w_im} = {16'h5b9c, 16'ha69c};
-                    9'd85: {w_re, w_im} = {16'h5ac9, 16'ha5c5};
-                    9'd86: {w_re, w_im} = {16'h59f3, 16'ha4f1};
-                    9'd87: {w_re, w_im} = {16'h591c, 16'ha41e};
-                    9'd88: {w_re, w_im} = {16'h5842, 16'ha34d};
-                    9'd89: {w_re, w_im} = {16'h5767, 16'ha27e};
-                    9'd90: {w_re, w_im} = {16'h568a, 16'ha1b1};
-                    9'd91: {w_re, w_im} = {16'h55aa, 16'ha0e6};
-                    9'd92: {w_re, w_im} = {16'h54c9, 16'ha01d};
-                    9'd93: {w_re, w_im} = {16'h53e7, 16'h9f56};
-                    9'd94: {w_re, w_im} = {16'h5302, 16'h9e92};
-                    9'd95: {w_re, w_im} = {16'h521b, 16'h9dcf};
-                    9'd96: {w_re, w_im} = {16'h5133, 16'h9d0f};
-                    9'd97: {w_re, w_im} = {16'h5049, 16'h9c51};
-                    9'd98: {w_re, w_im} = {16'h4f5d, 16'h9b94};
-                    9'd99: {w_re, w_im} = {16'h4e70, 16'h9adb};
-                    9'd100: {w_re, w_im} = {16'h4d81, 16'h9a23};
-                    9'd101: {w_re, w_im} = {16'h4c90, 16'h996d};
-                    9'd102: {w_re, w_im} = {16'h4b9d, 16'h98ba};
-                    9'd103: {w_re, w_im} = {16'h4aa9, 16'h9809};
-                    9'd104: {w_re, w_im} = {16'h49b4, 16'h975a};
-                    9'd105: {w_re, w_im} = {16'h48bc, 16'h96ae};
-                    9'd106: {w_re, w_im} = {16'h47c3, 16'h9603};
-                    9'd107: {w_re, w_im} = {16'h46c9, 16'h955c};
-                    9'd108: {w_re, w_im} = {16'h45cd, 16'h94b6};
-                    9'd109: {w_re, w_im} = {16'h44cf, 16'h9413};
-                    9'd110: {w_re, w_im} = {16'h43d0, 16'h9372};
-                    9'd111: {w_re, w_im} = {16'h42d0, 16'h92d3};
-                    9'd112: {w_re, w_im} = {16'h41ce, 16'h9237};
-                    9'd113: {w_re, w_im} = {16'h40ca, 16'h919d};
-                    9'd114: {w_re, w_im} = {16'h3fc5, 16'h9105};
-                    9'd115: {w_re, w_im} = {16'h3ebf, 16'h9070};
-                    9'd116: {w_re, w_im} = {16'h3db8, 16'h8fde};
-                    9'd117: {w_re, w_im} = {16'h3caf, 16'h8f4e};
-                    9'd118: {w_re, w_im} = {16'h3ba5, 16'h8ec0};
-                    9'd119: {w_re, w_im} = {16'h3a99, 16'h8e35};
-                    9'd120: {w_re, w_im} = {16'h398c, 16'h8dac};
-                    9'd121: {w_re, w_im} = {16'h387e, 16'h8d25};
-                    9'd122: {w_re, w_im} = {16'h376f, 16'h8ca2};
-                    9'd123: {w_re, w_im} = {16'h365f, 16'h8c20};
-                    9'd124: {w_re, w_im} = {16'h354d, 16'h8ba1};
-                    9'd125: {w_re, w_im} = {16'h343a, 16'h8b25};
-                    9'd126: {w_re, w_im} = {16'h3326, 16'h8aab};
-                    9'd127: {w_re, w_im} = {16'h3211, 16'h8a34};
-                    9'd128: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    9'd129: {w_re, w_im} = {16'h2fe4, 16'h894d};
-                    9'd130: {w_re, w_im} = {16'h2ecc, 16'h88de};
-                    9'd131: {w_re, w_im} = {16'h2db3, 16'h8871};
-                    9'd132: {w_re, w_im} = {16'h2c99, 16'h8806};
-                    9'd133: {w_re, w_im} = {16'h2b7d, 16'h879e};
-                    9'd134: {w_re, w_im} = {16'h2a61, 16'h8739};
-                    9'd135: {w_re, w_im} = {16'h2944, 16'h86d7};
-                    9'd136: {w_re, w_im} = {16'h2826, 16'h8677};
-                    9'd137: {w_re, w_im} = {16'h2708, 16'h861a};
-                    9'd138: {w_re, w_im} = {16'h25e8, 16'h85bf};
-                    9'd139: {w_re, w_im} = {16'h24c8, 16'h8567};
-                    9'd140: {w_re, w_im} = {16'h23a6, 16'h8512};
-                    9'd141: {w_re, w_im} = {16'h2284, 16'h84bf};
-                    9'd142: {w_re, w_im} = {16'h2161, 16'h846f};
-                    9'd143: {w_re, w_im} = {16'h203e, 16'h8422};
-                    9'd144: {w_re, w_im} = {16'h1f1a, 16'h83d7};
-                    9'd145: {w_re, w_im} = {16'h1df5, 16'h838f};
-                    9'd146: {w_re, w_im} = {16'h1ccf, 16'h834a};
-                    9'd147: {w_re, w_im} = {16'h1ba9, 16'h8307};
-                    9'd148: {w_re, w_im} = {16'h1a82, 16'h82c7};
-                    9'd149: {w_re, w_im} = {16'h195b, 16'h828a};
-                    9'd150: {w_re, w_im} = {16'h1833, 16'h8250};
-                    9'd151: {w_re, w_im} = {16'h170b, 16'h8218};
-                    9'd152: {w_re, w_im} = {16'h15e2, 16'h81e3};
-                    9'd153: {w_re, w_im} = {16'h14b9, 16'h81b1};
-                    9'd154: {w_re, w_im} = {16'h138f, 16'h8182};
-                    9'd155: {w_re, w_im} = {16'h1264, 16'h8155};
-                    9'd156: {w_re, w_im} = {16'h113a, 16'h812b};
-                    9'd157: {w_re, w_im} = {16'h100f, 16'h8104};
-                    9'd158: {w_re, w_im} = {16'h0ee3, 16'h80df};
-                    9'd159: {w_re, w_im} = {16'h0db8, 16'h80be};
-                    9'd160: {w_re, w_im} = {16'h0c8c, 16'h809f};
-                    9'd161: {w_re, w_im} = {16'h0b5f, 16'h8083};
-                    9'd162: {w_re, w_im} = {16'h0a33, 16'h8069};
-                    9'd163: {w_re, w_im} = {16'h0906, 16'h8053};
-                    9'd164: {w_re, w_im} = {16'h07d9, 16'h803f};
-                    9'd165: {w_re, w_im} = {16'h06ac, 16'h802e};
-                    9'd166: {w_re, w_im} = {16'h057f, 16'h801f};
-                    9'd167: {w_re, w_im} = {16'h0452, 16'h8014};
-                    9'd168: {w_re, w_im} = {16'h0324, 16'h800b};
-                    9'd169: {w_re, w_im} = {16'h01f7, 16'h8005};
-                    9'd170: {w_re, w_im} = {16'h00c9, 16'h8002};
-                    9'd171: {w_re, w_im} = {16'hff9b, 16'h8001};
-                    9'd172: {w_re, w_im} = {16'hfe6e, 16'h8003};
-                    9'd173: {w_re, w_im} = {16'hfd40, 16'h8009};
-                    9'd174: {w_re, w_im} = {16'hfc13, 16'h8010};
-                    9'd175: {w_re, w_im} = {16'hfae5, 16'h801b};
-                    9'd176: {w_re, w_im} = {16'hf9b8, 16'h8028};
-                    9'd177: {w_re, w_im} = {16'hf88b, 16'h8039};
-                    9'd178: {w_re, w_im} = {16'hf75e, 16'h804c};
-                    9'd179: {w_re, w_im} = {16'hf631, 16'h8061};
-                    9'd180: {w_re, w_im} = {16'hf505, 16'h807a};
-                    9'd181: {w_re, w_im} = {16'hf3d8, 16'h8095};
-                    9'd182: {w_re, w_im} = {16'hf2ac, 16'h80b3};
-                    9'd183: {w_re, w_im} = {16'hf180, 16'h80d4};
-                    9'd184: {w_re, w_im} = {16'hf055, 16'h80f7};
-                    9'd185: {w_re, w_im} = {16'hef2a, 16'h811e};
-                    9'd186: {w_re, w_im} = {16'hedff, 16'h8147};
-                    9'd187: {w_re, w_im} = {16'hecd5, 16'h8173};
-                    9'd188: {w_re, w_im} = {16'hebab, 16'h81a1};
-                    9'd189: {w_re, w_im} = {16'hea81, 16'h81d2};
-                    9'd190: {w_re, w_im} = {16'he958, 16'h8206};
-                    9'd191: {w_re, w_im} = {16'he830, 16'h823d};
-                    9'd192: {w_re, w_im} = {16'he707, 16'h8277};
-                    9'd193: {w_re, w_im} = {16'he5e0, 16'h82b3};
-                    9'd194: {w_re, w_im} = {16'he4b9, 16'h82f2};
-                    9'd195: {w_re, w_im} = {16'he393, 16'h8333};
-                    9'd196: {w_re, w_im} = {16'he26d, 16'h8378};
-                    9'd197: {w_re, w_im} = {16'he148, 16'h83bf};
-                    9'd198: {w_re, w_im} = {16'he023, 16'h8408};
-                    9'd199: {w_re, w_im} = {16'hdf00, 16'h8455};
-                    9'd200: {w_re, w_im} = {16'hdddd, 16'h84a4};
-                    9'd201: {w_re, w_im} = {16'hdcba, 16'h84f6};
-                    9'd202: {w_re, w_im} = {16'hdb99, 16'h854a};
-                    9'd203: {w_re, w_im} = {16'hda78, 16'h85a1};
-                    9'd204: {w_re, w_im} = {16'hd958, 16'h85fb};
-                    9'd205: {w_re, w_im} = {16'hd839, 16'h8657};
-                    9'd206: {w_re, w_im} = {16'hd71b, 16'h86b6};
-                    9'd207: {w_re, w_im} = {16'hd5fe, 16'h8718};
-                    9'd208: {w_re, w_im} = {16'hd4e1, 16'h877c};
-                    9'd209: {w_re, w_im} = {16'hd3c6, 16'h87e3};
-                    9'd210: {w_re, w_im} = {16'hd2ab, 16'h884d};
-                    9'd211: {w_re, w_im} = {16'hd192, 16'h88b9};
-                    9'd212: {w_re, w_im} = {16'hd079, 16'h8928};
-                    9'd213: {w_re, w_im} = {16'hcf62, 16'h8999};
-                    9'd214: {w_re, w_im} = {16'hce4b, 16'h8a0d};
-                    9'd215: {w_re, w_im} = {16'hcd36, 16'h8a83};
-                    9'd216: {w_re, w_im} = {16'hcc21, 16'h8afc};
-                    9'd217: {w_re, w_im} = {16'hcb0e, 16'h8b78};
-                    9'd218: {w_re, w_im} = {16'hc9fc, 16'h8bf6};
-                    9'd219: {w_re, w_im} = {16'hc8eb, 16'h8c76};
-                    9'd220: {w_re, w_im} = {16'hc7dc, 16'h8cf9};
-                    9'd221: {w_re, w_im} = {16'hc6cd, 16'h8d7f};
-                    9'd222: {w_re, w_im} = {16'hc5c0, 16'h8e07};
-                    9'd223: {w_re, w_im} = {16'hc4b4, 16'h8e91};
-                    9'd224: {w_re, w_im} = {16'hc3aa, 16'h8f1e};
-                    9'd225: {w_re, w_im} = {16'hc2a0, 16'h8fad};
-                    9'd226: {w_re, w_im} = {16'hc198, 16'h903f};
-                    9'd227: {w_re, w_im} = {16'hc092, 16'h90d4};
-                    9'd228: {w_re, w_im} = {16'hbf8d, 16'h916a};
-                    9'd229: {w_re, w_im} = {16'hbe89, 16'h9203};
-                    9'd230: {w_re, w_im} = {16'hbd86, 16'h929f};
-                    9'd231: {w_re, w_im} = {16'hbc85, 16'h933d};
-                    9'd232: {w_re, w_im} = {16'hbb86, 16'h93dd};
-                    9'd233: {w_re, w_im} = {16'hba88, 16'h947f};
-                    9'd234: {w_re, w_im} = {16'hb98b, 16'h9524};
-                    9'd235: {w_re, w_im} = {16'hb890, 16'h95cb};
-                    9'd236: {w_re, w_im} = {16'hb797, 16'h9675};
-                    9'd237: {w_re, w_im} = {16'hb69f, 16'h9720};
-                    9'd238: {w_re, w_im} = {16'hb5a8, 16'h97ce};
-                    9'd239: {w_re, w_im} = {16'hb4b4, 16'h987f};
-                    9'd240: {w_re, w_im} = {16'hb3c1, 16'h9931};
-                    9'd241: {w_re, w_im} = {16'hb2cf, 16'h99e6};
-                    9'd242: {w_re, w_im} = {16'hb1e0, 16'h9a9d};
-                    9'd243: {w_re, w_im} = {16'hb0f2, 16'h9b56};
-                    9'd244: {w_re, w_im} = {16'hb005, 16'h9c12};
-                    9'd245: {w_re, w_im} = {16'haf1b, 16'h9ccf};
-                    9'd246: {w_re, w_im} = {16'hae32, 16'h9d8f};
-                    9'd247: {w_re, w_im} = {16'had4b, 16'h9e51};
-                    9'd248: {w_re, w_im} = {16'hac65, 16'h9f15};
-                    9'd249: {w_re, w_im} = {16'hab82, 16'h9fdb};
-                    9'd250: {w_re, w_im} = {16'haaa0, 16'ha0a3};
-                    9'd251: {w_re, w_im} = {16'ha9c1, 16'ha16d};
-                    9'd252: {w_re, w_im} = {16'ha8e3, 16'ha239};
-                    9'd253: {w_re, w_im} = {16'ha807, 16'ha307};
-                    9'd254: {w_re, w_im} = {16'ha72d, 16'ha3d8};
-                    9'd255: {w_re, w_im} = {16'ha654, 16'ha4aa};
-                    9'd256: {w_re, w_im} = {16'ha57e, 16'ha57e};
-                    9'd257: {w_re, w_im} = {16'ha4aa, 16'ha654};
-                    9'd258: {w_re, w_im} = {16'ha3d8, 16'ha72d};
-                    9'd259: {w_re, w_im} = {16'ha307, 16'ha807};
-                    9'd260: {w_re, w_im} = {16'ha239, 16'ha8e3};
-                    9'd261: {w_re, w_im} = {16'ha16d, 16'ha9c1};
-                    9'd262: {w_re, w_im} = {16'ha0a3, 16'haaa0};
-                    9'd263: {w_re, w_im} = {16'h9fdb, 16'hab82};
-                    9'd264: {w_re, w_im} = {16'h9f15, 16'hac65};
-                    9'd265: {w_re, w_im} = {16'h9e51, 16'had4b};
-                    9'd266: {w_re, w_im} = {16'h9d8f, 16'hae32};
-                    9'd267: {w_re, w_im} = {16'h9ccf, 16'haf1b};
-                    9'd268: {w_re, w_im} = {16'h9c12, 16'hb005};
-                    9'd269: {w_re, w_im} = {16'h9b56, 16'hb0f2};
-                    9'd270: {w_re, w_im} = {16'h9a9d, 16'hb1e0};
-                    9'd271: {w_re, w_im} = {16'h99e6, 16'hb2cf};
-                    9'd272: {w_re, w_im} = {16'h9931, 16'hb3c1};
-                    9'd273: {w_re, w_im} = {16'h987f, 16'hb4b4};
-                    9'd274: {w_re, w_im} = {16'h97ce, 16'hb5a8};
-                    9'd275: {w_re, w_im} = {16'h9720, 16'hb69f};
-                    9'd276: {w_re, w_im} = {16'h9675, 16'hb797};
-                    9'd277: {w_re, w_im} = {16'h95cb, 16'hb890};
-                    9'd278: {w_re, w_im} = {16'h9524, 16'hb98b};
-                    9'd279: {w_re, w_im} = {16'h947f, 16'hba88};
-                    9'd280: {w_re, w_im} = {16'h93dd, 16'hbb86};
-                    9'd281: {w_re, w_im} = {16'h933d, 16'hbc85};
-                    9'd282: {w_re, w_im} = {16'h929f, 16'hbd86};
-                    9'd283: {w_re, w_im} = {16'h9203, 16'hbe89};
-                    9'd284: {w_re, w_im} = {16'h916a, 16'hbf8d};
-                    9'd285: {w_re, w_im} = {16'h90d4, 16'hc092};
-                    9'd286: {w_re, w_im} = {16'h903f, 16'hc198};
-                    9'd287: {w_re, w_im} = {16'h8fad, 16'hc2a0};
-                    9'd288: {w_re, w_im} = {16'h8f1e, 16'hc3aa};
-                    9'd289: {w_re, w_im} = {16'h8e91, 16'hc4b4};
-                    9'd290: {w_re, w_im} = {16'h8e07, 16'hc5c0};
-                    9'd291: {w_re, w_im} = {16'h8d7f, 16'hc6cd};
-                    9'd292: {w_re, w_im} = {16'h8cf9, 16'hc7dc};
-                    9'd293: {w_re, w_im} = {16'h8c76, 16'hc8eb};
-                    9'd294: {w_re, w_im} = {16'h8bf6, 16'hc9fc};
-                    9'd295: {w_re, w_im} = {16'h8b78, 16'hcb0e};
-                    9'd296: {w_re, w_im} = {16'h8afc, 16'hcc21};
-                    9'd297: {w_re, w_im} = {16'h8a83, 16'hcd36};
-                    9'd298: {w_re, w_im} = {16'h8a0d, 16'hce4b};
-                    9'd299: {w_re, w_im} = {16'h8999, 16'hcf62};
-                    9'd300: {w_re, w_im} = {16'h8928, 16'hd079};
-                    9'd301: {w_re, w_im} = {16'h88b9, 16'hd192};
-                    9'd302: {w_re, w_im} = {16'h884d, 16'hd2ab};
-                    9'd303: {w_re, w_im} = {16'h87e3, 16'hd3c6};
-                    9'd304: {w_re, w_im} = {16'h877c, 16'hd4e1};
-                    9'd305: {w_re, w_im} = {16'h8718, 16'hd5fe};
-                    9'd306: {w_re, w_im} = {16'h86b6, 16'hd71b};
-                    9'd307: {w_re, w_im} = {16'h8657, 16'hd839};
-                    9'd308: {w_re, w_im} = {16'h85fb, 16'hd958};
-                    9'd309: {w_re, w_im} = {16'h85a1, 16'hda78};
-                    9'd310: {w_re, w_im} = {16'h854a, 16'hdb99};
-                    9'd311: {w_re, w_im} = {16'h84f6, 16'hdcba};
-                    9'd312: {w_re, w_im} = {16'h84a4, 16'hdddd};
-                    9'd313: {w_re, w_im} = {16'h8455, 16'hdf00};
-                    9'd314: {w_re, w_im} = {16'h8408, 16'he023};
-                    9'd315: {w_re, w_im} = {16'h83bf, 16'he148};
-                    9'd316: {w_re, w_im} = {16'h8378, 16'he26d};
-                    9'd317: {w_re, w_im} = {16'h8333, 16'he393};
-                    9'd318: {w_re, w_im} = {16'h82f2, 16'he4b9};
-                    9'd319: {w_re, w_im} = {16'h82b3, 16'he5e0};
-                    9'd320: {w_re, w_im} = {16'h8277, 16'he707};
-                    9'd321: {w_re, w_im} = {16'h823d, 16'he830};
-                    9'd322: {w_re, w_im} = {16'h8206, 16'he958};
-                    9'd323: {w_re, w_im} = {16'h81d2, 16'hea81};
-                    9'd324: {w_re, w_im} = {16'h81a1, 16'hebab};
-                    9'd325: {w_re, w_im} = {16'h8173, 16'hecd5};
-                    9'd326: {w_re, w_im} = {16'h8147, 16'hedff};
-                    9'd327: {w_re, w_im} = {16'h811e, 16'hef2a};
-                    9'd328: {w_re, w_im} = {16'h80f7, 16'hf055};
-                    9'd329: {w_re, w_im} = {16'h80d4, 16'hf180};
-                    9'd330: {w_re, w_im} = {16'h80b3, 16'hf2ac};
-                    9'd331: {w_re, w_im} = {16'h8095, 16'hf3d8};
-                    9'd332: {w_re, w_im} = {16'h807a, 16'hf505};
-                    9'd333: {w_re, w_im} = {16'h8061, 16'hf631};
-                    9'd334: {w_re, w_im} = {16'h804c, 16'hf75e};
-                    9'd335: {w_re, w_im} = {16'h8039, 16'hf88b};
-                    9'd336: {w_re, w_im} = {16'h8028, 16'hf9b8};
-                    9'd337: {w_re, w_im} = {16'h801b, 16'hfae5};
-                    9'd338: {w_re, w_im} = {16'h8010, 16'hfc13};
-                    9'd339: {w_re, w_im} = {16'h8009, 16'hfd40};
-                    9'd340: {w_re, w_im} = {16'h8003, 16'hfe6e};
-                    9'd341: {w_re, w_im} = {16'h8001, 16'hff9b};
-                    9'd342: {w_re, w_im} = {16'h8002, 16'h00c9};
-                    9'd343: {w_re, w_im} = {16'h8005, 16'h01f7};
-                    9'd344: {w_re, w_im} = {16'h800b, 16'h0324};
-                    9'd345: {w_re, w_im} = {16'h8014, 16'h0452};
-                    9'd346: {w_re, w_im} = {16'h801f, 16'h057f};
-                    9'd347: {w_re, w_im} = {16'h802e, 16'h06ac};
-                    9'd348: {w_re, w_im} = {16'h803f, 16'h07d9};
-                    9'd349: {w_re, w_im} = {16'h8053, 16'h0906};
-                    9'd350: {w_re, w_im} = {16'h8069, 16'h0a33};
-                    9'd351: {w_re, w_im} = {16'h8083, 16'h0b5f};
-                    9'd352: {w_re, w_im} = {16'h809f, 16'h0c8c};
-                    9'd353: {w_re, w_im} = {16'h80be, 16'h0db8};
-                    9'd354: {w_re, w_im} = {16'h80df, 16'h0ee3};
-                    9'd355: {w_re, w_im} = {16'h8104, 16'h100f};
-                    9'd356: {w_re, w_im} = {16'h812b, 16'h113a};
-                    9'd357: {w_re, w_im} = {16'h8155, 16'h1264};
-                    9'd358: {w_re, w_im} = {16'h8182, 16'h138f};
-                    9'd359: {w_re, w_im} = {16'h81b1, 16'h14b9};
-                    9'd360: {w_re, w_im} = {16'h81e3, 16'h15e2};
-                    9'd361: {w_re, w_im} = {16'h8218, 16'h170b};
-                    9'd362: {w_re, w_im} = {16'h8250, 16'h1833};
-                    9'd363: {w_re, w_im} = {16'h828a, 16'h195b};
-                    9'd364: {w_re, w_im} = {16'h82c7, 16'h1a82};
-                    9'd365: {w_re, w_im} = {16'h8307, 16'h1ba9};
-                    9'd366: {w_re, w_im} = {16'h834a, 16'h1ccf};
-                    9'd367: {w_re, w_im} = {16'h838f, 16'h1df5};
-                    9'd368: {w_re, w_im} = {16'h83d7, 16'h1f1a};
-                    9'd369: {w_re, w_im} = {16'h8422, 16'h203e};
-                    9'd370: {w_re, w_im} = {16'h846f, 16'h2161};
-                    9'd371: {w_re, w_im} = {16'h84bf, 16'h2284};
-                    9'd372: {w_re, w_im} = {16'h8512, 16'h23a6};
-                    9'd373: {w_re, w_im} = {16'h8567, 16'h24c8};
-                    9'd374: {w_re, w_im} = {16'h85bf, 16'h25e8};
-                    9'd375: {w_re, w_im} = {16'h861a, 16'h2708};
-                    9'd376: {w_re, w_im} = {16'h8677, 16'h2826};
-                    9'd377: {w_re, w_im} = {16'h86d7, 16'h2944};
-                    9'd378: {w_re, w_im} = {16'h8739, 16'h2a61};
-                    9'd379: {w_re, w_im} = {16'h879e, 16'h2b7d};
-                    9'd380: {w_re, w_im} = {16'h8806, 16'h2c99};
-                    9'd381: {w_re, w_im} = {16'h8871, 16'h2db3};
-                    9'd382: {w_re, w_im} = {16'h88de, 16'h2ecc};
-                    9'd383: {w_re, w_im} = {16'h894d, 16'h2fe4};
-                    9'd384: {w_re, w_im} = {16'h89bf, 16'h30fb};
-                    9'd385: {w_re, w_im} = {16'h8a34, 16'h3211};
-                    9'd386: {w_re, w_im} = {16'h8aab, 16'h3326};
-                    9'd387: {w_re, w_im} = {16'h8b25, 16'h343a};
-                    9'd388: {w_re, w_im} = {16'h8ba1, 16'h354d};
-                    9'd389: {w_re, w_im} = {16'h8c20, 16'h365f};
-                    9'd390: {w_re, w_im} = {16'h8ca2, 16'h376f};
-                    9'd391: {w_re, w_im} = {16'h8d25, 16'h387e};
-                    9'd392: {w_re, w_im} = {16'h8dac, 16'h398c};
-                    9'd393: {w_re, w_im} = {16'h8e35, 16'h3a99};
-                    9'd394: {w_re, w_im} = {16'h8ec0, 16'h3ba5};
-                    9'd395: {w_re, w_im} = {16'h8f4e, 16'h3caf};
-                    9'd396: {w_re, w_im} = {16'h8fde, 16'h3db8};
-                    9'd397: {w_re, w_im} = {16'h9070, 16'h3ebf};
-                    9'd398: {w_re, w_im} = {16'h9105, 16'h3fc5};
-                    9'd399: {w_re, w_im} = {16'h919d, 16'h40ca};
-                    9'd400: {w_re, w_im} = {16'h9237, 16'h41ce};
-                    9'd401: {w_re, w_im} = {16'h92d3, 16'h42d0};
-                    9'd402: {w_re, w_im} = {16'h9372, 16'h43d0};
-                    9'd403: {w_re, w_im} = {16'h9413, 16'h44cf};
-                    9'd404: {w_re, w_im} = {16'h94b6, 16'h45cd};
-                    9'd405: {w_re, w_im} = {16'h955c, 16'h46c9};
-                    9'd406: {w_re, w_im} = {16'h9603, 16'h47c3};
-                    9'd407: {w_re, w_im} = {16'h96ae, 16'h48bc};
-                    9'd408: {w_re, w_im} = {16'h975a, 16'h49b4};
-                    9'd409: {w_re, w_im} = {16'h9809, 16'h4aa9};
-                    9'd410: {w_re, w_im} = {16'h98ba, 16'h4b9d};
-                    9'd411: {w_re, w_im} = {16'h996d, 16'h4c90};
-                    9'd412: {w_re, w_im} = {16'h9a23, 16'h4d81};
-                    9'd413: {w_re, w_im} = {16'h9adb, 16'h4e70};
-                    9'd414: {w_re, w_im} = {16'h9b94, 16'h4f5d};
-                    9'd415: {w_re, w_im} = {16'h9c51, 16'h5049};
-                    9'd416: {w_re, w_im} = {16'h9d0f, 16'h5133};
-                    9'd417: {w_re, w_im} = {16'h9dcf, 16'h521b};
-                    9'd418: {w_re, w_im} = {16'h9e92, 16'h5302};
-                    9'd419: {w_re, w_im} = {16'h9f56, 16'h53e7};
-                    9'd420: {w_re, w_im} = {16'ha01d, 16'h54c9};
-                    9'd421: {w_re, w_im} = {16'ha0e6, 16'h55aa};
-                    9'd422: {w_re, w_im} = {16'ha1b1, 16'h568a};
-                    9'd423: {w_re, w_im} = {16'ha27e, 16'h5767};
-                    9'd424: {w_re, w_im} = {16'ha34d, 16'h5842};
-                    9'd425: {w_re, w_im} = {16'ha41e, 16'h591c};
-                    9'd426: {w_re, w_im} = {16'ha4f1, 16'h59f3};
-                    9'd427: {w_re, w_im} = {16'ha5c5, 16'h5ac9};
-                    9'd428: {w_re, w_im} = {16'ha69c, 16'h5b9c};
-                    9'd429: {w_re, w_im} = {16'ha775, 16'h5c6e};
-                    9'd430: {w_re, w_im} = {16'ha850, 16'h5d3e};
-                    9'd431: {w_re, w_im} = {16'ha92d, 16'h5e0b};
-                    9'd432: {w_re, w_im} = {16'haa0b, 16'h5ed7};
-                    9'd433: {w_re, w_im} = {16'haaeb, 16'h5fa0};
-                    9'd434: {w_re, w_im} = {16'habce, 16'h6068};
-                    9'd435: {w_re, w_im} = {16'hacb2, 16'h612d};
-                    9'd436: {w_re, w_im} = {16'had98, 16'h61f0};
-                    9'd437: {w_re, w_im} = {16'hae7f, 16'h62b1};
-                    9'd438: {w_re, w_im} = {16'haf69, 16'h6370};
-                    9'd439: {w_re, w_im} = {16'hb054, 16'h642d};
-                    9'd440: {w_re, w_im} = {16'hb141, 16'h64e8};
-                    9'd441: {w_re, w_im} = {16'hb22f, 16'h65a0};
-                    9'd442: {w_re, w_im} = {16'hb320, 16'h6656};
-                    9'd443: {w_re, w_im} = {16'hb412, 16'h670a};
-                    9'd444: {w_re, w_im} = {16'hb505, 16'h67bc};
-                    9'd445: {w_re, w_im} = {16'hb5fa, 16'h686c};
-                    9'd446: {w_re, w_im} = {16'hb6f1, 16'h6919};
-                    9'd447: {w_re, w_im} = {16'hb7ea, 16'h69c4};
-                    9'd448: {w_re, w_im} = {16'hb8e4, 16'h6a6d};
-                    9'd449: {w_re, w_im} = {16'hb9df, 16'h6b13};
-                    9'd450: {w_re, w_im} = {16'hbadc, 16'h6bb7};
-                    9'd451: {w_re, w_im} = {16'hbbdb, 16'h6c59};
-                    9'd452: {w_re, w_im} = {16'hbcdb, 16'h6cf8};
-                    9'd453: {w_re, w_im} = {16'hbddc, 16'h6d95};
-                    9'd454: {w_re, w_im} = {16'hbedf, 16'h6e30};
-                    9'd455: {w_re, w_im} = {16'hbfe3, 16'h6ec8};
-                    9'd456: {w_re, w_im} = {16'hc0e9, 16'h6f5e};
-                    9'd457: {w_re, w_im} = {16'hc1f0, 16'h6ff2};
-                    9'd458: {w_re, w_im} = {16'hc2f9, 16'h7083};
-                    9'd459: {w_re, w_im} = {16'hc402, 16'h7111};
-                    9'd460: {w_re, w_im} = {16'hc50e, 16'h719d};
-                    9'd461: {w_re, w_im} = {16'hc61a, 16'h7227};
-                    9'd462: {w_re, w_im} = {16'hc727, 16'h72ae};
-                    9'd463: {w_re, w_im} = {16'hc836, 16'h7333};
-                    9'd464: {w_re, w_im} = {16'hc946, 16'h73b5};
-                    9'd465: {w_re, w_im} = {16'hca58, 16'h7435};
-                    9'd466: {w_re, w_im} = {16'hcb6a, 16'h74b2};
-                    9'd467: {w_re, w_im} = {16'hcc7d, 16'h752d};
-                    9'd468: {w_re, w_im} = {16'hcd92, 16'h75a5};
-                    9'd469: {w_re, w_im} = {16'hcea8, 16'h761a};
-                    9'd470: {w_re, w_im} = {16'hcfbf, 16'h768d};
-                    9'd471: {w_re, w_im} = {16'hd0d6, 16'h76fe};
-                    9'd472: {w_re, w_im} = {16'hd1ef, 16'h776b};
-                    9'd473: {w_re, w_im} = {16'hd309, 16'h77d7};
-                    9'd474: {w_re, w_im} = {16'hd424, 16'h783f};
-                    9'd475: {w_re, w_im} = {16'hd540, 16'h78a5};
-                    9'd476: {w_re, w_im} = {16'hd65d, 16'h7909};
-                    9'd477: {w_re, w_im} = {16'hd77a, 16'h796a};
-                    9'd478: {w_re, w_im} = {16'hd899, 16'h79c8};
-                    9'd479: {w_re, w_im} = {16'hd9b8, 16'h7a23};
-                    9'd480: {w_re, w_im} = {16'hdad8, 16'h7a7c};
-                    9'd481: {w_re, w_im} = {16'hdbf9, 16'h7ad2};
-                    9'd482: {w_re, w_im} = {16'hdd1b, 16'h7b26};
-                    9'd483: {w_re, w_im} = {16'hde3e, 16'h7b77};
-                    9'd484: {w_re, w_im} = {16'hdf61, 16'h7bc5};
-                    9'd485: {w_re, w_im} = {16'he085, 16'h7c10};
-                    9'd486: {w_re, w_im} = {16'he1a9, 16'h7c59};
-                    9'd487: {w_re, w_im} = {16'he2cf, 16'h7c9f};
-                    9'd488: {w_re, w_im} = {16'he3f5, 16'h7ce3};
-                    9'd489: {w_re, w_im} = {16'he51b, 16'h7d24};
-                    9'd490: {w_re, w_im} = {16'he642, 16'h7d62};
-                    9'd491: {w_re, w_im} = {16'he76a, 16'h7d9d};
-                    9'd492: {w_re, w_im} = {16'he892, 16'h7dd5};
-                    9'd493: {w_re, w_im} = {16'he9bb, 16'h7e0b};
-                    9'd494: {w_re, w_im} = {16'heae4, 16'h7e3e};
-                    9'd495: {w_re, w_im} = {16'hec0e, 16'h7e6f};
-                    9'd496: {w_re, w_im} = {16'hed38, 16'h7e9c};
-                    9'd497: {w_re, w_im} = {16'hee63, 16'h7ec7};
-                    9'd498: {w_re, w_im} = {16'hef8e, 16'h7eef};
-                    9'd499: {w_re, w_im} = {16'hf0b9, 16'h7f15};
-                    9'd500: {w_re, w_im} = {16'hf1e4, 16'h7f37};
-                    9'd501: {w_re, w_im} = {16'hf310, 16'h7f57};
-                    9'd502: {w_re, w_im} = {16'hf43c, 16'h7f74};
-                    9'd503: {w_re, w_im} = {16'hf569, 16'h7f8f};
-                    9'd504: {w_re, w_im} = {16'hf696, 16'h7fa6};
-                    9'd505: {w_re, w_im} = {16'hf7c2, 16'h7fbb};
-                    9'd506: {w_re, w_im} = {16'hf8ef, 16'h7fcd};
-                    9'd507: {w_re, w_im} = {16'hfa1d, 16'h7fdc};
-                    9'd508: {w_re, w_im} = {16'hfb4a, 16'h7fe9};
-                    9'd509: {w_re, w_im} = {16'hfc77, 16'h7ff3};
-                    9'd510: {w_re, w_im} = {16'hfda5, 16'h7ff9};
-                    9'd511: {w_re, w_im} = {16'hfed2, 16'h7ffe};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 9'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 9'd1}} & {16'h7ffe, 16'hfed2}) |
+                ({32{index == 9'd2}} & {16'h7ff9, 16'hfda5}) |
+                ({32{index == 9'd3}} & {16'h7ff3, 16'hfc77}) |
+                ({32{index == 9'd4}} & {16'h7fe9, 16'hfb4a}) |
+                ({32{index == 9'd5}} & {16'h7fdc, 16'hfa1d}) |
+                ({32{index == 9'd6}} & {16'h7fcd, 16'hf8ef}) |
+                ({32{index == 9'd7}} & {16'h7fbb, 16'hf7c2}) |
+                ({32{index == 9'd8}} & {16'h7fa6, 16'hf696}) |
+                ({32{index == 9'd9}} & {16'h7f8f, 16'hf569}) |
+                ({32{index == 9'd10}} & {16'h7f74, 16'hf43c}) |
+                ({32{index == 9'd11}} & {16'h7f57, 16'hf310}) |
+                ({32{index == 9'd12}} & {16'h7f37, 16'hf1e4}) |
+                ({32{index == 9'd13}} & {16'h7f15, 16'hf0b9}) |
+                ({32{index == 9'd14}} & {16'h7eef, 16'hef8e}) |
+                ({32{index == 9'd15}} & {16'h7ec7, 16'hee63}) |
+                ({32{index == 9'd16}} & {16'h7e9c, 16'hed38}) |
+                ({32{index == 9'd17}} & {16'h7e6f, 16'hec0e}) |
+                ({32{index == 9'd18}} & {16'h7e3e, 16'heae4}) |
+                ({32{index == 9'd19}} & {16'h7e0b, 16'he9bb}) |
+                ({32{index == 9'd20}} & {16'h7dd5, 16'he892}) |
+                ({32{index == 9'd21}} & {16'h7d9d, 16'he76a}) |
+                ({32{index == 9'd22}} & {16'h7d62, 16'he642}) |
+                ({32{index == 9'd23}} & {16'h7d24, 16'he51b}) |
+                ({32{index == 9'd24}} & {16'h7ce3, 16'he3f5}) |
+                ({32{index == 9'd25}} & {16'h7c9f, 16'he2cf}) |
+                ({32{index == 9'd26}} & {16'h7c59, 16'he1a9}) |
+                ({32{index == 9'd27}} & {16'h7c10, 16'he085}) |
+                ({32{index == 9'd28}} & {16'h7bc5, 16'hdf61}) |
+                ({32{index == 9'd29}} & {16'h7b77, 16'hde3e}) |
+                ({32{index == 9'd30}} & {16'h7b26, 16'hdd1b}) |
+                ({32{index == 9'd31}} & {16'h7ad2, 16'hdbf9}) |
+                ({32{index == 9'd32}} & {16'h7a7c, 16'hdad8}) |
+                ({32{index == 9'd33}} & {16'h7a23, 16'hd9b8}) |
+                ({32{index == 9'd34}} & {16'h79c8, 16'hd899}) |
+                ({32{index == 9'd35}} & {16'h796a, 16'hd77a}) |
+                ({32{index == 9'd36}} & {16'h7909, 16'hd65d}) |
+                ({32{index == 9'd37}} & {16'h78a5, 16'hd540}) |
+                ({32{index == 9'd38}} & {16'h783f, 16'hd424}) |
+                ({32{index == 9'd39}} & {16'h77d7, 16'hd309}) |
+                ({32{index == 9'd40}} & {16'h776b, 16'hd1ef}) |
+                ({32{index == 9'd41}} & {16'h76fe, 16'hd0d6}) |
+                ({32{index == 9'd42}} & {16'h768d, 16'hcfbf}) |
+                ({32{index == 9'd43}} & {16'h761a, 16'hcea8}) |
+                ({32{index == 9'd44}} & {16'h75a5, 16'hcd92}) |
+                ({32{index == 9'd45}} & {16'h752d, 16'hcc7d}) |
+                ({32{index == 9'd46}} & {16'h74b2, 16'hcb6a}) |
+                ({32{index == 9'd47}} & {16'h7435, 16'hca58}) |
+                ({32{index == 9'd48}} & {16'h73b5, 16'hc946}) |
+                ({32{index == 9'd49}} & {16'h7333, 16'hc836}) |
+                ({32{index == 9'd50}} & {16'h72ae, 16'hc727}) |
+                ({32{index == 9'd51}} & {16'h7227, 16'hc61a}) |
+                ({32{index == 9'd52}} & {16'h719d, 16'hc50e}) |
+                ({32{index == 9'd53}} & {16'h7111, 16'hc402}) |
+                ({32{index == 9'd54}} & {16'h7083, 16'hc2f9}) |
+                ({32{index == 9'd55}} & {16'h6ff2, 16'hc1f0}) |
+                ({32{index == 9'd56}} & {16'h6f5e, 16'hc0e9}) |
+                ({32{index == 9'd57}} & {16'h6ec8, 16'hbfe3}) |
+                ({32{index == 9'd58}} & {16'h6e30, 16'hbedf}) |
+                ({32{index == 9'd59}} & {16'h6d95, 16'hbddc}) |
+                ({32{index == 9'd60}} & {16'h6cf8, 16'hbcdb}) |
+                ({32{index == 9'd61}} & {16'h6c59, 16'hbbdb}) |
+                ({32{index == 9'd62}} & {16'h6bb7, 16'hbadc}) |
+                ({32{index == 9'd63}} & {16'h6b13, 16'hb9df}) |
+                ({32{index == 9'd64}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 9'd65}} & {16'h69c4, 16'hb7ea}) |
+                ({32{index == 9'd66}} & {16'h6919, 16'hb6f1}) |
+                ({32{index == 9'd67}} & {16'h686c, 16'hb5fa}) |
+                ({32{index == 9'd68}} & {16'h67bc, 16'hb505}) |
+                ({32{index == 9'd69}} & {16'h670a, 16'hb412}) |
+                ({32{index == 9'd70}} & {16'h6656, 16'hb320}) |
+                ({32{index == 9'd71}} & {16'h65a0, 16'hb22f}) |
+                ({32{index == 9'd72}} & {16'h64e8, 16'hb141}) |
+                ({32{index == 9'd73}} & {16'h642d, 16'hb054}) |
+                ({32{index == 9'd74}} & {16'h6370, 16'haf69}) |
+                ({32{index == 9'd75}} & {16'h62b1, 16'hae7f}) |
+                ({32{index == 9'd76}} & {16'h61f0, 16'had98}) |
+                ({32{index == 9'd77}} & {16'h612d, 16'hacb2}) |
+                ({32{index == 9'd78}} & {16'h6068, 16'habce}) |
+                ({32{index == 9'd79}} & {16'h5fa0, 16'haaeb}) |
+                ({32{index == 9'd80}} & {16'h5ed7, 16'haa0b}) |
+                ({32{index == 9'd81}} & {16'h5e0b, 16'ha92d}) |
+                ({32{index == 9'd82}} & {16'h5d3e, 16'ha850}) |
+                ({32{index == 9'd83}} & {16'h5c6e, 16'ha775}) |
+                ({32{index == 9'd84}} & {16'h5b9c, 16'ha69c}) |
+                ({32{index == 9'd85}} & {16'h5ac9, 16'ha5c5}) |
+                ({32{index == 9'd86}} & {16'h59f3, 16'ha4f1}) |
+                ({32{index == 9'd87}} & {16'h591c, 16'ha41e}) |
+                ({32{index == 9'd88}} & {16'h5842, 16'ha34d}) |
+                ({32{index == 9'd89}} & {16'h5767, 16'ha27e}) |
+                ({32{index == 9'd90}} & {16'h568a, 16'ha1b1}) |
+                ({32{index == 9'd91}} & {16'h55aa, 16'ha0e6}) |
+                ({32{index == 9'd92}} & {16'h54c9, 16'ha01d}) |
+                ({32{index == 9'd93}} & {16'h53e7, 16'h9f56}) |
+                ({32{index == 9'd94}} & {16'h5302, 16'h9e92}) |
+                ({32{index == 9'd95}} & {16'h521b, 16'h9dcf}) |
+                ({32{index == 9'd96}} & {16'h5133, 16'h9d0f}) |
+                ({32{index == 9'd97}} & {16'h5049, 16'h9c51}) |
+                ({32{index == 9'd98}} & {16'h4f5d, 16'h9b94}) |
+                ({32{index == 9'd99}} & {16'h4e70, 16'h9adb}) |
+                ({32{index == 9'd100}} & {16'h4d81, 16'h9a23}) |
+                ({32{index == 9'd101}} & {16'h4c90, 16'h996d}) |
+                ({32{index == 9'd102}} & {16'h4b9d, 16'h98ba}) |
+                ({32{index == 9'd103}} & {16'h4aa9, 16'h9809}) |
+                ({32{index == 9'd104}} & {16'h49b4, 16'h975a}) |
+                ({32{index == 9'd105}} & {16'h48bc, 16'h96ae}) |
+                ({32{index == 9'd106}} & {16'h47c3, 16'h9603}) |
+                ({32{index == 9'd107}} & {16'h46c9, 16'h955c}) |
+                ({32{index == 9'd108}} & {16'h45cd, 16'h94b6}) |
+                ({32{index == 9'd109}} & {16'h44cf, 16'h9413}) |
+                ({32{index == 9'd110}} & {16'h43d0, 16'h9372}) |
+                ({32{index == 9'd111}} & {16'h42d0, 16'h92d3}) |
+                ({32{index == 9'd112}} & {16'h41ce, 16'h9237}) |
+                ({32{index == 9'd113}} & {16'h40ca, 16'h919d}) |
+                ({32{index == 9'd114}} & {16'h3fc5, 16'h9105}) |
+                ({32{index == 9'd115}} & {16'h3ebf, 16'h9070}) |
+                ({32{index == 9'd116}} & {16'h3db8, 16'h8fde}) |
+                ({32{index == 9'd117}} & {16'h3caf, 16'h8f4e}) |
+                ({32{index == 9'd118}} & {16'h3ba5, 16'h8ec0}) |
+                ({32{index == 9'd119}} & {16'h3a99, 16'h8e35}) |
+                ({32{index == 9'd120}} & {16'h398c, 16'h8dac}) |
+                ({32{index == 9'd121}} & {16'h387e, 16'h8d25}) |
+                ({32{index == 9'd122}} & {16'h376f, 16'h8ca2}) |
+                ({32{index == 9'd123}} & {16'h365f, 16'h8c20}) |
+                ({32{index == 9'd124}} & {16'h354d, 16'h8ba1}) |
+                ({32{index == 9'd125}} & {16'h343a, 16'h8b25}) |
+                ({32{index == 9'd126}} & {16'h3326, 16'h8aab}) |
+                ({32{index == 9'd127}} & {16'h3211, 16'h8a34}) |
+                ({32{index == 9'd128}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 9'd129}} & {16'h2fe4, 16'h894d}) |
+                ({32{index == 9'd130}} & {16'h2ecc, 16'h88de}) |
+                ({32{index == 9'd131}} & {16'h2db3, 16'h8871}) |
+                ({32{index == 9'd132}} & {16'h2c99, 16'h8806}) |
+                ({32{index == 9'd133}} & {16'h2b7d, 16'h879e}) |
+                ({32{index == 9'd134}} & {16'h2a61, 16'h8739}) |
+                ({32{index == 9'd135}} & {16'h2944, 16'h86d7}) |
+                ({32{index == 9'd136}} & {16'h2826, 16'h8677}) |
+                ({32{index == 9'd137}} & {16'h2708, 16'h861a}) |
+                ({32{index == 9'd138}} & {16'h25e8, 16'h85bf}) |
+                ({32{index == 9'd139}} & {16'h24c8, 16'h8567}) |
+                ({32{index == 9'd140}} & {16'h23a6, 16'h8512}) |
+                ({32{index == 9'd141}} & {16'h2284, 16'h84bf}) |
+                ({32{index == 9'd142}} & {16'h2161, 16'h846f}) |
+                ({32{index == 9'd143}} & {16'h203e, 16'h8422}) |
+                ({32{index == 9'd144}} & {16'h1f1a, 16'h83d7}) |
+                ({32{index == 9'd145}} & {16'h1df5, 16'h838f}) |
+                ({32{index == 9'd146}} & {16'h1ccf, 16'h834a}) |
+                ({32{index == 9'd147}} & {16'h1ba9, 16'h8307}) |
+                ({32{index == 9'd148}} & {16'h1a82, 16'h82c7}) |
+                ({32{index == 9'd149}} & {16'h195b, 16'h828a}) |
+                ({32{index == 9'd150}} & {16'h1833, 16'h8250}) |
+                ({32{index == 9'd151}} & {16'h170b, 16'h8218}) |
+                ({32{index == 9'd152}} & {16'h15e2, 16'h81e3}) |
+                ({32{index == 9'd153}} & {16'h14b9, 16'h81b1}) |
+                ({32{index == 9'd154}} & {16'h138f, 16'h8182}) |
+                ({32{index == 9'd155}} & {16'h1264, 16'h8155}) |
+                ({32{index == 9'd156}} & {16'h113a, 16'h812b}) |
+                ({32{index == 9'd157}} & {16'h100f, 16'h8104}) |
+                ({32{index == 9'd158}} & {16'h0ee3, 16'h80df}) |
+                ({32{index == 9'd159}} & {16'h0db8, 16'h80be}) |
+                ({32{index == 9'd160}} & {16'h0c8c, 16'h809f}) |
+                ({32{index == 9'd161}} & {16'h0b5f, 16'h8083}) |
+                ({32{index == 9'd162}} & {16'h0a33, 16'h8069}) |
+                ({32{index == 9'd163}} & {16'h0906, 16'h8053}) |
+                ({32{index == 9'd164}} & {16'h07d9, 16'h803f}) |
+                ({32{index == 9'd165}} & {16'h06ac, 16'h802e}) |
+                ({32{index == 9'd166}} & {16'h057f, 16'h801f}) |
+                ({32{index == 9'd167}} & {16'h0452, 16'h8014}) |
+                ({32{index == 9'd168}} & {16'h0324, 16'h800b}) |
+                ({32{index == 9'd169}} & {16'h01f7, 16'h8005}) |
+                ({32{index == 9'd170}} & {16'h00c9, 16'h8002}) |
+                ({32{index == 9'd171}} & {16'hff9b, 16'h8001}) |
+                ({32{index == 9'd172}} & {16'hfe6e, 16'h8003}) |
+                ({32{index == 9'd173}} & {16'hfd40, 16'h8009}) |
+                ({32{index == 9'd174}} & {16'hfc13, 16'h8010}) |
+                ({32{index == 9'd175}} & {16'hfae5, 16'h801b}) |
+                ({32{index == 9'd176}} & {16'hf9b8, 16'h8028}) |
+                ({32{index == 9'd177}} & {16'hf88b, 16'h8039}) |
+                ({32{index == 9'd178}} & {16'hf75e, 16'h804c}) |
+                ({32{index == 9'd179}} & {16'hf631, 16'h8061}) |
+                ({32{index == 9'd180}} & {16'hf505, 16'h807a}) |
+                ({32{index == 9'd181}} & {16'hf3d8, 16'h8095}) |
+                ({32{index == 9'd182}} & {16'hf2ac, 16'h80b3}) |
+                ({32{index == 9'd183}} & {16'hf180, 16'h80d4}) |
+                ({32{index == 9'd184}} & {16'hf055, 16'h80f7}) |
+                ({32{index == 9'd185}} & {16'hef2a, 16'h811e}) |
+                ({32{index == 9'd186}} & {16'hedff, 16'h8147}) |
+                ({32{index == 9'd187}} & {16'hecd5, 16'h8173}) |
+                ({32{index == 9'd188}} & {16'hebab, 16'h81a1}) |
+                ({32{index == 9'd189}} & {16'hea81, 16'h81d2}) |
+                ({32{index == 9'd190}} & {16'he958, 16'h8206}) |
+                ({32{index == 9'd191}} & {16'he830, 16'h823d}) |
+                ({32{index == 9'd192}} & {16'he707, 16'h8277}) |
+                ({32{index == 9'd193}} & {16'he5e0, 16'h82b3}) |
+                ({32{index == 9'd194}} & {16'he4b9, 16'h82f2}) |
+                ({32{index == 9'd195}} & {16'he393, 16'h8333}) |
+                ({32{index == 9'd196}} & {16'he26d, 16'h8378}) |
+                ({32{index == 9'd197}} & {16'he148, 16'h83bf}) |
+                ({32{index == 9'd198}} & {16'he023, 16'h8408}) |
+                ({32{index == 9'd199}} & {16'hdf00, 16'h8455}) |
+                ({32{index == 9'd200}} & {16'hdddd, 16'h84a4}) |
+                ({32{index == 9'd201}} & {16'hdcba, 16'h84f6}) |
+                ({32{index == 9'd202}} & {16'hdb99, 16'h854a}) |
+                ({32{index == 9'd203}} & {16'hda78, 16'h85a1}) |
+                ({32{index == 9'd204}} & {16'hd958, 16'h85fb}) |
+                ({32{index == 9'd205}} & {16'hd839, 16'h8657}) |
+                ({32{index == 9'd206}} & {16'hd71b, 16'h86b6}) |
+                ({32{index == 9'd207}} & {16'hd5fe, 16'h8718}) |
+                ({32{index == 9'd208}} & {16'hd4e1, 16'h877c}) |
+                ({32{index == 9'd209}} & {16'hd3c6, 16'h87e3}) |
+                ({32{index == 9'd210}} & {16'hd2ab, 16'h884d}) |
+                ({32{index == 9'd211}} & {16'hd192, 16'h88b9}) |
+                ({32{index == 9'd212}} & {16'hd079, 16'h8928}) |
+                ({32{index == 9'd213}} & {16'hcf62, 16'h8999}) |
+                ({32{index == 9'd214}} & {16'hce4b, 16'h8a0d}) |
+                ({32{index == 9'd215}} & {16'hcd36, 16'h8a83}) |
+                ({32{index == 9'd216}} & {16'hcc21, 16'h8afc}) |
+                ({32{index == 9'd217}} & {16'hcb0e, 16'h8b78}) |
+                ({32{index == 9'd218}} & {16'hc9fc, 16'h8bf6}) |
+                ({32{index == 9'd219}} & {16'hc8eb, 16'h8c76}) |
+                ({32{index == 9'd220}} & {16'hc7dc, 16'h8cf9}) |
+                ({32{index == 9'd221}} & {16'hc6cd, 16'h8d7f}) |
+                ({32{index == 9'd222}} & {16'hc5c0, 16'h8e07}) |
+                ({32{index == 9'd223}} & {16'hc4b4, 16'h8e91}) |
+                ({32{index == 9'd224}} & {16'hc3aa, 16'h8f1e}) |
+                ({32{index == 9'd225}} & {16'hc2a0, 16'h8fad}) |
+                ({32{index == 9'd226}} & {16'hc198, 16'h903f}) |
+                ({32{index == 9'd227}} & {16'hc092, 16'h90d4}) |
+                ({32{index == 9'd228}} & {16'hbf8d, 16'h916a}) |
+                ({32{index == 9'd229}} & {16'hbe89, 16'h9203}) |
+                ({32{index == 9'd230}} & {16'hbd86, 16'h929f}) |
+                ({32{index == 9'd231}} & {16'hbc85, 16'h933d}) |
+                ({32{index == 9'd232}} & {16'hbb86, 16'h93dd}) |
+                ({32{index == 9'd233}} & {16'hba88, 16'h947f}) |
+                ({32{index == 9'd234}} & {16'hb98b, 16'h9524}) |
+                ({32{index == 9'd235}} & {16'hb890, 16'h95cb}) |
+                ({32{index == 9'd236}} & {16'hb797, 16'h9675}) |
+                ({32{index == 9'd237}} & {16'hb69f, 16'h9720}) |
+                ({32{index == 9'd238}} & {16'hb5a8, 16'h97ce}) |
+                ({32{index == 9'd239}} & {16'hb4b4, 16'h987f}) |
+                ({32{index == 9'd240}} & {16'hb3c1, 16'h9931}) |
+                ({32{index == 9'd241}} & {16'hb2cf, 16'h99e6}) |
+                ({32{index == 9'd242}} & {16'hb1e0, 16'h9a9d}) |
+                ({32{index == 9'd243}} & {16'hb0f2, 16'h9b56}) |
+                ({32{index == 9'd244}} & {16'hb005, 16'h9c12}) |
+                ({32{index == 9'd245}} & {16'haf1b, 16'h9ccf}) |
+                ({32{index == 9'd246}} & {16'hae32, 16'h9d8f}) |
+                ({32{index == 9'd247}} & {16'had4b, 16'h9e51}) |
+                ({32{index == 9'd248}} & {16'hac65, 16'h9f15}) |
+                ({32{index == 9'd249}} & {16'hab82, 16'h9fdb}) |
+                ({32{index == 9'd250}} & {16'haaa0, 16'ha0a3}) |
+                ({32{index == 9'd251}} & {16'ha9c1, 16'ha16d}) |
+                ({32{index == 9'd252}} & {16'ha8e3, 16'ha239}) |
+                ({32{index == 9'd253}} & {16'ha807, 16'ha307}) |
+                ({32{index == 9'd254}} & {16'ha72d, 16'ha3d8}) |
+                ({32{index == 9'd255}} & {16'ha654, 16'ha4aa}) |
+                ({32{index == 9'd256}} & {16'ha57e, 16'ha57e}) |
+                ({32{index == 9'd257}} & {16'ha4aa, 16'ha654}) |
+                ({32{index == 9'd258}} & {16'ha3d8, 16'ha72d}) |
+                ({32{index == 9'd259}} & {16'ha307, 16'ha807}) |
+                ({32{index == 9'd260}} & {16'ha239, 16'ha8e3}) |
+                ({32{index == 9'd261}} & {16'ha16d, 16'ha9c1}) |
+                ({32{index == 9'd262}} & {16'ha0a3, 16'haaa0}) |
+                ({32{index == 9'd263}} & {16'h9fdb, 16'hab82}) |
+                ({32{index == 9'd264}} & {16'h9f15, 16'hac65}) |
+                ({32{index == 9'd265}} & {16'h9e51, 16'had4b}) |
+                ({32{index == 9'd266}} & {16'h9d8f, 16'hae32}) |
+                ({32{index == 9'd267}} & {16'h9ccf, 16'haf1b}) |
+                ({32{index == 9'd268}} & {16'h9c12, 16'hb005}) |
+                ({32{index == 9'd269}} & {16'h9b56, 16'hb0f2}) |
+                ({32{index == 9'd270}} & {16'h9a9d, 16'hb1e0}) |
+                ({32{index == 9'd271}} & {16'h99e6, 16'hb2cf}) |
+                ({32{index == 9'd272}} & {16'h9931, 16'hb3c1}) |
+                ({32{index == 9'd273}} & {16'h987f, 16'hb4b4}) |
+                ({32{index == 9'd274}} & {16'h97ce, 16'hb5a8}) |
+                ({32{index == 9'd275}} & {16'h9720, 16'hb69f}) |
+                ({32{index == 9'd276}} & {16'h9675, 16'hb797}) |
+                ({32{index == 9'd277}} & {16'h95cb, 16'hb890}) |
+                ({32{index == 9'd278}} & {16'h9524, 16'hb98b}) |
+                ({32{index == 9'd279}} & {16'h947f, 16'hba88}) |
+                ({32{index == 9'd280}} & {16'h93dd, 16'hbb86}) |
+                ({32{index == 9'd281}} & {16'h933d, 16'hbc85}) |
+                ({32{index == 9'd282}} & {16'h929f, 16'hbd86}) |
+                ({32{index == 9'd283}} & {16'h9203, 16'hbe89}) |
+                ({32{index == 9'd284}} & {16'h916a, 16'hbf8d}) |
+                ({32{index == 9'd285}} & {16'h90d4, 16'hc092}) |
+                ({32{index == 9'd286}} & {16'h903f, 16'hc198}) |
+                ({32{index == 9'd287}} & {16'h8fad, 16'hc2a0}) |
+                ({32{index == 9'd288}} & {16'h8f1e, 16'hc3aa}) |
+                ({32{index == 9'd289}} & {16'h8e91, 16'hc4b4}) |
+                ({32{index == 9'd290}} & {16'h8e07, 16'hc5c0}) |
+                ({32{index == 9'd291}} & {16'h8d7f, 16'hc6cd}) |
+                ({32{index == 9'd292}} & {16'h8cf9, 16'hc7dc}) |
+                ({32{index == 9'd293}} & {16'h8c76, 16'hc8eb}) |
+                ({32{index == 9'd294}} & {16'h8bf6, 16'hc9fc}) |
+                ({32{index == 9'd295}} & {16'h8b78, 16'hcb0e}) |
+                ({32{index == 9'd296}} & {16'h8afc, 16'hcc21}) |
+                ({32{index == 9'd297}} & {16'h8a83, 16'hcd36}) |
+                ({32{index == 9'd298}} & {16'h8a0d, 16'hce4b}) |
+                ({32{index == 9'd299}} & {16'h8999, 16'hcf62}) |
+                ({32{index == 9'd300}} & {16'h8928, 16'hd079}) |
+                ({32{index == 9'd301}} & {16'h88b9, 16'hd192}) |
+                ({32{index == 9'd302}} & {16'h884d, 16'hd2ab}) |
+                ({32{index == 9'd303}} & {16'h87e3, 16'hd3c6}) |
+                ({32{index == 9'd304}} & {16'h877c, 16'hd4e1}) |
+                ({32{index == 9'd305}} & {16'h8718, 16'hd5fe}) |
+                ({32{index == 9'd306}} & {16'h86b6, 16'hd71b}) |
+                ({32{index == 9'd307}} & {16'h8657, 16'hd839}) |
+                ({32{index == 9'd308}} & {16'h85fb, 16'hd958}) |
+                ({32{index == 9'd309}} & {16'h85a1, 16'hda78}) |
+                ({32{index == 9'd310}} & {16'h854a, 16'hdb99}) |
+                ({32{index == 9'd311}} & {16'h84f6, 16'hdcba}) |
+                ({32{index == 9'd312}} & {16'h84a4, 16'hdddd}) |
+                ({32{index == 9'd313}} & {16'h8455, 16'hdf00}) |
+                ({32{index == 9'd314}} & {16'h8408, 16'he023}) |
+                ({32{index == 9'd315}} & {16'h83bf, 16'he148}) |
+                ({32{index == 9'd316}} & {16'h8378, 16'he26d}) |
+                ({32{index == 9'd317}} & {16'h8333, 16'he393}) |
+                ({32{index == 9'd318}} & {16'h82f2, 16'he4b9}) |
+                ({32{index == 9'd319}} & {16'h82b3, 16'he5e0}) |
+                ({32{index == 9'd320}} & {16'h8277, 16'he707}) |
+                ({32{index == 9'd321}} & {16'h823d, 16'he830}) |
+                ({32{index == 9'd322}} & {16'h8206, 16'he958}) |
+                ({32{index == 9'd323}} & {16'h81d2, 16'hea81}) |
+                ({32{index == 9'd324}} & {16'h81a1, 16'hebab}) |
+                ({32{index == 9'd325}} & {16'h8173, 16'hecd5}) |
+                ({32{index == 9'd326}} & {16'h8147, 16'hedff}) |
+                ({32{index == 9'd327}} & {16'h811e, 16'hef2a}) |
+                ({32{index == 9'd328}} & {16'h80f7, 16'hf055}) |
+                ({32{index == 9'd329}} & {16'h80d4, 16'hf180}) |
+                ({32{index == 9'd330}} & {16'h80b3, 16'hf2ac}) |
+                ({32{index == 9'd331}} & {16'h8095, 16'hf3d8}) |
+                ({32{index == 9'd332}} & {16'h807a, 16'hf505}) |
+                ({32{index == 9'd333}} & {16'h8061, 16'hf631}) |
+                ({32{index == 9'd334}} & {16'h804c, 16'hf75e}) |
+                ({32{index == 9'd335}} & {16'h8039, 16'hf88b}) |
+                ({32{index == 9'd336}} & {16'h8028, 16'hf9b8}) |
+                ({32{index == 9'd337}} & {16'h801b, 16'hfae5}) |
+                ({32{index == 9'd338}} & {16'h8010, 16'hfc13}) |
+                ({32{index == 9'd339}} & {16'h8009, 16'hfd40}) |
+                ({32{index == 9'd340}} & {16'h8003, 16'hfe6e}) |
+                ({32{index == 9'd341}} & {16'h8001, 16'hff9b}) |
+                ({32{index == 9'd342}} & {16'h8002, 16'h00c9}) |
+                ({32{index == 9'd343}} & {16'h8005, 16'h01f7}) |
+                ({32{index == 9'd344}} & {16'h800b, 16'h0324}) |
+                ({32{index == 9'd345}} & {16'h8014, 16'h0452}) |
+                ({32{index == 9'd346}} & {16'h801f, 16'h057f}) |
+                ({32{index == 9'd347}} & {16'h802e, 16'h06ac}) |
+                ({32{index == 9'd348}} & {16'h803f, 16'h07d9}) |
+                ({32{index == 9'd349}} & {16'h8053, 16'h0906}) |
+                ({32{index == 9'd350}} & {16'h8069, 16'h0a33}) |
+                ({32{index == 9'd351}} & {16'h8083, 16'h0b5f}) |
+                ({32{index == 9'd352}} & {16'h809f, 16'h0c8c}) |
+                ({32{index == 9'd353}} & {16'h80be, 16'h0db8}) |
+                ({32{index == 9'd354}} & {16'h80df, 16'h0ee3}) |
+                ({32{index == 9'd355}} & {16'h8104, 16'h100f}) |
+                ({32{index == 9'd356}} & {16'h812b, 16'h113a}) |
+                ({32{index == 9'd357}} & {16'h8155, 16'h1264}) |
+                ({32{index == 9'd358}} & {16'h8182, 16'h138f}) |
+                ({32{index == 9'd359}} & {16'h81b1, 16'h14b9}) |
+                ({32{index == 9'd360}} & {16'h81e3, 16'h15e2}) |
+                ({32{index == 9'd361}} & {16'h8218, 16'h170b}) |
+                ({32{index == 9'd362}} & {16'h8250, 16'h1833}) |
+                ({32{index == 9'd363}} & {16'h828a, 16'h195b}) |
+                ({32{index == 9'd364}} & {16'h82c7, 16'h1a82}) |
+                ({32{index == 9'd365}} & {16'h8307, 16'h1ba9}) |
+                ({32{index == 9'd366}} & {16'h834a, 16'h1ccf}) |
+                ({32{index == 9'd367}} & {16'h838f, 16'h1df5}) |
+                ({32{index == 9'd368}} & {16'h83d7, 16'h1f1a}) |
+                ({32{index == 9'd369}} & {16'h8422, 16'h203e}) |
+                ({32{index == 9'd370}} & {16'h846f, 16'h2161}) |
+                ({32{index == 9'd371}} & {16'h84bf, 16'h2284}) |
+                ({32{index == 9'd372}} & {16'h8512, 16'h23a6}) |
+                ({32{index == 9'd373}} & {16'h8567, 16'h24c8}) |
+                ({32{index == 9'd374}} & {16'h85bf, 16'h25e8}) |
+                ({32{index == 9'd375}} & {16'h861a, 16'h2708}) |
+                ({32{index == 9'd376}} & {16'h8677, 16'h2826}) |
+                ({32{index == 9'd377}} & {16'h86d7, 16'h2944}) |
+                ({32{index == 9'd378}} & {16'h8739, 16'h2a61}) |
+                ({32{index == 9'd379}} & {16'h879e, 16'h2b7d}) |
+                ({32{index == 9'd380}} & {16'h8806, 16'h2c99}) |
+                ({32{index == 9'd381}} & {16'h8871, 16'h2db3}) |
+                ({32{index == 9'd382}} & {16'h88de, 16'h2ecc}) |
+                ({32{index == 9'd383}} & {16'h894d, 16'h2fe4}) |
+                ({32{index == 9'd384}} & {16'h89bf, 16'h30fb}) |
+                ({32{index == 9'd385}} & {16'h8a34, 16'h3211}) |
+                ({32{index == 9'd386}} & {16'h8aab, 16'h3326}) |
+                ({32{index == 9'd387}} & {16'h8b25, 16'h343a}) |
+                ({32{index == 9'd388}} & {16'h8ba1, 16'h354d}) |
+                ({32{index == 9'd389}} & {16'h8c20, 16'h365f}) |
+                ({32{index == 9'd390}} & {16'h8ca2, 16'h376f}) |
+                ({32{index == 9'd391}} & {16'h8d25, 16'h387e}) |
+                ({32{index == 9'd392}} & {16'h8dac, 16'h398c}) |
+                ({32{index == 9'd393}} & {16'h8e35, 16'h3a99}) |
+                ({32{index == 9'd394}} & {16'h8ec0, 16'h3ba5}) |
+                ({32{index == 9'd395}} & {16'h8f4e, 16'h3caf}) |
+                ({32{index == 9'd396}} & {16'h8fde, 16'h3db8}) |
+                ({32{index == 9'd397}} & {16'h9070, 16'h3ebf}) |
+                ({32{index == 9'd398}} & {16'h9105, 16'h3fc5}) |
+                ({32{index == 9'd399}} & {16'h919d, 16'h40ca}) |
+                ({32{index == 9'd400}} & {16'h9237, 16'h41ce}) |
+                ({32{index == 9'd401}} & {16'h92d3, 16'h42d0}) |
+                ({32{index == 9'd402}} & {16'h9372, 16'h43d0}) |
+                ({32{index == 9'd403}} & {16'h9413, 16'h44cf}) |
+                ({32{index == 9'd404}} & {16'h94b6, 16'h45cd}) |
+                ({32{index == 9'd405}} & {16'h955c, 16'h46c9}) |
+                ({32{index == 9'd406}} & {16'h9603, 16'h47c3}) |
+                ({32{index == 9'd407}} & {16'h96ae, 16'h48bc}) |
+                ({32{index == 9'd408}} & {16'h975a, 16'h49b4}) |
+                ({32{index == 9'd409}} & {16'h9809, 16'h4aa9}) |
+                ({32{index == 9'd410}} & {16'h98ba, 16'h4b9d}) |
+                ({32{index == 9'd411}} & {16'h996d, 16'h4c90}) |
+                ({32{index == 9'd412}} & {16'h9a23, 16'h4d81}) |
+                ({32{index == 9'd413}} & {16'h9adb, 16'h4e70}) |
+                ({32{index == 9'd414}} & {16'h9b94, 16'h4f5d}) |
+                ({32{index == 9'd415}} & {16'h9c51, 16'h5049}) |
+                ({32{index == 9'd416}} & {16'h9d0f, 16'h5133}) |
+                ({32{index == 9'd417}} & {16'h9dcf, 16'h521b}) |
+                ({32{index == 9'd418}} & {16'h9e92, 16'h5302}) |
+                ({32{index == 9'd419}} & {16'h9f56, 16'h53e7}) |
+                ({32{index == 9'd420}} & {16'ha01d, 16'h54c9}) |
+                ({32{index == 9'd421}} & {16'ha0e6, 16'h55aa}) |
+                ({32{index == 9'd422}} & {16'ha1b1, 16'h568a}) |
+                ({32{index == 9'd423}} & {16'ha27e, 16'h5767}) |
+                ({32{index == 9'd424}} & {16'ha34d, 16'h5842}) |
+                ({32{index == 9'd425}} & {16'ha41e, 16'h591c}) |
+                ({32{index == 9'd426}} & {16'ha4f1, 16'h59f3}) |
+                ({32{index == 9'd427}} & {16'ha5c5, 16'h5ac9}) |
+                ({32{index == 9'd428}} & {16'ha69c, 16'h5b9c}) |
+                ({32{index == 9'd429}} & {16'ha775, 16'h5c6e}) |
+                ({32{index == 9'd430}} & {16'ha850, 16'h5d3e}) |
+                ({32{index == 9'd431}} & {16'ha92d, 16'h5e0b}) |
+                ({32{index == 9'd432}} & {16'haa0b, 16'h5ed7}) |
+                ({32{index == 9'd433}} & {16'haaeb, 16'h5fa0}) |
+                ({32{index == 9'd434}} & {16'habce, 16'h6068}) |
+                ({32{index == 9'd435}} & {16'hacb2, 16'h612d}) |
+                ({32{index == 9'd436}} & {16'had98, 16'h61f0}) |
+                ({32{index == 9'd437}} & {16'hae7f, 16'h62b1}) |
+                ({32{index == 9'd438}} & {16'haf69, 16'h6370}) |
+                ({32{index == 9'd439}} & {16'hb054, 16'h642d}) |
+                ({32{index == 9'd440}} & {16'hb141, 16'h64e8}) |
+                ({32{index == 9'd441}} & {16'hb22f, 16'h65a0}) |
+                ({32{index == 9'd442}} & {16'hb320, 16'h6656}) |
+                ({32{index == 9'd443}} & {16'hb412, 16'h670a}) |
+                ({32{index == 9'd444}} & {16'hb505, 16'h67bc}) |
+                ({32{index == 9'd445}} & {16'hb5fa, 16'h686c}) |
+                ({32{index == 9'd446}} & {16'hb6f1, 16'h6919}) |
+                ({32{index == 9'd447}} & {16'hb7ea, 16'h69c4}) |
+                ({32{index == 9'd448}} & {16'hb8e4, 16'h6a6d}) |
+                ({32{index == 9'd449}} & {16'hb9df, 16'h6b13}) |
+                ({32{index == 9'd450}} & {16'hbadc, 16'h6bb7}) |
+                ({32{index == 9'd451}} & {16'hbbdb, 16'h6c59}) |
+                ({32{index == 9'd452}} & {16'hbcdb, 16'h6cf8}) |
+                ({32{index == 9'd453}} & {16'hbddc, 16'h6d95}) |
+                ({32{index == 9'd454}} & {16'hbedf, 16'h6e30}) |
+                ({32{index == 9'd455}} & {16'hbfe3, 16'h6ec8}) |
+                ({32{index == 9'd456}} & {16'hc0e9, 16'h6f5e}) |
+                ({32{index == 9'd457}} & {16'hc1f0, 16'h6ff2}) |
+                ({32{index == 9'd458}} & {16'hc2f9, 16'h7083}) |
+                ({32{index == 9'd459}} & {16'hc402, 16'h7111}) |
+                ({32{index == 9'd460}} & {16'hc50e, 16'h719d}) |
+                ({32{index == 9'd461}} & {16'hc61a, 16'h7227}) |
+                ({32{index == 9'd462}} & {16'hc727, 16'h72ae}) |
+                ({32{index == 9'd463}} & {16'hc836, 16'h7333}) |
+                ({32{index == 9'd464}} & {16'hc946, 16'h73b5}) |
+                ({32{index == 9'd465}} & {16'hca58, 16'h7435}) |
+                ({32{index == 9'd466}} & {16'hcb6a, 16'h74b2}) |
+                ({32{index == 9'd467}} & {16'hcc7d, 16'h752d}) |
+                ({32{index == 9'd468}} & {16'hcd92, 16'h75a5}) |
+                ({32{index == 9'd469}} & {16'hcea8, 16'h761a}) |
+                ({32{index == 9'd470}} & {16'hcfbf, 16'h768d}) |
+                ({32{index == 9'd471}} & {16'hd0d6, 16'h76fe}) |
+                ({32{index == 9'd472}} & {16'hd1ef, 16'h776b}) |
+                ({32{index == 9'd473}} & {16'hd309, 16'h77d7}) |
+                ({32{index == 9'd474}} & {16'hd424, 16'h783f}) |
+                ({32{index == 9'd475}} & {16'hd540, 16'h78a5}) |
+                ({32{index == 9'd476}} & {16'hd65d, 16'h7909}) |
+                ({32{index == 9'd477}} & {16'hd77a, 16'h796a}) |
+                ({32{index == 9'd478}} & {16'hd899, 16'h79c8}) |
+                ({32{index == 9'd479}} & {16'hd9b8, 16'h7a23}) |
+                ({32{index == 9'd480}} & {16'hdad8, 16'h7a7c}) |
+                ({32{index == 9'd481}} & {16'hdbf9, 16'h7ad2}) |
+                ({32{index == 9'd482}} & {16'hdd1b, 16'h7b26}) |
+                ({32{index == 9'd483}} & {16'hde3e, 16'h7b77}) |
+                ({32{index == 9'd484}} & {16'hdf61, 16'h7bc5}) |
+                ({32{index == 9'd485}} & {16'he085, 16'h7c10}) |
+                ({32{index == 9'd486}} & {16'he1a9, 16'h7c59}) |
+                ({32{index == 9'd487}} & {16'he2cf, 16'h7c9f}) |
+                ({32{index == 9'd488}} & {16'he3f5, 16'h7ce3}) |
+                ({32{index == 9'd489}} & {16'he51b, 16'h7d24}) |
+                ({32{index == 9'd490}} & {16'he642, 16'h7d62}) |
+                ({32{index == 9'd491}} & {16'he76a, 16'h7d9d}) |
+                ({32{index == 9'd492}} & {16'he892, 16'h7dd5}) |
+                ({32{index == 9'd493}} & {16'he9bb, 16'h7e0b}) |
+                ({32{index == 9'd494}} & {16'heae4, 16'h7e3e}) |
+                ({32{index == 9'd495}} & {16'hec0e, 16'h7e6f}) |
+                ({32{index == 9'd496}} & {16'hed38, 16'h7e9c}) |
+                ({32{index == 9'd497}} & {16'hee63, 16'h7ec7}) |
+                ({32{index == 9'd498}} & {16'hef8e, 16'h7eef}) |
+                ({32{index == 9'd499}} & {16'hf0b9, 16'h7f15}) |
+                ({32{index == 9'd500}} & {16'hf1e4, 16'h7f37}) |
+                ({32{index == 9'd501}} & {16'hf310, 16'h7f57}) |
+                ({32{index == 9'd502}} & {16'hf43c, 16'h7f74}) |
+                ({32{index == 9'd503}} & {16'hf569, 16'h7f8f}) |
+                ({32{index == 9'd504}} & {16'hf696, 16'h7fa6}) |
+                ({32{index == 9'd505}} & {16'hf7c2, 16'h7fbb}) |
+                ({32{index == 9'd506}} & {16'hf8ef, 16'h7fcd}) |
+                ({32{index == 9'd507}} & {16'hfa1d, 16'h7fdc}) |
+                ({32{index == 9'd508}} & {16'hfb4a, 16'h7fe9}) |
+                ({32{index == 9'd509}} & {16'hfc77, 16'h7ff3}) |
+                ({32{index == 9'd510}} & {16'hfda5, 16'h7ff9}) |
+                ({32{index == 9'd511}} & {16'hfed2, 16'h7ffe});
         end
         else if (LOG2L == 9 && MQ == 1) begin : g_l512_m1
-            always @(*) begin
-                case (index)
-                    7'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    7'd1: {w_re, w_im} = {16'h7ffd, 16'hfe6e};
-                    7'd2: {w_re, w_im} = {16'h7ff5, 16'hfcdc};
-                    7'd3: {w_re, w_im} = {16'h7fe9, 16'hfb4a};
-                    7'd4: {w_re, w_im} = {16'h7fd8, 16'hf9b8};
-                    7'd5: {w_re, w_im} = {16'h7fc1, 16'hf827};
-                    7'd6: {w_re, w_im} = {16'h7fa6, 16'hf696};
-                    7'd7: {w_re, w_im} = {16'h7f86, 16'hf505};
-                    7'd8: {w_re, w_im} = {16'h7f61, 16'hf374};
-                    7'd9: {w_re, w_im} = {16'h7f37, 16'hf1e4};
-                    7'd10: {w_re, w_im} = {16'h7f09, 16'hf055};
-                    7'd11: {w_re, w_im} = {16'h7ed5, 16'heec6};
-                    7'd12: {w_re, w_im} = {16'h7e9c, 16'hed38};
-                    7'd13: {w_re, w_im} = {16'h7e5f, 16'hebab};
-                    7'd14: {w_re, w_im} = {16'h7e1d, 16'hea1e};
-                    7'd15: {w_re, w_im} = {16'h7dd5, 16'he892};
-                    7'd16: {w_re, w_im} = {16'h7d89, 16'he707};
-                    7'd17: {w_re, w_im} = {16'h7d39, 16'he57e};
-                    7'd18: {w_re, w_im} = {16'h7ce3, 16'he3f5};
-                    7'd19: {w_re, w_im} = {16'h7c88, 16'he26d};
-                    7'd20: {w_re, w_im} = {16'h7c29, 16'he0e6};
-                    7'd21: {w_re, w_im} = {16'h7bc5, 16'hdf61};
-                    7'd22: {w_re, w_im} = {16'h7b5c, 16'hdddd};
-                    7'd23: {w_re, w_im} = {16'h7aee, 16'hdc5a};
-                    7'd24: {w_re, w_im} = {16'h7a7c, 16'hdad8};
-                    7'd25: {w_re, w_im} = {16'h7a05, 16'hd958};
-                    7'd26: {w_re, w_im} = {16'h7989, 16'hd7da};
-                    7'd27: {w_re, w_im} = {16'h7909, 16'hd65d};
-                    7'd28: {w_re, w_im} = {16'h7884, 16'hd4e1};
-                    7'd29: {w_re, w_im} = {16'h77fa, 16'hd367};
-                    7'd30: {w_re, w_im} = {16'h776b, 16'hd1ef};
-                    7'd31: {w_re, w_im} = {16'h76d8, 16'hd079};
-                    7'd32: {w_re, w_im} = {16'h7641, 16'hcf05};
-                    7'd33: {w_re, w_im} = {16'h75a5, 16'hcd92};
-                    7'd34: {w_re, w_im} = {16'h7504, 16'hcc21};
-                    7'd35: {w_re, w_im} = {16'h745f, 16'hcab3};
-                    7'd36: {w_re, w_im} = {16'h73b5, 16'hc946};
-                    7'd37: {w_re, w_im} = {16'h7307, 16'hc7dc};
-                    7'd38: {w_re, w_im} = {16'h7254, 16'hc674};
-                    7'd39: {w_re, w_im} = {16'h719d, 16'hc50e};
-                    7'd40: {w_re, w_im} = {16'h70e2, 16'hc3aa};
-                    7'd41: {w_re, w_im} = {16'h7022, 16'hc248};
-                    7'd42: {w_re, w_im} = {16'h6f5e, 16'hc0e9};
-                    7'd43: {w_re, w_im} = {16'h6e96, 16'hbf8d};
-                    7'd44: {w_re, w_im} = {16'h6dc9, 16'hbe32};
-                    7'd45: {w_re, w_im} = {16'h6cf8, 16'hbcdb};
-                    7'd46: {w_re, w_im} = {16'h6c23, 16'hbb86};
-                    7'd47: {w_re, w_im} = {16'h6b4a, 16'hba33};
-                    7'd48: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    7'd49: {w_re, w_im} = {16'h698b, 16'hb797};
-                    7'd50: {w_re, w_im} = {16'h68a6, 16'hb64c};
-                    7'd51: {w_re, w_im} = {16'h67bc, 16'hb505};
-                    7'd52: {w_re, w_im} = {16'h66cf, 16'hb3c1};
-                    7'd53: {w_re, w_im} = {16'h65dd, 16'hb27f};
-                    7'd54: {w_re, w_im} = {16'h64e8, 16'hb141};
-                    7'd55: {w_re, w_im} = {16'h63ee, 16'hb005};
-                    7'd56: {w_re, w_im} = {16'h62f1, 16'haecd};
-                    7'd57: {w_re, w_im} = {16'h61f0, 16'had98};
-                    7'd58: {w_re, w_im} = {16'h60eb, 16'hac65};
-                    7'd59: {w_re, w_im} = {16'h5fe3, 16'hab37};
-                    7'd60: {w_re, w_im} = {16'h5ed7, 16'haa0b};
-                    7'd61: {w_re, w_im} = {16'h5dc7, 16'ha8e3};
-                    7'd62: {w_re, w_im} = {16'h5cb3, 16'ha7be};
-                    7'd63: {w_re, w_im} = {16'h5b9c, 16'ha69c};
-                    7'd64: {w_re, w_im} = {16'h5a82, 16'ha57e};
-                    7'd65: {w_re, w_im} = {16'h5964, 16'ha464};
-                    7'd66: {w_re, w_im} = {16'h5842, 16'ha34d};
-                    7'd67: {w_re, w_im} = {16'h571d, 16'ha239};
-                    7'd68: {w_re, w_im} = {16'h55f5, 16'ha129};
-                    7'd69: {w_re, w_im} = {16'h54c9, 16'ha01d};
-                    7'd70: {w_re, w_im} = {16'h539b, 16'h9f15};
-                    7'd71: {w_re, w_im} = {16'h5268, 16'h9e10};
-                    7'd72: {w_re, w_im} = {16'h5133, 16'h9d0f};
-                    7'd73: {w_re, w_im} = {16'h4ffb, 16'h9c12};
-                    7'd74: {w_re, w_im} = {16'h4ebf, 16'h9b18};
-                    7'd75: {w_re, w_im} = {16'h4d81, 16'h9a23};
-                    7'd76: {w_re, w_im} = {16'h4c3f, 16'h9931};
-                    7'd77: {w_re, w_im} = {16'h4afb, 16'h9844};
-                    7'd78: {w_re, w_im} = {16'h49b4, 16'h975a};
-                    7'd79: {w_re, w_im} = {16'h4869, 16'h9675};
-                    7'd80: {w_re, w_im} = {16'h471c, 16'h9593};
-                    7'd81: {w_re, w_im} = {16'h45cd, 16'h94b6};
-                    7'd82: {w_re, w_im} = {16'h447a, 16'h93dd};
-                    7'd83: {w_re, w_im} = {16'h4325, 16'h9308};
-                    7'd84: {w_re, w_im} = {16'h41ce, 16'h9237};
-                    7'd85: {w_re, w_im} = {16'h4073, 16'h916a};
-                    7'd86: {w_re, w_im} = {16'h3f17, 16'h90a2};
-                    7'd87: {w_re, w_im} = {16'h3db8, 16'h8fde};
-                    7'd88: {w_re, w_im} = {16'h3c56, 16'h8f1e};
-                    7'd89: {w_re, w_im} = {16'h3af2, 16'h8e63};
-                    7'd90: {w_re, w_im} = {16'h398c, 16'h8dac};
-                    7'd91: {w_re, w_im} = {16'h3824, 16'h8cf9};
-                    7'd92: {w_re, w_im} = {16'h36ba, 16'h8c4b};
-                    7'd93: {w_re, w_im} = {16'h354d, 16'h8ba1};
-                    7'd94: {w_re, w_im} = {16'h33df, 16'h8afc};
-                    7'd95: {w_re, w_im} = {16'h326e, 16'h8a5b};
-                    7'd96: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    7'd97: {w_re, w_im} = {16'h2f87, 16'h8928};
-                    7'd98: {w_re, w_im} = {16'h2e11, 16'h8895};
-                    7'd99: {w_re, w_im} = {16'h2c99, 16'h8806};
-                    7'd100: {w_re, w_im} = {16'h2b1f, 16'h877c};
-                    7'd101: {w_re, w_im} = {16'h29a3, 16'h86f7};
-                    7'd102: {w_re, w_im} = {16'h2826, 16'h8677};
-                    7'd103: {w_re, w_im} = {16'h26a8, 16'h85fb};
-                    7'd104: {w_re, w_im} = {16'h2528, 16'h8584};
-                    7'd105: {w_re, w_im} = {16'h23a6, 16'h8512};
-                    7'd106: {w_re, w_im} = {16'h2223, 16'h84a4};
-                    7'd107: {w_re, w_im} = {16'h209f, 16'h843b};
-                    7'd108: {w_re, w_im} = {16'h1f1a, 16'h83d7};
-                    7'd109: {w_re, w_im} = {16'h1d93, 16'h8378};
-                    7'd110: {w_re, w_im} = {16'h1c0b, 16'h831d};
-                    7'd111: {w_re, w_im} = {16'h1a82, 16'h82c7};
-                    7'd112: {w_re, w_im} = {16'h18f9, 16'h8277};
-                    7'd113: {w_re, w_im} = {16'h176e, 16'h822b};
-                    7'd114: {w_re, w_im} = {16'h15e2, 16'h81e3};
-                    7'd115: {w_re, w_im} = {16'h1455, 16'h81a1};
-                    7'd116: {w_re, w_im} = {16'h12c8, 16'h8164};
-                    7'd117: {w_re, w_im} = {16'h113a, 16'h812b};
-                    7'd118: {w_re, w_im} = {16'h0fab, 16'h80f7};
-                    7'd119: {w_re, w_im} = {16'h0e1c, 16'h80c9};
-                    7'd120: {w_re, w_im} = {16'h0c8c, 16'h809f};
-                    7'd121: {w_re, w_im} = {16'h0afb, 16'h807a};
-                    7'd122: {w_re, w_im} = {16'h096a, 16'h805a};
-                    7'd123: {w_re, w_im} = {16'h07d9, 16'h803f};
-                    7'd124: {w_re, w_im} = {16'h0648, 16'h8028};
-                    7'd125: {w_re, w_im} = {16'h04b6, 16'h8017};
-                    7'd126: {w_re, w_im} = {16'h0324, 16'h800b};
-                    7'd127: {w_re, w_im} = {16'h0192, 16'h8003};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 7'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 7'd1}} & {16'h7ffd, 16'hfe6e}) |
+                ({32{index == 7'd2}} & {16'h7ff5, 16'hfcdc}) |
+                ({32{index == 7'd3}} & {16'h7fe9, 16'hfb4a}) |
+                ({32{index == 7'd4}} & {16'h7fd8, 16'hf9b8}) |
+                ({32{index == 7'd5}} & {16'h7fc1, 16'hf827}) |
+                ({32{index == 7'd6}} & {16'h7fa6, 16'hf696}) |
+                ({32{index == 7'd7}} & {16'h7f86, 16'hf505}) |
+                ({32{index == 7'd8}} & {16'h7f61, 16'hf374}) |
+                ({32{index == 7'd9}} & {16'h7f37, 16'hf1e4}) |
+                ({32{index == 7'd10}} & {16'h7f09, 16'hf055}) |
+                ({32{index == 7'd11}} & {16'h7ed5, 16'heec6}) |
+                ({32{index == 7'd12}} & {16'h7e9c, 16'hed38}) |
+                ({32{index == 7'd13}} & {16'h7e5f, 16'hebab}) |
+                ({32{index == 7'd14}} & {16'h7e1d, 16'hea1e}) |
+                ({32{index == 7'd15}} & {16'h7dd5, 16'he892}) |
+                ({32{index == 7'd16}} & {16'h7d89, 16'he707}) |
+                ({32{index == 7'd17}} & {16'h7d39, 16'he57e}) |
+                ({32{index == 7'd18}} & {16'h7ce3, 16'he3f5}) |
+                ({32{index == 7'd19}} & {16'h7c88, 16'he26d}) |
+                ({32{index == 7'd20}} & {16'h7c29, 16'he0e6}) |
+                ({32{index == 7'd21}} & {16'h7bc5, 16'hdf61}) |
+                ({32{index == 7'd22}} & {16'h7b5c, 16'hdddd}) |
+                ({32{index == 7'd23}} & {16'h7aee, 16'hdc5a}) |
+                ({32{index == 7'd24}} & {16'h7a7c, 16'hdad8}) |
+                ({32{index == 7'd25}} & {16'h7a05, 16'hd958}) |
+                ({32{index == 7'd26}} & {16'h7989, 16'hd7da}) |
+                ({32{index == 7'd27}} & {16'h7909, 16'hd65d}) |
+                ({32{index == 7'd28}} & {16'h7884, 16'hd4e1}) |
+                ({32{index == 7'd29}} & {16'h77fa, 16'hd367}) |
+                ({32{index == 7'd30}} & {16'h776b, 16'hd1ef}) |
+                ({32{index == 7'd31}} & {16'h76d8, 16'hd079}) |
+                ({32{index == 7'd32}} & {16'h7641, 16'hcf05}) |
+                ({32{index == 7'd33}} & {16'h75a5, 16'hcd92}) |
+                ({32{index == 7'd34}} & {16'h7504, 16'hcc21}) |
+                ({32{index == 7'd35}} & {16'h745f, 16'hcab3}) |
+                ({32{index == 7'd36}} & {16'h73b5, 16'hc946}) |
+                ({32{index == 7'd37}} & {16'h7307, 16'hc7dc}) |
+                ({32{index == 7'd38}} & {16'h7254, 16'hc674}) |
+                ({32{index == 7'd39}} & {16'h719d, 16'hc50e}) |
+                ({32{index == 7'd40}} & {16'h70e2, 16'hc3aa}) |
+                ({32{index == 7'd41}} & {16'h7022, 16'hc248}) |
+                ({32{index == 7'd42}} & {16'h6f5e, 16'hc0e9}) |
+                ({32{index == 7'd43}} & {16'h6e96, 16'hbf8d}) |
+                ({32{index == 7'd44}} & {16'h6dc9, 16'hbe32}) |
+                ({32{index == 7'd45}} & {16'h6cf8, 16'hbcdb}) |
+                ({32{index == 7'd46}} & {16'h6c23, 16'hbb86}) |
+                ({32{index == 7'd47}} & {16'h6b4a, 16'hba33}) |
+                ({32{index == 7'd48}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 7'd49}} & {16'h698b, 16'hb797}) |
+                ({32{index == 7'd50}} & {16'h68a6, 16'hb64c}) |
+                ({32{index == 7'd51}} & {16'h67bc, 16'hb505}) |
+                ({32{index == 7'd52}} & {16'h66cf, 16'hb3c1}) |
+                ({32{index == 7'd53}} & {16'h65dd, 16'hb27f}) |
+                ({32{index == 7'd54}} & {16'h64e8, 16'hb141}) |
+                ({32{index == 7'd55}} & {16'h63ee, 16'hb005}) |
+                ({32{index == 7'd56}} & {16'h62f1, 16'haecd}) |
+                ({32{index == 7'd57}} & {16'h61f0, 16'had98}) |
+                ({32{index == 7'd58}} & {16'h60eb, 16'hac65}) |
+                ({32{index == 7'd59}} & {16'h5fe3, 16'hab37}) |
+                ({32{index == 7'd60}} & {16'h5ed7, 16'haa0b}) |
+                ({32{index == 7'd61}} & {16'h5dc7, 16'ha8e3}) |
+                ({32{index == 7'd62}} & {16'h5cb3, 16'ha7be}) |
+                ({32{index == 7'd63}} & {16'h5b9c, 16'ha69c}) |
+                ({32{index == 7'd64}} & {16'h5a82, 16'ha57e}) |
+                ({32{index == 7'd65}} & {16'h5964, 16'ha464}) |
+                ({32{index == 7'd66}} & {16'h5842, 16'ha34d}) |
+                ({32{index == 7'd67}} & {16'h571d, 16'ha239}) |
+                ({32{index == 7'd68}} & {16'h55f5, 16'ha129}) |
+                ({32{index == 7'd69}} & {16'h54c9, 16'ha01d}) |
+                ({32{index == 7'd70}} & {16'h539b, 16'h9f15}) |
+                ({32{index == 7'd71}} & {16'h5268, 16'h9e10}) |
+                ({32{index == 7'd72}} & {16'h5133, 16'h9d0f}) |
+                ({32{index == 7'd73}} & {16'h4ffb, 16'h9c12}) |
+                ({32{index == 7'd74}} & {16'h4ebf, 16'h9b18}) |
+                ({32{index == 7'd75}} & {16'h4d81, 16'h9a23}) |
+                ({32{index == 7'd76}} & {16'h4c3f, 16'h9931}) |
+                ({32{index == 7'd77}} & {16'h4afb, 16'h9844}) |
+                ({32{index == 7'd78}} & {16'h49b4, 16'h975a}) |
+                ({32{index == 7'd79}} & {16'h4869, 16'h9675}) |
+                ({32{index == 7'd80}} & {16'h471c, 16'h9593}) |
+                ({32{index == 7'd81}} & {16'h45cd, 16'h94b6}) |
+                ({32{index == 7'd82}} & {16'h447a, 16'h93dd}) |
+                ({32{index == 7'd83}} & {16'h4325, 16'h9308}) |
+                ({32{index == 7'd84}} & {16'h41ce, 16'h9237}) |
+                ({32{index == 7'd85}} & {16'h4073, 16'h916a}) |
+                ({32{index == 7'd86}} & {16'h3f17, 16'h90a2}) |
+                ({32{index == 7'd87}} & {16'h3db8, 16'h8fde}) |
+                ({32{index == 7'd88}} & {16'h3c56, 16'h8f1e}) |
+                ({32{index == 7'd89}} & {16'h3af2, 16'h8e63}) |
+                ({32{index == 7'd90}} & {16'h398c, 16'h8dac}) |
+                ({32{index == 7'd91}} & {16'h3824, 16'h8cf9}) |
+                ({32{index == 7'd92}} & {16'h36ba, 16'h8c4b}) |
+                ({32{index == 7'd93}} & {16'h354d, 16'h8ba1}) |
+                ({32{index == 7'd94}} & {16'h33df, 16'h8afc}) |
+                ({32{index == 7'd95}} & {16'h326e, 16'h8a5b}) |
+                ({32{index == 7'd96}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 7'd97}} & {16'h2f87, 16'h8928}) |
+                ({32{index == 7'd98}} & {16'h2e11, 16'h8895}) |
+                ({32{index == 7'd99}} & {16'h2c99, 16'h8806}) |
+                ({32{index == 7'd100}} & {16'h2b1f, 16'h877c}) |
+                ({32{index == 7'd101}} & {16'h29a3, 16'h86f7}) |
+                ({32{index == 7'd102}} & {16'h2826, 16'h8677}) |
+                ({32{index == 7'd103}} & {16'h26a8, 16'h85fb}) |
+                ({32{index == 7'd104}} & {16'h2528, 16'h8584}) |
+                ({32{index == 7'd105}} & {16'h23a6, 16'h8512}) |
+                ({32{index == 7'd106}} & {16'h2223, 16'h84a4}) |
+                ({32{index == 7'd107}} & {16'h209f, 16'h843b}) |
+                ({32{index == 7'd108}} & {16'h1f1a, 16'h83d7}) |
+                ({32{index == 7'd109}} & {16'h1d93, 16'h8378}) |
+                ({32{index == 7'd110}} & {16'h1c0b, 16'h831d}) |
+                ({32{index == 7'd111}} & {16'h1a82, 16'h82c7}) |
+                ({32{index == 7'd112}} & {16'h18f9, 16'h8277}) |
+                ({32{index == 7'd113}} & {16'h176e, 16'h822b}) |
+                ({32{index == 7'd114}} & {16'h15e2, 16'h81e3}) |
+                ({32{index == 7'd115}} & {16'h1455, 16'h81a1}) |
+                ({32{index == 7'd116}} & {16'h12c8, 16'h8164}) |
+                ({32{index == 7'd117}} & {16'h113a, 16'h812b}) |
+                ({32{index == 7'd118}} & {16'h0fab, 16'h80f7}) |
+                ({32{index == 7'd119}} & {16'h0e1c, 16'h80c9}) |
+                ({32{index == 7'd120}} & {16'h0c8c, 16'h809f}) |
+                ({32{index == 7'd121}} & {16'h0afb, 16'h807a}) |
+                ({32{index == 7'd122}} & {16'h096a, 16'h805a}) |
+                ({32{index == 7'd123}} & {16'h07d9, 16'h803f}) |
+                ({32{index == 7'd124}} & {16'h0648, 16'h8028}) |
+                ({32{index == 7'd125}} & {16'h04b6, 16'h8017}) |
+                ({32{index == 7'd126}} & {16'h0324, 16'h800b}) |
+                ({32{index == 7'd127}} & {16'h0192, 16'h8003});
         end
         else if (LOG2L == 9 && MQ == 2) begin : g_l512_m2
-            always @(*) begin
-                case (index)
-                    7'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    7'd1: {w_re, w_im} = {16'h7ff5, 16'hfcdc};
-                    7'd2: {w_re, w_im} = {16'h7fd8, 16'hf9b8};
-                    7'd3: {w_re, w_im} = {16'h7fa6, 16'hf696};
-                    7'd4: {w_re, w_im} = {16'h7f61, 16'hf374};
-                    7'd5: {w_re, w_im} = {16'h7f09, 16'hf055};
-                    7'd6: {w_re, w_im} = {16'h7e9c, 16'hed38};
-                    7'd7: {w_re, w_im} = {16'h7e1d, 16'hea1e};
-                    7'd8: {w_re, w_im} = {16'h7d89, 16'he707};
-                    7'd9: {w_re, w_im} = {16'h7ce3, 16'he3f5};
-                    7'd10: {w_re, w_im} = {16'h7c29, 16'he0e6};
-                    7'd11: {w_re, w_im} = {16'h7b5c, 16'hdddd};
-                    7'd12: {w_re, w_im} = {16'h7a7c, 16'hdad8};
-                    7'd13: {w_re, w_im} = {16'h7989, 16'hd7da};
-                    7'd14: {w_re, w_im} = {16'h7884, 16'hd4e1};
-                    7'd15: {w_re, w_im} = {16'h776b, 16'hd1ef};
-                    7'd16: {w_re, w_im} = {16'h7641, 16'hcf05};
-                    7'd17: {w_re, w_im} = {16'h7504, 16'hcc21};
-                    7'd18: {w_re, w_im} = {16'h73b5, 16'hc946};
-                    7'd19: {w_re, w_im} = {16'h7254, 16'hc674};
-                    7'd20: {w_re, w_im} = {16'h70e2, 16'hc3aa};
-                    7'd21: {w_re, w_im} = {16'h6f5e, 16'hc0e9};
-                    7'd22: {w_re, w_im} = {16'h6dc9, 16'hbe32};
-                    7'd23: {w_re, w_im} = {16'h6c23, 16'hbb86};
-                    7'd24: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    7'd25: {w_re, w_im} = {16'h68a6, 16'hb64c};
-                    7'd26: {w_re, w_im} = {16'h66cf, 16'hb3c1};
-                    7'd27: {w_re, w_im} = {16'h64e8, 16'hb141};
-                    7'd28: {w_re, w_im} = {16'h62f1, 16'haecd};
-                    7'd29: {w_re, w_im} = {16'h60eb, 16'hac65};
-                    7'd30: {w_re, w_im} = {16'h5ed7, 16'haa0b};
-                    7'd31: {w_re, w_im} = {16'h5cb3, 16'ha7be};
-                    7'd32: {w_re, w_im} = {16'h5a82, 16'ha57e};
-                    7'd33: {w_re, w_im} = {16'h5842, 16'ha34d};
-                    7'd34: {w_re, w_im} = {16'h55f5, 16'ha129};
-                    7'd35: {w_re, w_im} = {16'h539b, 16'h9f15};
-                    7'd36: {w_re, w_im} = {16'h5133, 16'h9d0f};
-                    7'd37: {w_re, w_im} = {16'h4ebf, 16'h9b18};
-                    7'd38: {w_re, w_im} = {16'h4c3f, 16'h9931};
-                    7'd39: {w_re, w_im} = {16'h49b4, 16'h975a};
-                    7'd40: {w_re, w_im} = {16'h471c, 16'h9593};
-                    7'd41: {w_re, w_im} = {16'h447a, 16'h93dd};
-                    7'd42: {w_re, w_im} = {16'h41ce, 16'h9237};
-                    7'd43: {w_re, w_im} = {16'h3f17, 16'h90a2};
-                    7'd44: {w_re, w_im} = {16'h3c56, 16'h8f1e};
-                    7'd45: {w_re, w_im} = {16'h398c, 16'h8dac};
-                    7'd46: {w_re, w_im} = {16'h36ba, 16'h8c4b};
-                    7'd47: {w_re, w_im} = {16'h33df, 16'h8afc};
-                    7'd48: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    7'd49: {w_re, w_im} = {16'h2e11, 16'h8895};
-                    7'd50: {w_re, w_im} = {16'h2b1f, 16'h877c};
-                    7'd51: {w_re, w_im} = {16'h2826, 16'h8677};
-                    7'd52: {w_re, w_im} = {16'h2528, 16'h8584};
-                    7'd53: {w_re, w_im} = {16'h2223, 16'h84a4};
-                    7'd54: {w_re, w_im} = {16'h1f1a, 16'h83d7};
-                    7'd55: {w_re, w_im} = {16'h1c0b, 16'h831d};
-                    7'd56: {w_re, w_im} = {16'h18f9, 16'h8277};
-                    7'd57: {w_re, w_im} = {16'h15e2, 16'h81e3};
-                    7'd58: {w_re, w_im} = {16'h12c8, 16'h8164};
-                    7'd59: {w_re, w_im} = {16'h0fab, 16'h80f7};
-                    7'd60: {w_re, w_im} = {16'h0c8c, 16'h809f};
-                    7'd61: {w_re, w_im} = {16'h096a, 16'h805a};
-                    7'd62: {w_re, w_im} = {16'h0648, 16'h8028};
-                    7'd63: {w_re, w_im} = {16'h0324, 16'h800b};
-                    7'd64: {w_re, w_im} = {16'h0000, 16'h8001};
-                    7'd65: {w_re, w_im} = {16'hfcdc, 16'h800b};
-                    7'd66: {w_re, w_im} = {16'hf9b8, 16'h8028};
-                    7'd67: {w_re, w_im} = {16'hf696, 16'h805a};
-                    7'd68: {w_re, w_im} = {16'hf374, 16'h809f};
-                    7'd69: {w_re, w_im} = {16'hf055, 16'h80f7};
-                    7'd70: {w_re, w_im} = {16'hed38, 16'h8164};
-                    7'd71: {w_re, w_im} = {16'hea1e, 16'h81e3};
-                    7'd72: {w_re, w_im} = {16'he707, 16'h8277};
-                    7'd73: {w_re, w_im} = {16'he3f5, 16'h831d};
-                    7'd74: {w_re, w_im} = {16'he0e6, 16'h83d7};
-                    7'd75: {w_re, w_im} = {16'hdddd, 16'h84a4};
-                    7'd76: {w_re, w_im} = {16'hdad8, 16'h8584};
-                    7'd77: {w_re, w_im} = {16'hd7da, 16'h8677};
-                    7'd78: {w_re, w_im} = {16'hd4e1, 16'h877c};
-                    7'd79: {w_re, w_im} = {16'hd1ef, 16'h8895};
-                    7'd80: {w_re, w_im} = {16'hcf05, 16'h89bf};
-                    7'd81: {w_re, w_im} = {16'hcc21, 16'h8afc};
-                    7'd82: {w_re, w_im} = {16'hc946, 16'h8c4b};
-                    7'd83: {w_re, w_im} = {16'hc674, 16'h8dac};
-                    7'd84: {w_re, w_im} = {16'hc3aa, 16'h8f1e};
-                    7'd85: {w_re, w_im} = {16'hc0e9, 16'h90a2};
-                    7'd86: {w_re, w_im} = {16'hbe32, 16'h9237};
-                    7'd87: {w_re, w_im} = {16'hbb86, 16'h93dd};
-                    7'd88: {w_re, w_im} = {16'hb8e4, 16'h9593};
-                    7'd89: {w_re, w_im} = {16'hb64c, 16'h975a};
-                    7'd90: {w_re, w_im} = {16'hb3c1, 16'h9931};
-                    7'd91: {w_re, w_im} = {16'hb141, 16'h9b18};
-                    7'd92: {w_re, w_im} = {16'haecd, 16'h9d0f};
-                    7'd93: {w_re, w_im} = {16'hac65, 16'h9f15};
-                    7'd94: {w_re, w_im} = {16'haa0b, 16'ha129};
-                    7'd95: {w_re, w_im} = {16'ha7be, 16'ha34d};
-                    7'd96: {w_re, w_im} = {16'ha57e, 16'ha57e};
-                    7'd97: {w_re, w_im} = {16'ha34d, 16'ha7be};
-                    7'd98: {w_re, w_im} = {16'ha129, 16'haa0b};
-                    7'd99: {w_re, w_im} = {16'h9f15, 16'hac65};
-                    7'd100: {w_re, w_im} = {16'h9d0f, 16'haecd};
-                    7'd101: {w_re, w_im} = {16'h9b18, 16'hb141};
-                    7'd102: {w_re, w_im} = {16'h9931, 16'hb3c1};
-                    7'd103: {w_re, w_im} = {16'h975a, 16'hb64c};
-                    7'd104: {w_re, w_im} = {16'h9593, 16'hb8e4};
-                    7'd105: {w_re, w_im} = {16'h93dd, 16'hbb86};
-                    7'd106: {w_re, w_im} = {16'h9237, 16'hbe32};
-                    7'd107: {w_re, w_im} = {16'h90a2, 16'hc0e9};
-                    7'd108: {w_re, w_im} = {16'h8f1e, 16'hc3aa};
-                    7'd109: {w_re, w_im} = {16'h8dac, 16'hc674};
-                    7'd110: {w_re, w_im} = {16'h8c4b, 16'hc946};
-                    7'd111: {w_re, w_im} = {16'h8afc, 16'hcc21};
-                    7'd112: {w_re, w_im} = {16'h89bf, 16'hcf05};
-                    7'd113: {w_re, w_im} = {16'h8895, 16'hd1ef};
-                    7'd114: {w_re, w_im} = {16'h877c, 16'hd4e1};
-                    7'd115: {w_re, w_im} = {16'h8677, 16'hd7da};
-                    7'd116: {w_re, w_im} = {16'h8584, 16'hdad8};
-                    7'd117: {w_re, w_im} = {16'h84a4, 16'hdddd};
-                    7'd118: {w_re, w_im} = {16'h83d7, 16'he0e6};
-                    7'd119: {w_re, w_im} = {16'h831d, 16'he3f5};
-                    7'd120: {w_re, w_im} = {16'h8277, 16'he707};
-                    7'd121: {w_re, w_im} = {16'h81e3, 16'hea1e};
-                    7'd122: {w_re, w_im} = {16'h8164, 16'hed38};
-                    7'd123: {w_re, w_im} = {16'h80f7, 16'hf055};
-                    7'd124: {w_re, w_im} = {16'h809f, 16'hf374};
-                    7'd125: {w_re, w_im} = {16'h805a, 16'hf696};
-                    7'd126: {w_re, w_im} = {16'h8028, 16'hf9b8};
-                    7'd127: {w_re, w_im} = {16'h800b, 16'hfcdc};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 7'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 7'd1}} & {16'h7ff5, 16'hfcdc}) |
+                ({32{index == 7'd2}} & {16'h7fd8, 16'hf9b8}) |
+                ({32{index == 7'd3}} & {16'h7fa6, 16'hf696}) |
+                ({32{index == 7'd4}} & {16'h7f61, 16'hf374}) |
+                ({32{index == 7'd5}} & {16'h7f09, 16'hf055}) |
+                ({32{index == 7'd6}} & {16'h7e9c, 16'hed38}) |
+                ({32{index == 7'd7}} & {16'h7e1d, 16'hea1e}) |
+                ({32{index == 7'd8}} & {16'h7d89, 16'he707}) |
+                ({32{index == 7'd9}} & {16'h7ce3, 16'he3f5}) |
+                ({32{index == 7'd10}} & {16'h7c29, 16'he0e6}) |
+                ({32{index == 7'd11}} & {16'h7b5c, 16'hdddd}) |
+                ({32{index == 7'd12}} & {16'h7a7c, 16'hdad8}) |
+                ({32{index == 7'd13}} & {16'h7989, 16'hd7da}) |
+                ({32{index == 7'd14}} & {16'h7884, 16'hd4e1}) |
+                ({32{index == 7'd15}} & {16'h776b, 16'hd1ef}) |
+                ({32{index == 7'd16}} & {16'h7641, 16'hcf05}) |
+                ({32{index == 7'd17}} & {16'h7504, 16'hcc21}) |
+                ({32{index == 7'd18}} & {16'h73b5, 16'hc946}) |
+                ({32{index == 7'd19}} & {16'h7254, 16'hc674}) |
+                ({32{index == 7'd20}} & {16'h70e2, 16'hc3aa}) |
+                ({32{index == 7'd21}} & {16'h6f5e, 16'hc0e9}) |
+                ({32{index == 7'd22}} & {16'h6dc9, 16'hbe32}) |
+                ({32{index == 7'd23}} & {16'h6c23, 16'hbb86}) |
+                ({32{index == 7'd24}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 7'd25}} & {16'h68a6, 16'hb64c}) |
+                ({32{index == 7'd26}} & {16'h66cf, 16'hb3c1}) |
+                ({32{index == 7'd27}} & {16'h64e8, 16'hb141}) |
+                ({32{index == 7'd28}} & {16'h62f1, 16'haecd}) |
+                ({32{index == 7'd29}} & {16'h60eb, 16'hac65}) |
+                ({32{index == 7'd30}} & {16'h5ed7, 16'haa0b}) |
+                ({32{index == 7'd31}} & {16'h5cb3, 16'ha7be}) |
+                ({32{index == 7'd32}} & {16'h5a82, 16'ha57e}) |
+                ({32{index == 7'd33}} & {16'h5842, 16'ha34d}) |
+                ({32{index == 7'd34}} & {16'h55f5, 16'ha129}) |
+                ({32{index == 7'd35}} & {16'h539b, 16'h9f15}) |
+                ({32{index == 7'd36}} & {16'h5133, 16'h9d0f}) |
+                ({32{index == 7'd37}} & {16'h4ebf, 16'h9b18}) |
+                ({32{index == 7'd38}} & {16'h4c3f, 16'h9931}) |
+                ({32{index == 7'd39}} & {16'h49b4, 16'h975a}) |
+                ({32{index == 7'd40}} & {16'h471c, 16'h9593}) |
+                ({32{index == 7'd41}} & {16'h447a, 16'h93dd}) |
+                ({32{index == 7'd42}} & {16'h41ce, 16'h9237}) |
+                ({32{index == 7'd43}} & {16'h3f17, 16'h90a2}) |
+                ({32{index == 7'd44}} & {16'h3c56, 16'h8f1e}) |
+                ({32{index == 7'd45}} & {16'h398c, 16'h8dac}) |
+                ({32{index == 7'd46}} & {16'h36ba, 16'h8c4b}) |
+                ({32{index == 7'd47}} & {16'h33df, 16'h8afc}) |
+                ({32{index == 7'd48}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 7'd49}} & {16'h2e11, 16'h8895}) |
+                ({32{index == 7'd50}} & {16'h2b1f, 16'h877c}) |
+                ({32{index == 7'd51}} & {16'h2826, 16'h8677}) |
+                ({32{index == 7'd52}} & {16'h2528, 16'h8584}) |
+                ({32{index == 7'd53}} & {16'h2223, 16'h84a4}) |
+                ({32{index == 7'd54}} & {16'h1f1a, 16'h83d7}) |
+                ({32{index == 7'd55}} & {16'h1c0b, 16'h831d}) |
+                ({32{index == 7'd56}} & {16'h18f9, 16'h8277}) |
+                ({32{index == 7'd57}} & {16'h15e2, 16'h81e3}) |
+                ({32{index == 7'd58}} & {16'h12c8, 16'h8164}) |
+                ({32{index == 7'd59}} & {16'h0fab, 16'h80f7}) |
+                ({32{index == 7'd60}} & {16'h0c8c, 16'h809f}) |
+                ({32{index == 7'd61}} & {16'h096a, 16'h805a}) |
+                ({32{index == 7'd62}} & {16'h0648, 16'h8028}) |
+                ({32{index == 7'd63}} & {16'h0324, 16'h800b}) |
+                ({32{index == 7'd64}} & {16'h0000, 16'h8001}) |
+                ({32{index == 7'd65}} & {16'hfcdc, 16'h800b}) |
+                ({32{index == 7'd66}} & {16'hf9b8, 16'h8028}) |
+                ({32{index == 7'd67}} & {16'hf696, 16'h805a}) |
+                ({32{index == 7'd68}} & {16'hf374, 16'h809f}) |
+                ({32{index == 7'd69}} & {16'hf055, 16'h80f7}) |
+                ({32{index == 7'd70}} & {16'hed38, 16'h8164}) |
+                ({32{index == 7'd71}} & {16'hea1e, 16'h81e3}) |
+                ({32{index == 7'd72}} & {16'he707, 16'h8277}) |
+                ({32{index == 7'd73}} & {16'he3f5, 16'h831d}) |
+                ({32{index == 7'd74}} & {16'he0e6, 16'h83d7}) |
+                ({32{index == 7'd75}} & {16'hdddd, 16'h84a4}) |
+                ({32{index == 7'd76}} & {16'hdad8, 16'h8584}) |
+                ({32{index == 7'd77}} & {16'hd7da, 16'h8677}) |
+                ({32{index == 7'd78}} & {16'hd4e1, 16'h877c}) |
+                ({32{index == 7'd79}} & {16'hd1ef, 16'h8895}) |
+                ({32{index == 7'd80}} & {16'hcf05, 16'h89bf}) |
+                ({32{index == 7'd81}} & {16'hcc21, 16'h8afc}) |
+                ({32{index == 7'd82}} & {16'hc946, 16'h8c4b}) |
+                ({32{index == 7'd83}} & {16'hc674, 16'h8dac}) |
+                ({32{index == 7'd84}} & {16'hc3aa, 16'h8f1e}) |
+                ({32{index == 7'd85}} & {16'hc0e9, 16'h90a2}) |
+                ({32{index == 7'd86}} & {16'hbe32, 16'h9237}) |
+                ({32{index == 7'd87}} & {16'hbb86, 16'h93dd}) |
+                ({32{index == 7'd88}} & {16'hb8e4, 16'h9593}) |
+                ({32{index == 7'd89}} & {16'hb64c, 16'h975a}) |
+                ({32{index == 7'd90}} & {16'hb3c1, 16'h9931}) |
+                ({32{index == 7'd91}} & {16'hb141, 16'h9b18}) |
+                ({32{index == 7'd92}} & {16'haecd, 16'h9d0f}) |
+                ({32{index == 7'd93}} & {16'hac65, 16'h9f15}) |
+                ({32{index == 7'd94}} & {16'haa0b, 16'ha129}) |
+                ({32{index == 7'd95}} & {16'ha7be, 16'ha34d}) |
+                ({32{index == 7'd96}} & {16'ha57e, 16'ha57e}) |
+                ({32{index == 7'd97}} & {16'ha34d, 16'ha7be}) |
+                ({32{index == 7'd98}} & {16'ha129, 16'haa0b}) |
+                ({32{index == 7'd99}} & {16'h9f15, 16'hac65}) |
+                ({32{index == 7'd100}} & {16'h9d0f, 16'haecd}) |
+                ({32{index == 7'd101}} & {16'h9b18, 16'hb141}) |
+                ({32{index == 7'd102}} & {16'h9931, 16'hb3c1}) |
+                ({32{index == 7'd103}} & {16'h975a, 16'hb64c}) |
+                ({32{index == 7'd104}} & {16'h9593, 16'hb8e4}) |
+                ({32{index == 7'd105}} & {16'h93dd, 16'hbb86}) |
+                ({32{index == 7'd106}} & {16'h9237, 16'hbe32}) |
+                ({32{index == 7'd107}} & {16'h90a2, 16'hc0e9}) |
+                ({32{index == 7'd108}} & {16'h8f1e, 16'hc3aa}) |
+                ({32{index == 7'd109}} & {16'h8dac, 16'hc674}) |
+                ({32{index == 7'd110}} & {16'h8c4b, 16'hc946}) |
+                ({32{index == 7'd111}} & {16'h8afc, 16'hcc21}) |
+                ({32{index == 7'd112}} & {16'h89bf, 16'hcf05}) |
+                ({32{index == 7'd113}} & {16'h8895, 16'hd1ef}) |
+                ({32{index == 7'd114}} & {16'h877c, 16'hd4e1}) |
+                ({32{index == 7'd115}} & {16'h8677, 16'hd7da}) |
+                ({32{index == 7'd116}} & {16'h8584, 16'hdad8}) |
+                ({32{index == 7'd117}} & {16'h84a4, 16'hdddd}) |
+                ({32{index == 7'd118}} & {16'h83d7, 16'he0e6}) |
+                ({32{index == 7'd119}} & {16'h831d, 16'he3f5}) |
+                ({32{index == 7'd120}} & {16'h8277, 16'he707}) |
+                ({32{index == 7'd121}} & {16'h81e3, 16'hea1e}) |
+                ({32{index == 7'd122}} & {16'h8164, 16'hed38}) |
+                ({32{index == 7'd123}} & {16'h80f7, 16'hf055}) |
+                ({32{index == 7'd124}} & {16'h809f, 16'hf374}) |
+                ({32{index == 7'd125}} & {16'h805a, 16'hf696}) |
+                ({32{index == 7'd126}} & {16'h8028, 16'hf9b8}) |
+                ({32{index == 7'd127}} & {16'h800b, 16'hfcdc});
         end
         else if (LOG2L == 9 && MQ == 3) begin : g_l512_m3
-            always @(*) begin
-                case (index)
-                    7'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    7'd1: {w_re, w_im} = {16'h7fe9, 16'hfb4a};
-                    7'd2: {w_re, w_im} = {16'h7fa6, 16'hf696};
-                    7'd3: {w_re, w_im} = {16'h7f37, 16'hf1e4};
-                    7'd4: {w_re, w_im} = {16'h7e9c, 16'hed38};
-                    7'd5: {w_re, w_im} = {16'h7dd5, 16'he892};
-                    7'd6: {w_re, w_im} = {16'h7ce3, 16'he3f5};
-                    7'd7: {w_re, w_im} = {16'h7bc5, 16'hdf61};
-                    7'd8: {w_re, w_im} = {16'h7a7c, 16'hdad8};
-                    7'd9: {w_re, w_im} = {16'h7909, 16'hd65d};
-                    7'd10: {w_re, w_im} = {16'h776b, 16'hd1ef};
-                    7'd11: {w_re, w_im} = {16'h75a5, 16'hcd92};
-                    7'd12: {w_re, w_im} = {16'h73b5, 16'hc946};
-                    7'd13: {w_re, w_im} = {16'h719d, 16'hc50e};
-                    7'd14: {w_re, w_im} = {16'h6f5e, 16'hc0e9};
-                    7'd15: {w_re, w_im} = {16'h6cf8, 16'hbcdb};
-                    7'd16: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    7'd17: {w_re, w_im} = {16'h67bc, 16'hb505};
-                    7'd18: {w_re, w_im} = {16'h64e8, 16'hb141};
-                    7'd19: {w_re, w_im} = {16'h61f0, 16'had98};
-                    7'd20: {w_re, w_im} = {16'h5ed7, 16'haa0b};
-                    7'd21: {w_re, w_im} = {16'h5b9c, 16'ha69c};
-                    7'd22: {w_re, w_im} = {16'h5842, 16'ha34d};
-                    7'd23: {w_re, w_im} = {16'h54c9, 16'ha01d};
-                    7'd24: {w_re, w_im} = {16'h5133, 16'h9d0f};
-                    7'd25: {w_re, w_im} = {16'h4d81, 16'h9a23};
-                    7'd26: {w_re, w_im} = {16'h49b4, 16'h975a};
-                    7'd27: {w_re, w_im} = {16'h45cd, 16'h94b6};
-                    7'd28: {w_re, w_im} = {16'h41ce, 16'h9237};
-                    7'd29: {w_re, w_im} = {16'h3db8, 16'h8fde};
-                    7'd30: {w_re, w_im} = {16'h398c, 16'h8dac};
-                    7'd31: {w_re, w_im} = {16'h354d, 16'h8ba1};
-                    7'd32: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    7'd33: {w_re, w_im} = {16'h2c99, 16'h8806};
-                    7'd34: {w_re, w_im} = {16'h2826, 16'h8677};
-                    7'd35: {w_re, w_im} = {16'h23a6, 16'h8512};
-                    7'd36: {w_re, w_im} = {16'h1f1a, 16'h83d7};
-                    7'd37: {w_re, w_im} = {16'h1a82, 16'h82c7};
-                    7'd38: {w_re, w_im} = {16'h15e2, 16'h81e3};
-                    7'd39: {w_re, w_im} = {16'h113a, 16'h812b};
-                    7'd40: {w_re, w_im} = {16'h0c8c, 16'h809f};
-                    7'd41: {w_re, w_im} = {16'h07d9, 16'h803f};
-                    7'd42: {w_re, w_im} = {16'h0324, 16'h800b};
-                    7'd43: {w_re, w_im} = {16'hfe6e, 16'h8003};
-                    7'd44: {w_re, w_im} = {16'hf9b8, 16'h8028};
-                    7'd45: {w_re, w_im} = {16'hf505, 16'h807a};
-                    7'd46: {w_re, w_im} = {16'hf055, 16'h80f7};
-                    7'd47: {w_re, w_im} = {16'hebab, 16'h81a1};
-                    7'd48: {w_re, w_im} = {16'he707, 16'h8277};
-                    7'd49: {w_re, w_im} = {16'he26d, 16'h8378};
-                    7'd50: {w_re, w_im} = {16'hdddd, 16'h84a4};
-                    7'd51: {w_re, w_im} = {16'hd958, 16'h85fb};
-                    7'd52: {w_re, w_im} = {16'hd4e1, 16'h877c};
-                    7'd53: {w_re, w_im} = {16'hd079, 16'h8928};
-                    7'd54: {w_re, w_im} = {16'hcc21, 16'h8afc};
-                    7'd55: {w_re, w_im} = {16'hc7dc, 16'h8cf9};
-                    7'd56: {w_re, w_im} = {16'hc3aa, 16'h8f1e};
-                    7'd57: {w_re, w_im} = {16'hbf8d, 16'h916a};
-                    7'd58: {w_re, w_im} = {16'hbb86, 16'h93dd};
-                    7'd59: {w_re, w_im} = {16'hb797, 16'h9675};
-                    7'd60: {w_re, w_im} = {16'hb3c1, 16'h9931};
-                    7'd61: {w_re, w_im} = {16'hb005, 16'h9c12};
-                    7'd62: {w_re, w_im} = {16'hac65, 16'h9f15};
-                    7'd63: {w_re, w_im} = {16'ha8e3, 16'ha239};
-                    7'd64: {w_re, w_im} = {16'ha57e, 16'ha57e};
-                    7'd65: {w_re, w_im} = {16'ha239, 16'ha8e3};
-                    7'd66: {w_re, w_im} = {16'h9f15, 16'hac65};
-                    7'd67: {w_re, w_im} = {16'h9c12, 16'hb005};
-                    7'd68: {w_re, w_im} = {16'h9931, 16'hb3c1};
-                    7'd69: {w_re, w_im} = {16'h9675, 16'hb797};
-                    7'd70: {w_re, w_im} = {16'h93dd, 16'hbb86};
-                    7'd71: {w_re, w_im} = {16'h916a, 16'hbf8d};
-                    7'd72: {w_re, w_im} = {16'h8f1e, 16'hc3aa};
-                    7'd73: {w_re, w_im} = {16'h8cf9, 16'hc7dc};
-                    7'd74: {w_re, w_im} = {16'h8afc, 16'hcc21};
-                    7'd75: {w_re, w_im} = {16'h8928, 16'hd079};
-                    7'd76: {w_re, w_im} = {16'h877c, 16'hd4e1};
-                    7'd77: {w_re, w_im} = {16'h85fb, 16'hd958};
-                    7'd78: {w_re, w_im} = {16'h84a4, 16'hdddd};
-                    7'd79: {w_re, w_im} = {16'h8378, 16'he26d};
-                    7'd80: {w_re, w_im} = {16'h8277, 16'he707};
-                    7'd81: {w_re, w_im} = {16'h81a1, 16'hebab};
-                    7'd82: {w_re, w_im} = {16'h80f7, 16'hf055};
-                    7'd83: {w_re, w_im} = {16'h807a, 16'hf505};
-                    7'd84: {w_re, w_im} = {16'h8028, 16'hf9b8};
-                    7'd85: {w_re, w_im} = {16'h8003, 16'hfe6e};
-                    7'd86: {w_re, w_im} = {16'h800b, 16'h0324};
-                    7'd87: {w_re, w_im} = {16'h803f, 16'h07d9};
-                    7'd88: {w_re, w_im} = {16'h809f, 16'h0c8c};
-                    7'd89: {w_re, w_im} = {16'h812b, 16'h113a};
-                    7'd90: {w_re, w_im} = {16'h81e3, 16'h15e2};
-                    7'd91: {w_re, w_im} = {16'h82c7, 16'h1a82};
-                    7'd92: {w_re, w_im} = {16'h83d7, 16'h1f1a};
-                    7'd93: {w_re, w_im} = {16'h8512, 16'h23a6};
-                    7'd94: {w_re, w_im} = {16'h8677, 16'h2826};
-                    7'd95: {w_re, w_im} = {16'h8806, 16'h2c99};
-                    7'd96: {w_re, w_im} = {16'h89bf, 16'h30fb};
-                    7'd97: {w_re, w_im} = {16'h8ba1, 16'h354d};
-                    7'd98: {w_re, w_im} = {16'h8dac, 16'h398c};
-                    7'd99: {w_re, w_im} = {16'h8fde, 16'h3db8};
-                    7'd100: {w_re, w_im} = {16'h9237, 16'h41ce};
-                    7'd101: {w_re, w_im} = {16'h94b6, 16'h45cd};
-                    7'd102: {w_re, w_im} = {16'h975a, 16'h49b4};
-                    7'd103: {w_re, w_im} = {16'h9a23, 16'h4d81};
-                    7'd104: {w_re, w_im} = {16'h9d0f, 16'h5133};
-                    7'd105: {w_re, w_im} = {16'ha01d, 16'h54c9};
-                    7'd106: {w_re, w_im} = {16'ha34d, 16'h5842};
-                    7'd107: {w_re, w_im} = {16'ha69c, 16'h5b9c};
-                    7'd108: {w_re, w_im} = {16'haa0b, 16'h5ed7};
-                    7'd109: {w_re, w_im} = {16'had98, 16'h61f0};
-                    7'd110: {w_re, w_im} = {16'hb141, 16'h64e8};
-                    7'd111: {w_re, w_im} = {16'hb505, 16'h67bc};
-                    7'd112: {w_re, w_im} = {16'hb8e4, 16'h6a6d};
-                    7'd113: {w_re, w_im} = {16'hbcdb, 16'h6cf8};
-                    7'd114: {w_re, w_im} = {16'hc0e9, 16'h6f5e};
-                    7'd115: {w_re, w_im} = {16'hc50e, 16'h719d};
-                    7'd116: {w_re, w_im} = {16'hc946, 16'h73b5};
-                    7'd117: {w_re, w_im} = {16'hcd92, 16'h75a5};
-                    7'd118: {w_re, w_im} = {16'hd1ef, 16'h776b};
-                    7'd119: {w_re, w_im} = {16'hd65d, 16'h7909};
-                    7'd120: {w_re, w_im} = {16'hdad8, 16'h7a7c};
-                    7'd121: {w_re, w_im} = {16'hdf61, 16'h7bc5};
-                    7'd122: {w_re, w_im} = {16'he3f5, 16'h7ce3};
-                    7'd123: {w_re, w_im} = {16'he892, 16'h7dd5};
-                    7'd124: {w_re, w_im} = {16'hed38, 16'h7e9c};
-                    7'd125: {w_re, w_im} = {16'hf1e4, 16'h7f37};
-                    7'd126: {w_re, w_im} = {16'hf696, 16'h7fa6};
-                    7'd127: {w_re, w_im} = {16'hfb4a, 16'h7fe9};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 7'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 7'd1}} & {16'h7fe9, 16'hfb4a}) |
+                ({32{index == 7'd2}} & {16'h7fa6, 16'hf696}) |
+                ({32{index == 7'd3}} & {16'h7f37, 16'hf1e4}) |
+                ({32{index == 7'd4}} & {16'h7e9c, 16'hed38}) |
+                ({32{index == 7'd5}} & {16'h7dd5, 16'he892}) |
+                ({32{index == 7'd6}} & {16'h7ce3, 16'he3f5}) |
+                ({32{index == 7'd7}} & {16'h7bc5, 16'hdf61}) |
+                ({32{index == 7'd8}} & {16'h7a7c, 16'hdad8}) |
+                ({32{index == 7'd9}} & {16'h7909, 16'hd65d}) |
+                ({32{index == 7'd10}} & {16'h776b, 16'hd1ef}) |
+                ({32{index == 7'd11}} & {16'h75a5, 16'hcd92}) |
+                ({32{index == 7'd12}} & {16'h73b5, 16'hc946}) |
+                ({32{index == 7'd13}} & {16'h719d, 16'hc50e}) |
+                ({32{index == 7'd14}} & {16'h6f5e, 16'hc0e9}) |
+                ({32{index == 7'd15}} & {16'h6cf8, 16'hbcdb}) |
+                ({32{index == 7'd16}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 7'd17}} & {16'h67bc, 16'hb505}) |
+                ({32{index == 7'd18}} & {16'h64e8, 16'hb141}) |
+                ({32{index == 7'd19}} & {16'h61f0, 16'had98}) |
+                ({32{index == 7'd20}} & {16'h5ed7, 16'haa0b}) |
+                ({32{index == 7'd21}} & {16'h5b9c, 16'ha69c}) |
+                ({32{index == 7'd22}} & {16'h5842, 16'ha34d}) |
+                ({32{index == 7'd23}} & {16'h54c9, 16'ha01d}) |
+                ({32{index == 7'd24}} & {16'h5133, 16'h9d0f}) |
+                ({32{index == 7'd25}} & {16'h4d81, 16'h9a23}) |
+                ({32{index == 7'd26}} & {16'h49b4, 16'h975a}) |
+                ({32{index == 7'd27}} & {16'h45cd, 16'h94b6}) |
+                ({32{index == 7'd28}} & {16'h41ce, 16'h9237}) |
+                ({32{index == 7'd29}} & {16'h3db8, 16'h8fde}) |
+                ({32{index == 7'd30}} & {16'h398c, 16'h8dac}) |
+                ({32{index == 7'd31}} & {16'h354d, 16'h8ba1}) |
+                ({32{index == 7'd32}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 7'd33}} & {16'h2c99, 16'h8806}) |
+                ({32{index == 7'd34}} & {16'h2826, 16'h8677}) |
+                ({32{index == 7'd35}} & {16'h23a6, 16'h8512}) |
+                ({32{index == 7'd36}} & {16'h1f1a, 16'h83d7}) |
+                ({32{index == 7'd37}} & {16'h1a82, 16'h82c7}) |
+                ({32{index == 7'd38}} & {16'h15e2, 16'h81e3}) |
+                ({32{index == 7'd39}} & {16'h113a, 16'h812b}) |
+                ({32{index == 7'd40}} & {16'h0c8c, 16'h809f}) |
+                ({32{index == 7'd41}} & {16'h07d9, 16'h803f}) |
+                ({32{index == 7'd42}} & {16'h0324, 16'h800b}) |
+                ({32{index == 7'd43}} & {16'hfe6e, 16'h8003}) |
+                ({32{index == 7'd44}} & {16'hf9b8, 16'h8028}) |
+                ({32{index == 7'd45}} & {16'hf505, 16'h807a}) |
+                ({32{index == 7'd46}} & {16'hf055, 16'h80f7}) |
+                ({32{index == 7'd47}} & {16'hebab, 16'h81a1}) |
+                ({32{index == 7'd48}} & {16'he707, 16'h8277}) |
+                ({32{index == 7'd49}} & {16'he26d, 16'h8378}) |
+                ({32{index == 7'd50}} & {16'hdddd, 16'h84a4}) |
+                ({32{index == 7'd51}} & {16'hd958, 16'h85fb}) |
+                ({32{index == 7'd52}} & {16'hd4e1, 16'h877c}) |
+                ({32{index == 7'd53}} & {16'hd079, 16'h8928}) |
+                ({32{index == 7'd54}} & {16'hcc21, 16'h8afc}) |
+                ({32{index == 7'd55}} & {16'hc7dc, 16'h8cf9}) |
+                ({32{index == 7'd56}} & {16'hc3aa, 16'h8f1e}) |
+                ({32{index == 7'd57}} & {16'hbf8d, 16'h916a}) |
+                ({32{index == 7'd58}} & {16'hbb86, 16'h93dd}) |
+                ({32{index == 7'd59}} & {16'hb797, 16'h9675}) |
+                ({32{index == 7'd60}} & {16'hb3c1, 16'h9931}) |
+                ({32{index == 7'd61}} & {16'hb005, 16'h9c12}) |
+                ({32{index == 7'd62}} & {16'hac65, 16'h9f15}) |
+                ({32{index == 7'd63}} & {16'ha8e3, 16'ha239}) |
+                ({32{index == 7'd64}} & {16'ha57e, 16'ha57e}) |
+                ({32{index == 7'd65}} & {16'ha239, 16'ha8e3}) |
+                ({32{index == 7'd66}} & {16'h9f15, 16'hac65}) |
+                ({32{index == 7'd67}} & {16'h9c12, 16'hb005}) |
+                ({32{index == 7'd68}} & {16'h9931, 16'hb3c1}) |
+                ({32{index == 7'd69}} & {16'h9675, 16'hb797}) |
+                ({32{index == 7'd70}} & {16'h93dd, 16'hbb86}) |
+                ({32{index == 7'd71}} & {16'h916a, 16'hbf8d}) |
+                ({32{index == 7'd72}} & {16'h8f1e, 16'hc3aa}) |
+                ({32{index == 7'd73}} & {16'h8cf9, 16'hc7dc}) |
+                ({32{index == 7'd74}} & {16'h8afc, 16'hcc21}) |
+                ({32{index == 7'd75}} & {16'h8928, 16'hd079}) |
+                ({32{index == 7'd76}} & {16'h877c, 16'hd4e1}) |
+                ({32{index == 7'd77}} & {16'h85fb, 16'hd958}) |
+                ({32{index == 7'd78}} & {16'h84a4, 16'hdddd}) |
+                ({32{index == 7'd79}} & {16'h8378, 16'he26d}) |
+                ({32{index == 7'd80}} & {16'h8277, 16'he707}) |
+                ({32{index == 7'd81}} & {16'h81a1, 16'hebab}) |
+                ({32{index == 7'd82}} & {16'h80f7, 16'hf055}) |
+                ({32{index == 7'd83}} & {16'h807a, 16'hf505}) |
+                ({32{index == 7'd84}} & {16'h8028, 16'hf9b8}) |
+                ({32{index == 7'd85}} & {16'h8003, 16'hfe6e}) |
+                ({32{index == 7'd86}} & {16'h800b, 16'h0324}) |
+                ({32{index == 7'd87}} & {16'h803f, 16'h07d9}) |
+                ({32{index == 7'd88}} & {16'h809f, 16'h0c8c}) |
+                ({32{index == 7'd89}} & {16'h812b, 16'h113a}) |
+                ({32{index == 7'd90}} & {16'h81e3, 16'h15e2}) |
+                ({32{index == 7'd91}} & {16'h82c7, 16'h1a82}) |
+                ({32{index == 7'd92}} & {16'h83d7, 16'h1f1a}) |
+                ({32{index == 7'd93}} & {16'h8512, 16'h23a6}) |
+                ({32{index == 7'd94}} & {16'h8677, 16'h2826}) |
+                ({32{index == 7'd95}} & {16'h8806, 16'h2c99}) |
+                ({32{index == 7'd96}} & {16'h89bf, 16'h30fb}) |
+                ({32{index == 7'd97}} & {16'h8ba1, 16'h354d}) |
+                ({32{index == 7'd98}} & {16'h8dac, 16'h398c}) |
+                ({32{index == 7'd99}} & {16'h8fde, 16'h3db8}) |
+                ({32{index == 7'd100}} & {16'h9237, 16'h41ce}) |
+                ({32{index == 7'd101}} & {16'h94b6, 16'h45cd}) |
+                ({32{index == 7'd102}} & {16'h975a, 16'h49b4}) |
+                ({32{index == 7'd103}} & {16'h9a23, 16'h4d81}) |
+                ({32{index == 7'd104}} & {16'h9d0f, 16'h5133}) |
+                ({32{index == 7'd105}} & {16'ha01d, 16'h54c9}) |
+                ({32{index == 7'd106}} & {16'ha34d, 16'h5842}) |
+                ({32{index == 7'd107}} & {16'ha69c, 16'h5b9c}) |
+                ({32{index == 7'd108}} & {16'haa0b, 16'h5ed7}) |
+                ({32{index == 7'd109}} & {16'had98, 16'h61f0}) |
+                ({32{index == 7'd110}} & {16'hb141, 16'h64e8}) |
+                ({32{index == 7'd111}} & {16'hb505, 16'h67bc}) |
+                ({32{index == 7'd112}} & {16'hb8e4, 16'h6a6d}) |
+                ({32{index == 7'd113}} & {16'hbcdb, 16'h6cf8}) |
+                ({32{index == 7'd114}} & {16'hc0e9, 16'h6f5e}) |
+                ({32{index == 7'd115}} & {16'hc50e, 16'h719d}) |
+                ({32{index == 7'd116}} & {16'hc946, 16'h73b5}) |
+                ({32{index == 7'd117}} & {16'hcd92, 16'h75a5}) |
+                ({32{index == 7'd118}} & {16'hd1ef, 16'h776b}) |
+                ({32{index == 7'd119}} & {16'hd65d, 16'h7909}) |
+                ({32{index == 7'd120}} & {16'hdad8, 16'h7a7c}) |
+                ({32{index == 7'd121}} & {16'hdf61, 16'h7bc5}) |
+                ({32{index == 7'd122}} & {16'he3f5, 16'h7ce3}) |
+                ({32{index == 7'd123}} & {16'he892, 16'h7dd5}) |
+                ({32{index == 7'd124}} & {16'hed38, 16'h7e9c}) |
+                ({32{index == 7'd125}} & {16'hf1e4, 16'h7f37}) |
+                ({32{index == 7'd126}} & {16'hf696, 16'h7fa6}) |
+                ({32{index == 7'd127}} & {16'hfb4a, 16'h7fe9});
         end
         else if (LOG2L == 7 && MQ == 1) begin : g_l128_m1
-            always @(*) begin
-                case (index)
-                    5'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    5'd1: {w_re, w_im} = {16'h7fd8, 16'hf9b8};
-                    5'd2: {w_re, w_im} = {16'h7f61, 16'hf374};
-                    5'd3: {w_re, w_im} = {16'h7e9c, 16'hed38};
-                    5'd4: {w_re, w_im} = {16'h7d89, 16'he707};
-                    5'd5: {w_re, w_im} = {16'h7c29, 16'he0e6};
-                    5'd6: {w_re, w_im} = {16'h7a7c, 16'hdad8};
-                    5'd7: {w_re, w_im} = {16'h7884, 16'hd4e1};
-                    5'd8: {w_re, w_im} = {16'h7641, 16'hcf05};
-                    5'd9: {w_re, w_im} = {16'h73b5, 16'hc946};
-                    5'd10: {w_re, w_im} = {16'h70e2, 16'hc3aa};
-                    5'd11: {w_re, w_im} = {16'h6dc9, 16'hbe32};
-                    5'd12: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    5'd13: {w_re, w_im} = {16'h66cf, 16'hb3c1};
-                    5'd14: {w_re, w_im} = {16'h62f1, 16'haecd};
-                    5'd15: {w_re, w_im} = {16'h5ed7, 16'haa0b};
-                    5'd16: {w_re, w_im} = {16'h5a82, 16'ha57e};
-                    5'd17: {w_re, w_im} = {16'h55f5, 16'ha129};
-                    5'd18: {w_re, w_im} = {16'h5133, 16'h9d0f};
-                    5'd19: {w_re, w_im} = {16'h4c3f, 16'h9931};
-                    5'd20: {w_re, w_im} = {16'h471c, 16'h9593};
-                    5'd21: {w_re, w_im} = {16'h41ce, 16'h9237};
-                    5'd22: {w_re, w_im} = {16'h3c56, 16'h8f1e};
-                    5'd23: {w_re, w_im} = {16'h36ba, 16'h8c4b};
-                    5'd24: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    5'd25: {w_re, w_im} = {16'h2b1f, 16'h877c};
-                    5'd26: {w_re, w_im} = {16'h2528, 16'h8584};
-                    5'd27: {w_re, w_im} = {16'h1f1a, 16'h83d7};
-                    5'd28: {w_re, w_im} = {16'h18f9, 16'h8277};
-                    5'd29: {w_re, w_im} = {16'h12c8, 16'h8164};
-                    5'd30: {w_re, w_im} = {16'h0c8c, 16'h809f};
-                    5'd31: {w_re, w_im} = {16'h0648, 16'h8028};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 5'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 5'd1}} & {16'h7fd8, 16'hf9b8}) |
+                ({32{index == 5'd2}} & {16'h7f61, 16'hf374}) |
+                ({32{index == 5'd3}} & {16'h7e9c, 16'hed38}) |
+                ({32{index == 5'd4}} & {16'h7d89, 16'he707}) |
+                ({32{index == 5'd5}} & {16'h7c29, 16'he0e6}) |
+                ({32{index == 5'd6}} & {16'h7a7c, 16'hdad8}) |
+                ({32{index == 5'd7}} & {16'h7884, 16'hd4e1}) |
+                ({32{index == 5'd8}} & {16'h7641, 16'hcf05}) |
+                ({32{index == 5'd9}} & {16'h73b5, 16'hc946}) |
+                ({32{index == 5'd10}} & {16'h70e2, 16'hc3aa}) |
+                ({32{index == 5'd11}} & {16'h6dc9, 16'hbe32}) |
+                ({32{index == 5'd12}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 5'd13}} & {16'h66cf, 16'hb3c1}) |
+                ({32{index == 5'd14}} & {16'h62f1, 16'haecd}) |
+                ({32{index == 5'd15}} & {16'h5ed7, 16'haa0b}) |
+                ({32{index == 5'd16}} & {16'h5a82, 16'ha57e}) |
+                ({32{index == 5'd17}} & {16'h55f5, 16'ha129}) |
+                ({32{index == 5'd18}} & {16'h5133, 16'h9d0f}) |
+                ({32{index == 5'd19}} & {16'h4c3f, 16'h9931}) |
+                ({32{index == 5'd20}} & {16'h471c, 16'h9593}) |
+                ({32{index == 5'd21}} & {16'h41ce, 16'h9237}) |
+                ({32{index == 5'd22}} & {16'h3c56, 16'h8f1e}) |
+                ({32{index == 5'd23}} & {16'h36ba, 16'h8c4b}) |
+                ({32{index == 5'd24}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 5'd25}} & {16'h2b1f, 16'h877c}) |
+                ({32{index == 5'd26}} & {16'h2528, 16'h8584}) |
+                ({32{index == 5'd27}} & {16'h1f1a, 16'h83d7}) |
+                ({32{index == 5'd28}} & {16'h18f9, 16'h8277}) |
+                ({32{index == 5'd29}} & {16'h12c8, 16'h8164}) |
+                ({32{index == 5'd30}} & {16'h0c8c, 16'h809f}) |
+                ({32{index == 5'd31}} & {16'h0648, 16'h8028});
         end
         else if (LOG2L == 7 && MQ == 2) begin : g_l128_m2
-            always @(*) begin
-                case (index)
-                    5'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    5'd1: {w_re, w_im} = {16'h7f61, 16'hf374};
-                    5'd2: {w_re, w_im} = {16'h7d89, 16'he707};
-                    5'd3: {w_re, w_im} = {16'h7a7c, 16'hdad8};
-                    5'd4: {w_re, w_im} = {16'h7641, 16'hcf05};
-                    5'd5: {w_re, w_im} = {16'h70e2, 16'hc3aa};
-                    5'd6: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    5'd7: {w_re, w_im} = {16'h62f1, 16'haecd};
-                    5'd8: {w_re, w_im} = {16'h5a82, 16'ha57e};
-                    5'd9: {w_re, w_im} = {16'h5133, 16'h9d0f};
-                    5'd10: {w_re, w_im} = {16'h471c, 16'h9593};
-                    5'd11: {w_re, w_im} = {16'h3c56, 16'h8f1e};
-                    5'd12: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    5'd13: {w_re, w_im} = {16'h2528, 16'h8584};
-                    5'd14: {w_re, w_im} = {16'h18f9, 16'h8277};
-                    5'd15: {w_re, w_im} = {16'h0c8c, 16'h809f};
-                    5'd16: {w_re, w_im} = {16'h0000, 16'h8001};
-                    5'd17: {w_re, w_im} = {16'hf374, 16'h809f};
-                    5'd18: {w_re, w_im} = {16'he707, 16'h8277};
-                    5'd19: {w_re, w_im} = {16'hdad8, 16'h8584};
-                    5'd20: {w_re, w_im} = {16'hcf05, 16'h89bf};
-                    5'd21: {w_re, w_im} = {16'hc3aa, 16'h8f1e};
-                    5'd22: {w_re, w_im} = {16'hb8e4, 16'h9593};
-                    5'd23: {w_re, w_im} = {16'haecd, 16'h9d0f};
-                    5'd24: {w_re, w_im} = {16'ha57e, 16'ha57e};
-                    5'd25: {w_re, w_im} = {16'h9d0f, 16'haecd};
-                    5'd26: {w_re, w_im} = {16'h9593, 16'hb8e4};
-                    5'd27: {w_re, w_im} = {16'h8f1e, 16'hc3aa};
-                    5'd28: {w_re, w_im} = {16'h89bf, 16'hcf05};
-                    5'd29: {w_re, w_im} = {16'h8584, 16'hdad8};
-                    5'd30: {w_re, w_im} = {16'h8277, 16'he707};
-                    5'd31: {w_re, w_im} = {16'h809f, 16'hf374};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 5'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 5'd1}} & {16'h7f61, 16'hf374}) |
+                ({32{index == 5'd2}} & {16'h7d89, 16'he707}) |
+                ({32{index == 5'd3}} & {16'h7a7c, 16'hdad8}) |
+                ({32{index == 5'd4}} & {16'h7641, 16'hcf05}) |
+                ({32{index == 5'd5}} & {16'h70e2, 16'hc3aa}) |
+                ({32{index == 5'd6}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 5'd7}} & {16'h62f1, 16'haecd}) |
+                ({32{index == 5'd8}} & {16'h5a82, 16'ha57e}) |
+                ({32{index == 5'd9}} & {16'h5133, 16'h9d0f}) |
+                ({32{index == 5'd10}} & {16'h471c, 16'h9593}) |
+                ({32{index == 5'd11}} & {16'h3c56, 16'h8f1e}) |
+                ({32{index == 5'd12}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 5'd13}} & {16'h2528, 16'h8584}) |
+                ({32{index == 5'd14}} & {16'h18f9, 16'h8277}) |
+                ({32{index == 5'd15}} & {16'h0c8c, 16'h809f}) |
+                ({32{index == 5'd16}} & {16'h0000, 16'h8001}) |
+                ({32{index == 5'd17}} & {16'hf374, 16'h809f}) |
+                ({32{index == 5'd18}} & {16'he707, 16'h8277}) |
+                ({32{index == 5'd19}} & {16'hdad8, 16'h8584}) |
+                ({32{index == 5'd20}} & {16'hcf05, 16'h89bf}) |
+                ({32{index == 5'd21}} & {16'hc3aa, 16'h8f1e}) |
+                ({32{index == 5'd22}} & {16'hb8e4, 16'h9593}) |
+                ({32{index == 5'd23}} & {16'haecd, 16'h9d0f}) |
+                ({32{index == 5'd24}} & {16'ha57e, 16'ha57e}) |
+                ({32{index == 5'd25}} & {16'h9d0f, 16'haecd}) |
+                ({32{index == 5'd26}} & {16'h9593, 16'hb8e4}) |
+                ({32{index == 5'd27}} & {16'h8f1e, 16'hc3aa}) |
+                ({32{index == 5'd28}} & {16'h89bf, 16'hcf05}) |
+                ({32{index == 5'd29}} & {16'h8584, 16'hdad8}) |
+                ({32{index == 5'd30}} & {16'h8277, 16'he707}) |
+                ({32{index == 5'd31}} & {16'h809f, 16'hf374});
         end
         else if (LOG2L == 7 && MQ == 3) begin : g_l128_m3
-            always @(*) begin
-                case (index)
-                    5'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    5'd1: {w_re, w_im} = {16'h7e9c, 16'hed38};
-                    5'd2: {w_re, w_im} = {16'h7a7c, 16'hdad8};
-                    5'd3: {w_re, w_im} = {16'h73b5, 16'hc946};
-                    5'd4: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    5'd5: {w_re, w_im} = {16'h5ed7, 16'haa0b};
-                    5'd6: {w_re, w_im} = {16'h5133, 16'h9d0f};
-                    5'd7: {w_re, w_im} = {16'h41ce, 16'h9237};
-                    5'd8: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    5'd9: {w_re, w_im} = {16'h1f1a, 16'h83d7};
-                    5'd10: {w_re, w_im} = {16'h0c8c, 16'h809f};
-                    5'd11: {w_re, w_im} = {16'hf9b8, 16'h8028};
-                    5'd12: {w_re, w_im} = {16'he707, 16'h8277};
-                    5'd13: {w_re, w_im} = {16'hd4e1, 16'h877c};
-                    5'd14: {w_re, w_im} = {16'hc3aa, 16'h8f1e};
-                    5'd15: {w_re, w_im} = {16'hb3c1, 16'h9931};
-                    5'd16: {w_re, w_im} = {16'ha57e, 16'ha57e};
-                    5'd17: {w_re, w_im} = {16'h9931, 16'hb3c1};
-                    5'd18: {w_re, w_im} = {16'h8f1e, 16'hc3aa};
-                    5'd19: {w_re, w_im} = {16'h877c, 16'hd4e1};
-                    5'd20: {w_re, w_im} = {16'h8277, 16'he707};
-                    5'd21: {w_re, w_im} = {16'h8028, 16'hf9b8};
-                    5'd22: {w_re, w_im} = {16'h809f, 16'h0c8c};
-                    5'd23: {w_re, w_im} = {16'h83d7, 16'h1f1a};
-                    5'd24: {w_re, w_im} = {16'h89bf, 16'h30fb};
-                    5'd25: {w_re, w_im} = {16'h9237, 16'h41ce};
-                    5'd26: {w_re, w_im} = {16'h9d0f, 16'h5133};
-                    5'd27: {w_re, w_im} = {16'haa0b, 16'h5ed7};
-                    5'd28: {w_re, w_im} = {16'hb8e4, 16'h6a6d};
-                    5'd29: {w_re, w_im} = {16'hc946, 16'h73b5};
-                    5'd30: {w_re, w_im} = {16'hdad8, 16'h7a7c};
-                    5'd31: {w_re, w_im} = {16'hed38, 16'h7e9c};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 5'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 5'd1}} & {16'h7e9c, 16'hed38}) |
+                ({32{index == 5'd2}} & {16'h7a7c, 16'hdad8}) |
+                ({32{index == 5'd3}} & {16'h73b5, 16'hc946}) |
+                ({32{index == 5'd4}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 5'd5}} & {16'h5ed7, 16'haa0b}) |
+                ({32{index == 5'd6}} & {16'h5133, 16'h9d0f}) |
+                ({32{index == 5'd7}} & {16'h41ce, 16'h9237}) |
+                ({32{index == 5'd8}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 5'd9}} & {16'h1f1a, 16'h83d7}) |
+                ({32{index == 5'd10}} & {16'h0c8c, 16'h809f}) |
+                ({32{index == 5'd11}} & {16'hf9b8, 16'h8028}) |
+                ({32{index == 5'd12}} & {16'he707, 16'h8277}) |
+                ({32{index == 5'd13}} & {16'hd4e1, 16'h877c}) |
+                ({32{index == 5'd14}} & {16'hc3aa, 16'h8f1e}) |
+                ({32{index == 5'd15}} & {16'hb3c1, 16'h9931}) |
+                ({32{index == 5'd16}} & {16'ha57e, 16'ha57e}) |
+                ({32{index == 5'd17}} & {16'h9931, 16'hb3c1}) |
+                ({32{index == 5'd18}} & {16'h8f1e, 16'hc3aa}) |
+                ({32{index == 5'd19}} & {16'h877c, 16'hd4e1}) |
+                ({32{index == 5'd20}} & {16'h8277, 16'he707}) |
+                ({32{index == 5'd21}} & {16'h8028, 16'hf9b8}) |
+                ({32{index == 5'd22}} & {16'h809f, 16'h0c8c}) |
+                ({32{index == 5'd23}} & {16'h83d7, 16'h1f1a}) |
+                ({32{index == 5'd24}} & {16'h89bf, 16'h30fb}) |
+                ({32{index == 5'd25}} & {16'h9237, 16'h41ce}) |
+                ({32{index == 5'd26}} & {16'h9d0f, 16'h5133}) |
+                ({32{index == 5'd27}} & {16'haa0b, 16'h5ed7}) |
+                ({32{index == 5'd28}} & {16'hb8e4, 16'h6a6d}) |
+                ({32{index == 5'd29}} & {16'hc946, 16'h73b5}) |
+                ({32{index == 5'd30}} & {16'hdad8, 16'h7a7c}) |
+                ({32{index == 5'd31}} & {16'hed38, 16'h7e9c});
         end
         else if (LOG2L == 5 && MQ == 1) begin : g_l32_m1
-            always @(*) begin
-                case (index)
-                    3'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    3'd1: {w_re, w_im} = {16'h7d89, 16'he707};
-                    3'd2: {w_re, w_im} = {16'h7641, 16'hcf05};
-                    3'd3: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    3'd4: {w_re, w_im} = {16'h5a82, 16'ha57e};
-                    3'd5: {w_re, w_im} = {16'h471c, 16'h9593};
-                    3'd6: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    3'd7: {w_re, w_im} = {16'h18f9, 16'h8277};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 3'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 3'd1}} & {16'h7d89, 16'he707}) |
+                ({32{index == 3'd2}} & {16'h7641, 16'hcf05}) |
+                ({32{index == 3'd3}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 3'd4}} & {16'h5a82, 16'ha57e}) |
+                ({32{index == 3'd5}} & {16'h471c, 16'h9593}) |
+                ({32{index == 3'd6}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 3'd7}} & {16'h18f9, 16'h8277});
         end
         else if (LOG2L == 5 && MQ == 2) begin : g_l32_m2
-            always @(*) begin
-                case (index)
-                    3'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    3'd1: {w_re, w_im} = {16'h7641, 16'hcf05};
-                    3'd2: {w_re, w_im} = {16'h5a82, 16'ha57e};
-                    3'd3: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    3'd4: {w_re, w_im} = {16'h0000, 16'h8001};
-                    3'd5: {w_re, w_im} = {16'hcf05, 16'h89bf};
-                    3'd6: {w_re, w_im} = {16'ha57e, 16'ha57e};
-                    3'd7: {w_re, w_im} = {16'h89bf, 16'hcf05};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 3'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 3'd1}} & {16'h7641, 16'hcf05}) |
+                ({32{index == 3'd2}} & {16'h5a82, 16'ha57e}) |
+                ({32{index == 3'd3}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 3'd4}} & {16'h0000, 16'h8001}) |
+                ({32{index == 3'd5}} & {16'hcf05, 16'h89bf}) |
+                ({32{index == 3'd6}} & {16'ha57e, 16'ha57e}) |
+                ({32{index == 3'd7}} & {16'h89bf, 16'hcf05});
         end
         else if (LOG2L == 5 && MQ == 3) begin : g_l32_m3
-            always @(*) begin
-                case (index)
-                    3'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    3'd1: {w_re, w_im} = {16'h6a6d, 16'hb8e4};
-                    3'd2: {w_re, w_im} = {16'h30fb, 16'h89bf};
-                    3'd3: {w_re, w_im} = {16'he707, 16'h8277};
-                    3'd4: {w_re, w_im} = {16'ha57e, 16'ha57e};
-                    3'd5: {w_re, w_im} = {16'h8277, 16'he707};
-                    3'd6: {w_re, w_im} = {16'h89bf, 16'h30fb};
-                    3'd7: {w_re, w_im} = {16'hb8e4, 16'h6a6d};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 3'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 3'd1}} & {16'h6a6d, 16'hb8e4}) |
+                ({32{index == 3'd2}} & {16'h30fb, 16'h89bf}) |
+                ({32{index == 3'd3}} & {16'he707, 16'h8277}) |
+                ({32{index == 3'd4}} & {16'ha57e, 16'ha57e}) |
+                ({32{index == 3'd5}} & {16'h8277, 16'he707}) |
+                ({32{index == 3'd6}} & {16'h89bf, 16'h30fb}) |
+                ({32{index == 3'd7}} & {16'hb8e4, 16'h6a6d});
         end
         else if (LOG2L == 3 && MQ == 1) begin : g_l8_m1
-            always @(*) begin
-                case (index)
-                    1'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    1'd1: {w_re, w_im} = {16'h5a82, 16'ha57e};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 1'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 1'd1}} & {16'h5a82, 16'ha57e});
         end
         else if (LOG2L == 3 && MQ == 2) begin : g_l8_m2
-            always @(*) begin
-                case (index)
-                    1'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    1'd1: {w_re, w_im} = {16'h0000, 16'h8001};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 1'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 1'd1}} & {16'h0000, 16'h8001});
         end
         else if (LOG2L == 3 && MQ == 3) begin : g_l8_m3
-            always @(*) begin
-                case (index)
-                    1'd0: {w_re, w_im} = {16'h7fff, 16'h0000};
-                    1'd1: {w_re, w_im} = {16'ha57e, 16'ha57e};
-                endcase
-            end
+            assign {w_re, w_im} =
+                ({32{index == 1'd0}} & {16'h7fff, 16'h0000}) |
+                ({32{index == 1'd1}} & {16'ha57e, 16'ha57e});
         end
         else begin : g_none
-            always @(*) begin
-                w_re = 16'h0000;
-                w_im = 16'h0000;
-            end
+            assign {w_re, w_im} = 32'h00000000;
         end
     endgenerate
     // verilog_format: on

@@ -31,11 +31,13 @@ def hex16(value):
 def table_lines(log2l, mq):
     length = 1 << log2l
     index_w = log2l - 2
+    entries = length // 4
     lines = []
-    for j1 in range(length // 4):
+    for j1 in range(entries):
         wr, wi = factor(j1 * mq, length)
-        lines.append("                    %d'd%d: {w_re, w_im} = {%s, %s};"
-                     % (index_w, j1, hex16(wr), hex16(wi)))
+        ending = ";" if j1 == entries - 1 else " |"
+        lines.append("                ({32{index == %d'd%d}} & {%s, %s})%s"
+                     % (index_w, j1, hex16(wr), hex16(wi), ending))
     return lines
 
 
@@ -47,11 +49,13 @@ def module_text(script):
     out.append("    parameter MQ    = 1")
     out.append(") (")
     out.append("    input  wire [LOG2L-3:0] index,")
-    out.append("    output reg  [     15:0] w_re,")
-    out.append("    output reg  [     15:0] w_im")
+    out.append("    output wire [     15:0] w_re,")
+    out.append("    output wire [     15:0] w_im")
     out.append(");")
     out.append("")
-    out.append("    // The tables are kept as written, one entry a line.")
+    out.append("    // Each table is an OR of decoded entries, because Yosys infers a ROM from a case")
+    out.append("    // statement or a constant part-select, and the open flow refuses a memory over")
+    out.append("    // 4,096 bits.")
     out.append("    // verilog_format: off")
     out.append("    generate")
     first = True
@@ -61,17 +65,11 @@ def module_text(script):
             first = False
             out.append("        %s (LOG2L == %d && MQ == %d) begin : g_l%d_m%d"
                        % (keyword, log2l, mq, 1 << log2l, mq))
-            out.append("            always @(*) begin")
-            out.append("                case (index)")
+            out.append("            assign {w_re, w_im} =")
             out.extend(table_lines(log2l, mq))
-            out.append("                endcase")
-            out.append("            end")
             out.append("        end")
     out.append("        else begin : g_none")
-    out.append("            always @(*) begin")
-    out.append("                w_re = 16'h0000;")
-    out.append("                w_im = 16'h0000;")
-    out.append("            end")
+    out.append("            assign {w_re, w_im} = 32'h00000000;")
     out.append("        end")
     out.append("    endgenerate")
     out.append("    // verilog_format: on")
