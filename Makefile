@@ -39,6 +39,7 @@ help:
 	@echo "make test             model checks, then the cocotb suites of dv/suites.txt on the simulator (TEST_ARGS for the runner)"
 	@echo "make test-model       the model checks against NumPy floating point alone"
 	@echo "make mutants          every row of dv/mutants/mutants.tsv, MUTANT_JOBS at once (4), judged by dv/mutants/results.tsv"
+	@echo "make ci               lint, elab, test and mutants in one pool of CI_JOBS workers, as CI runs them"
 	@echo "make elab             synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make synth            synthesis of the base build at the slow corner, with a timing report in build/synth"
 	@echo "make synth-unit UNIT=brq_fft   the same for one unit"
@@ -107,10 +108,11 @@ test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
 
 # MUTANTS
-# Each test first runs on the unchanged tree, where it must pass. Then every row runs its test
-# on a mutated copy in MUTANT_BUILD, and passes when it is killed, proved equivalent by the
-# proof that dv/mutants/results.tsv records, or waived there. A row recorded as killed runs
-# its recorded test case alone first and its whole test only if that case passes.
+# Every row runs its test on a mutated copy in MUTANT_BUILD, and passes when it is killed,
+# proved equivalent by the proof that dv/mutants/results.tsv records, or waived there. A row
+# recorded as killed runs its recorded test case alone first, once that case has passed alone
+# on the unchanged tree, and its whole test only if the case passes. A failed whole test
+# counts as a kill only once the same test has passed on the unchanged tree.
 MUTANT_JOBS ?= 4
 MUTANT_BUILD ?= $(CURDIR)/build/mutants
 
@@ -118,6 +120,18 @@ MUTANT_BUILD ?= $(CURDIR)/build/mutants
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --build $(MUTANT_BUILD) --baseline \
 		--results dv/mutants/results.tsv
+
+# CI
+# Lint, elaboration, the model checks, the cocotb builds and the mutants share one pool of
+# CI_JOBS workers, and the costliest task that is ready starts first. The figures given with
+# the make targets are CPU seconds of a run, used for that order only.
+CI_JOBS ?= $(TEST_JOBS)
+
+.PHONY: ci
+ci:
+	$(PYTHON) dv/run_tests.py -j $(CI_JOBS) --mutants --mutant-build $(MUTANT_BUILD) \
+		--make 20 'test-model PYTHON=$(PYTHON)' --make 120 'lint REQUIRE_TOP=$(REQUIRE_TOP)' \
+		--make 120 'elab REQUIRE_TOP=$(REQUIRE_TOP)'
 
 # FORMAT
 format:

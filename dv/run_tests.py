@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 
 import argparse
-import concurrent.futures
+import ast
 import dataclasses
+import heapq
 import glob
 import importlib.util
 import os
@@ -10,6 +11,8 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 import tomllib
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -18,6 +21,8 @@ ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 RUNNING_TEST = re.compile(r"running (\S+) \(\d+/\d+\)")
 VERILATOR_FAILURE = re.compile(r"%(Error|Fatal)")
+UNKNOWN_COST = 3600.0  # a build without a recorded cost starts among the first
+COMPILE_COST = 5.0     # CPU seconds to build the top before its first test
 
 
 @dataclasses.dataclass
@@ -36,6 +41,11 @@ class Job:
     log: str
     results: str
     env: dict
+    cost: float
+    share: float
+    filtered: bool
+    cpu_seconds: float = 0.0
+    wall_seconds: float = 0.0
 
 
 def load_simulator():
@@ -66,19 +76,147 @@ def suite_name(directory):
         return directory.name
 
 
+# STATIC TEST LISTS
+# A variant is built only when the filter can select one of its tests. The names are read off
+# the test modules as cocotb forms them (module.function, /name=value per parameter). A module
+# that makes tests in any other way gives no list, and its variants are always built, as are
+# those with a parameter whose values are not literals (written as /*).
+UNSURE = "/*"
+
+
+FUNCTIONS = (ast.FunctionDef, ast.AsyncFunctionDef)
+
+
+def parameter_names(decorator):
+    """The /name=value suffixes of a cocotb.parametrize decorator, or None."""
+    if decorator.args:
+        return None
+    suffixes = [""]
+    for keyword in decorator.keywords:
+        try:
+            values = ast.literal_eval(keyword.value)
+        except ValueError:
+            return [UNSURE]
+        texts = []
+        for value in values:
+            if isinstance(value, str) and len(value) <= 10 and value.isidentifier():
+                texts.append(value)
+            elif isinstance(value, (bool, int, float, type(None))):
+                texts.append(repr(value))
+            else:
+                texts = [str(i) for i in range(len(values))]
+                break
+        suffixes = [f"{s}/{keyword.arg}={t}" for s in suffixes for t in texts]
+    return suffixes
+
+
+def module_tests(directory, module, seen=None):
+    """Full names of the tests that cocotb finds in a module, or None when unsure."""
+    seen = seen if seen is not None else set()
+    path = directory / f"{module}.py"
+    if module in seen or not path.is_file():
+        return []
+    seen.add(module)
+    try:
+        tree = ast.parse(path.read_text())
+    except (OSError, SyntaxError):
+        return None
+    text = ast.unparse(tree)
+    decorators = [ast.unparse(d) for node in tree.body if isinstance(node, FUNCTIONS)
+                  for d in node.decorator_list]
+    if "TestFactory" in text or text.count("cocotb.test") > sum(
+            d.startswith("cocotb.test") for d in decorators):
+        return None
+    names = []
+    for node in tree.body:
+        if isinstance(node, ast.ImportFrom) and (directory / f"{node.module}.py").is_file():
+            imported = module_tests(directory, node.module, seen)
+            if imported is None:
+                return None
+            wanted = {alias.name for alias in node.names}
+            if "*" in wanted:
+                return None
+            names += [name for name in imported
+                      if name.partition(".")[2].split("/")[0] in wanted]
+        if not isinstance(node, FUNCTIONS) or not node.decorator_list:
+            continue
+        texts = [ast.unparse(d) for d in node.decorator_list]
+        if not any(t == "cocotb.test" or t.startswith("cocotb.test(") for t in texts):
+            if any("test" in t or "parametrize" in t for t in texts):
+                return None
+            continue
+        suffixes = [""]
+        for decorator, text in zip(node.decorator_list, texts):
+            if text.startswith("cocotb.parametrize(") and suffixes == [""]:
+                suffixes = parameter_names(decorator)
+                if suffixes is None:
+                    return None
+            elif text != "cocotb.test" and not text.startswith("cocotb.test("):
+                return None
+            elif isinstance(decorator, ast.Call) and any(k.arg == "name" for k in decorator.keywords):
+                return None
+        names += [f"{module}.{node.name}{suffix}" for suffix in suffixes]
+    return names
+
+
+def both(first, second):
+    """A filter that selects what both filters select (cocotb searches the full test name)."""
+    if not first or not second:
+        return first or second
+    return f"^(?=.*?(?:{first}))(?=.*?(?:{second}))"
+
+
+def exactly(names):
+    return "(?:" + "|".join(re.escape(n) for n in names) + ")(?:/|$)"
+
+
+# SUITES
 # suite.toml keys: toplevel, modules (Python test modules in the suite folder), filelist (default
 # rtl/brq_base.f), sources (further HDL globs from the repository root), parameters, defines,
-# random_init (modules that start from a random state), seed and timeout (seconds). A table
-# [variants.NAME] overrides any of them for one more build of the same suite.
+# random_init (modules that start from a random state), seed, timeout (seconds) and cost (CPU
+# seconds of the last run, for the order of the builds). A table [variants.NAME] overrides any
+# of them for one more build of the same suite. A variant may also name tests as
+# module.function to run only those. The variants of the same modules that name none run the
+# rest, so a new test always runs somewhere.
 def load_suite(directory, args):
     if not (directory / "suite.toml").is_file():
         raise FileNotFoundError(f"{directory / 'suite.toml'} is missing")
     config = tomllib.loads((directory / "suite.toml").read_text())
     variants = config.pop("variants", None) or {"": {}}
+    claimed = {}
+    for variant, overrides in variants.items():
+        settings = {**config, **overrides}
+        for test in settings.get("tests", []):
+            module = test.partition(".")[0]
+            if module not in settings["modules"]:
+                raise ValueError(f"variant {variant}: {test} is not in its modules")
+            claimed.setdefault(module, []).append(test)
+
     jobs = []
     for variant, overrides in variants.items():
         settings = {**config, **overrides}
         name = suite_name(directory) + (f"[{variant}]" if variant else "")
+        listed = []
+        for module in settings["modules"]:
+            tests = module_tests(directory, module)
+            listed = None if tests is None or listed is None else listed + tests
+        if settings.get("tests"):
+            if listed is not None:
+                gone = [t for t in settings["tests"] if not any(n.split("/")[0] == t for n in listed)]
+                if gone:
+                    raise ValueError(f"variant {variant}: no test named {' '.join(gone)}")
+            own = exactly(settings["tests"])
+        else:
+            others = [t for m in settings["modules"] for t in claimed.get(m, [])]
+            own = f"^(?!{exactly(others)})" if others else None
+        test_filter = both(own, args.filter)
+        share = 1.0
+        if listed and test_filter:
+            pattern = re.compile(test_filter)
+            share = sum(1 for n in listed if pattern.search(n.removesuffix(UNSURE))) / len(listed)
+            if not share and not any(n.endswith(UNSURE) for n in listed):
+                continue
+
         incdirs, sources = read_filelist(settings.get("filelist", "rtl/brq_base.f"))
         for pattern in settings.get("sources", []):
             found = sorted(glob.glob(str(ROOT / pattern)))
@@ -98,15 +236,17 @@ def load_suite(directory, args):
             "PYTHONPATH": os.pathsep.join(filter(None, [str(directory), str(DV), str(ROOT),
                                                         os.environ.get("PYTHONPATH")])),
         }
-        if args.filter:
-            env["COCOTB_TEST_FILTER"] = args.filter
+        if test_filter:
+            env["COCOTB_TEST_FILTER"] = test_filter
         jobs.append(Job(
             suite=name, toplevel=settings["toplevel"],
             modules=settings["modules"], sources=sources, incdirs=incdirs,
             parameters=settings.get("parameters", {}), defines=settings.get("defines", {}),
             random_init=settings.get("random_init", []), seed=seed,
             timeout=float(settings.get("timeout", 600)), build_dir=str(build_dir),
-            log=str(build_dir / "sim.log"), results=str(build_dir / "results.xml"), env=env))
+            log=str(build_dir / "sim.log"), results=str(build_dir / "results.xml"), env=env,
+            cost=float(settings.get("cost", UNKNOWN_COST)), share=share,
+            filtered=bool(args.filter)))
     return jobs
 
 
@@ -158,10 +298,12 @@ def run_job(job, args, simulator):
     for stale in (job.results, job.log):
         if os.path.exists(stale):
             os.remove(stale)
+    started = time.monotonic()
     if args.sim == "verilator":
         code, timed_out = run_verilator(job, args.coverage)
     else:
         code, timed_out = simulator.run(job)
+    job.wall_seconds = time.monotonic() - started
 
     lines = Path(job.log).read_text(errors="replace").splitlines() if os.path.exists(job.log) else []
     if args.sim == "verilator":
@@ -202,7 +344,7 @@ def run_job(job, args, simulator):
         outcomes[suite_key] = ["failed", [f"timed out after {job.timeout:.0f} s"]]
     elif not os.path.exists(job.results):
         outcomes.setdefault(suite_key, ["failed", []])[1].append(f"no results file, exit code {code}")
-    elif not cases and not args.filter:
+    elif not cases and not job.filtered:
         outcomes.setdefault(suite_key, ["failed", []])[1].append(f"no test in the results, exit code {code}")
     elif code != 0 and not any(v[0] == "failed" for v in outcomes.values()):
         outcomes[suite_key] = ["failed", [f"exit code {code}"]]
@@ -230,6 +372,113 @@ def read_known_failures(path):
     return known
 
 
+# POOL
+
+
+class Pool:
+    """Runs tasks on a number of workers, the costliest ready task first.
+
+    A task may add tasks while it runs. An exception that a task lets out is kept in errors,
+    so that it fails the run.
+    """
+
+    def __init__(self, workers):
+        self.workers = max(1, workers)
+        self.ready = []
+        self.running = 0
+        self.added = 0
+        self.errors = []
+        self.changed = threading.Condition()
+
+    def submit(self, cost, function, *arguments):
+        with self.changed:
+            heapq.heappush(self.ready, (-cost, self.added, function, arguments))
+            self.added += 1
+            self.changed.notify()
+
+    def work(self):
+        while True:
+            with self.changed:
+                while not self.ready and self.running:
+                    self.changed.wait()
+                if not self.ready:
+                    return
+                _, _, function, arguments = heapq.heappop(self.ready)
+                self.running += 1
+            try:
+                function(*arguments)
+            except Exception as error:
+                self.errors.append(f"{function.__qualname__}: {error!r}")
+            finally:
+                with self.changed:
+                    self.running -= 1
+                    self.changed.notify_all()
+
+    def run(self):
+        workers = [threading.Thread(target=self.work) for _ in range(self.workers)]
+        for worker in workers:
+            worker.start()
+        for worker in workers:
+            worker.join()
+
+
+class Report:
+    """Counts and prints the outcomes of the builds and the other tasks as they end."""
+
+    def __init__(self, known):
+        self.known = known
+        self.counts = {"passed": 0, "failed": 0, "skipped": 0}
+        self.expected = []
+        self.problems = []
+        self.lock = threading.Lock()
+
+    def build(self, job, args, simulator):
+        try:
+            results = sorted(run_job(job, args, simulator))
+        except Exception as error:  # a broken build must not hide the other suites
+            results = [(f"{job.suite}::(runner)", "failed", repr(error))]
+        with self.lock:
+            for test, verdict, note in results:
+                reason = next((r for pattern, r in self.known.values() if pattern.match(test)), None)
+                if verdict == "failed" and reason:
+                    self.expected.append(f"known failure: {test} ({reason})")
+                    continue
+                self.counts[verdict] += 1
+                detail = f" ({note})" if note else ""
+                if verdict == "passed" and reason:
+                    detail = " (listed as a known failure: remove it from the list)"
+                print(f"{verdict.upper():8} {test}{detail}")
+            cpu = getattr(job, "cpu_seconds", 0.0)
+            print(f"log: {job.log} (CPU {cpu:.0f} s, wall {job.wall_seconds:.0f} s)", flush=True)
+
+    def make(self, words, log):
+        started = time.monotonic()
+        with open(log, "w") as output:
+            code = subprocess.run(["make", *words], cwd=ROOT, stdout=output,
+                                  stderr=subprocess.STDOUT).returncode
+        with self.lock:
+            print(f"make {' '.join(words)} (exit {code}, wall {time.monotonic() - started:.0f} s)")
+            print(Path(log).read_text(errors="replace"), end="", flush=True)
+            if code:
+                self.problems.append(f"make {' '.join(words)} failed with exit code {code}")
+
+    def mutants(self, mutants):
+        code = mutants.finish()
+        if code:
+            self.problems.append("make mutants: some rows failed, see above")
+
+
+def load_mutants(args):
+    sys.dont_write_bytecode = True
+    sys.path.insert(0, str(DV / "mutants"))
+    import run as mutant_runner
+    options = argparse.Namespace(
+        ids=[], repo=ROOT, table=mutant_runner.TABLE, tests=mutant_runner.TESTS,
+        build=Path(args.mutant_build), timeout=None, jobs=args.jobs, baseline=True,
+        results=mutant_runner.RESULTS, proof_threads=None, full=False)
+    return mutant_runner.plan(options)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the cocotb suites and judge their results.")
     parser.add_argument("suites", nargs="*", type=Path,
@@ -244,6 +493,13 @@ def main():
     parser.add_argument("--known-failures", type=Path, default=DV / "known_failures.txt")
     parser.add_argument("--require-all", action="store_true",
                         help="a listed suite whose folder is absent fails")
+    parser.add_argument("--make", nargs=2, action="append", default=[],
+                        metavar=("SECONDS", "TARGET"),
+                        help="also run make TARGET (words split at spaces) in the same pool, "
+                             "ordered as a task of that many CPU seconds")
+    parser.add_argument("--mutants", action="store_true",
+                        help="also run make mutants in the same pool, judged by its results file")
+    parser.add_argument("--mutant-build", default=str(ROOT / "build" / "mutants"))
     args = parser.parse_args()
 
     problems = []
@@ -272,34 +528,30 @@ def main():
         problems.append(f"the simulator ({simulator.NAME}) is not installed")
         jobs = []
     elif args.sim == "default":
-        print(f"simulator: {simulator.version()}")
-    known = read_known_failures(args.known_failures)
+        print(f"simulator: {simulator.version()}", flush=True)
 
-    counts = {"passed": 0, "failed": 0, "skipped": 0}
-    expected = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_job, job, args, simulator): job for job in jobs}
-        for future in concurrent.futures.as_completed(futures):
-            job = futures[future]
-            try:
-                results = sorted(future.result())
-            except Exception as error:  # a broken build must not hide the other suites
-                results = [(f"{job.suite}::(runner)", "failed", repr(error))]
-            for test, verdict, note in results:
-                reason = next((r for pattern, r in known.values() if pattern.match(test)), None)
-                if verdict == "failed" and reason:
-                    expected.append(f"known failure: {test} ({reason})")
-                    continue
-                counts[verdict] += 1
-                detail = f" ({note})" if note else ""
-                if verdict == "passed" and reason:
-                    detail = " (listed as a known failure: remove it from the list)"
-                print(f"{verdict.upper():8} {test}{detail}")
-            print(f"log: {job.log}")
+    report = Report(read_known_failures(args.known_failures))
+    pool = Pool(args.jobs)
+    for job in jobs:
+        pool.submit(job.cost, report.build, job, args, simulator)
+    logs = Path(args.build_dir).resolve()
+    logs.mkdir(parents=True, exist_ok=True)
+    for seconds, target in args.make:
+        words = target.split()
+        log = logs / ("make-" + re.sub(r"\W+", "_", target).strip("_") + ".log")
+        pool.submit(float(seconds), report.make, words, str(log))
+    mutants = load_mutants(args) if args.mutants else None
+    if mutants:
+        mutants.schedule(pool)
+    pool.run()
+    if mutants:
+        report.mutants(mutants)
 
-    for line in expected + problems:
+    counts = report.counts
+    problems += report.problems + pool.errors
+    for line in report.expected + problems:
         print(line)
-    total = sum(counts.values()) + len(expected)
+    total = sum(counts.values()) + len(report.expected)
     if total == 0 and not problems:
         problems.append("no test ran")
         print("no test ran")

@@ -8,15 +8,18 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import prove
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
+sys.path.insert(0, str(REPO / "dv"))
+import run_tests  # noqa: E402
+
 TABLE = HERE / "mutants.tsv"
 TESTS = HERE / "tests.json"
 RESULTS = HERE / "results.tsv"
@@ -32,8 +35,12 @@ TIME_OUT = "time-out"
 LINE_GONE = "line gone"
 EQUIVALENT = "equivalent"
 WAIVED = "waived"
+BROKEN = "fails unchanged"
 PASSED = "passed"
 FAILED = "failed"
+
+GATE = 1e6          # recorded cases run alone on the unchanged RTL ahead of everything
+PROOF_COST = 300.0  # CPU seconds of a proof, for the order only
 
 
 def load_table(path):
@@ -170,12 +177,16 @@ def evidence_test(row, result):
 
 
 def run_one(row, tests, repo, build, timeout, evidence=None):
-    """Verdict of one row: its recorded case alone first, then its full test unless killed."""
+    """Verdict of one row: its recorded case alone first, then its full test unless killed.
+
+    The third value tells whether the full test failed, which counts as a kill only once
+    the same test has passed on the unchanged RTL.
+    """
     folder = build / row["id"]
     copy = folder / "repo"
     prepare_copy(repo, copy)
     if not apply_mutant(copy, row):
-        return LINE_GONE, f"{row['file']}:{row['line']} no longer reads as drawn"
+        return LINE_GONE, f"{row['file']}:{row['line']} no longer reads as drawn", False
     note = ""
     if evidence:
         alone = folder / "evidence"
@@ -183,12 +194,12 @@ def run_one(row, tests, repo, build, timeout, evidence=None):
         outcome, detail = run_test(alone, copy, command_for(tests, evidence, alone), timeout,
                                    alone / "run.log")
         if outcome == FAILED:
-            return KILLED, f"{detail} (recorded case alone)"
+            return KILLED, f"{detail} (recorded case alone)", False
         note = f" (recorded case alone: {outcome}, {detail})"
     outcome, detail = run_test(folder, copy, command_for(tests, row["test"], folder), timeout,
                                folder / "run.log")
     verdict = {FAILED: KILLED, PASSED: SURVIVED}.get(outcome, outcome)
-    return verdict, detail + note
+    return verdict, detail + note, outcome == FAILED
 
 
 def run_baseline(test, tests, repo, build, timeout):
@@ -196,6 +207,142 @@ def run_baseline(test, tests, repo, build, timeout):
     copy = folder / "repo"
     prepare_copy(repo, copy)
     return run_test(folder, copy, command_for(tests, test, folder), timeout, folder / "run.log")
+
+
+def estimate(test):
+    """CPU seconds of a test named as suite folder::filter, from the recorded suite costs."""
+    suite, _, pattern = test.partition("::")
+    options = argparse.Namespace(filter=pattern or None, build_dir=str(REPO / "build"),
+                                 sim="default", seed=None)
+    try:
+        jobs = run_tests.load_suite(REPO / suite, options)
+    except (OSError, KeyError, ValueError):
+        return run_tests.UNKNOWN_COST
+    return sum(run_tests.COMPILE_COST + job.share * max(0.0, job.cost - run_tests.COMPILE_COST)
+               for job in jobs)
+
+
+# SCHEDULE
+# The rows, the unchanged-tree runs and the proofs are tasks of one pool, which make test can
+# share. A row recorded as killed waits for its recorded case to pass alone on the unchanged
+# RTL. The unchanged run of a full test is made only when a row's full test fails.
+
+
+class Mutants:
+    def __init__(self, args, tests, rows, timeout, evidence):
+        self.args = args
+        self.tests = tests
+        self.rows = rows
+        self.timeout = timeout
+        self.evidence = evidence
+        self.recorded = {}
+        if args.results is not None and args.results.exists():
+            self.recorded = {r["id"]: r for r in load_table(args.results)}
+        self.verdicts = {}
+        self.proofs = {}
+        self.baselines = {}
+        self.lock = threading.Lock()
+        self.equivalence = None
+
+    def schedule(self, pool):
+        waiting = {}
+        for row in self.rows:
+            test = self.evidence.get(row["id"]) if self.args.baseline else None
+            if test:
+                waiting.setdefault(test, []).append(row)
+            else:
+                pool.submit(estimate(row["test"]), self.judge, pool, row)
+        for test, rows in sorted(waiting.items()):
+            pool.submit(GATE + estimate(test), self.gate, pool, test, rows)
+
+    def baseline(self, test):
+        """Outcome of a test on the unchanged RTL, run once however many rows ask."""
+        with self.lock:
+            entry = self.baselines.setdefault(test, {"lock": threading.Lock()})
+        with entry["lock"]:
+            if "outcome" not in entry:
+                entry["outcome"] = run_baseline(test, self.tests, self.args.repo, self.args.build,
+                                                self.timeout)
+                print(f"baseline\t{test}\t{entry['outcome'][0]}\t{entry['outcome'][1]}",
+                      flush=True)
+        return entry["outcome"]
+
+    def gate(self, pool, test, rows):
+        outcome, _ = self.baseline(test)
+        for row in rows:
+            if outcome != PASSED:
+                # A case that does not pass alone on the unchanged RTL cannot kill alone either.
+                print(f"{row['id']}\trecorded case does not pass alone on the unchanged RTL, "
+                      "so the full test runs", flush=True)
+                self.evidence.pop(row["id"], None)
+            pool.submit(estimate(row["test"]), self.judge, pool, row)
+
+    def judge(self, pool, row):
+        verdict, detail, full_failed = run_one(row, self.tests, self.args.repo, self.args.build,
+                                               self.timeout, self.evidence.get(row["id"]))
+        if full_failed and self.args.baseline:
+            outcome, note = self.baseline(row["test"])
+            if outcome != PASSED:
+                verdict, detail = BROKEN, f"{row['test']} on the unchanged RTL: {outcome}, {note}"
+        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}", flush=True)
+        self.verdicts[row["id"]] = (row["id"], row["unit"], row["test"], verdict, detail)
+        result = self.recorded.get(row["id"])
+        if (self.args.results is not None and result and result["verdict"] == EQUIVALENT
+                and verdict == SURVIVED):
+            pool.submit(PROOF_COST, self.prove, row, result)
+
+    def prove(self, row, result):
+        with self.lock:
+            self.equivalence = self.equivalence or prove.load_equivalence()
+        threads = self.args.proof_threads or max(1, min(2, self.args.jobs))
+        self.proofs[row["id"]] = prove.prove_row(row, result, self.args.repo,
+                                                 self.args.build / "proofs", threads,
+                                                 self.equivalence)
+        passed, note = self.proofs[row["id"]]
+        print(f"{row['id']}\tproof\t{'passed' if passed else 'failed'}\t{note}", flush=True)
+
+    def finish(self):
+        """Write the verdicts, judge them and return the exit code."""
+        verdicts = [self.verdicts[row["id"]] for row in self.rows if row["id"] in self.verdicts]
+        with (self.args.build / "verdicts.tsv").open("w") as handle:
+            handle.write("id\tunit\ttest\tverdict\tdetail\n")
+            for line in verdicts:
+                handle.write("\t".join(line) + "\n")
+        killed = sum(1 for v in verdicts if v[3] == KILLED)
+        print(f"{killed} killed, {len(self.rows) - killed} not killed, of {len(self.rows)}")
+        if len(verdicts) < len(self.rows):
+            print("some rows gave no verdict")
+            return 1
+        if self.args.results is None:
+            return 0 if killed == len(verdicts) else 1
+        return judge_all(self.args, self.rows, verdicts, self.proofs)
+
+
+def plan(args):
+    """The mutants of the table, ready to be scheduled."""
+    tests = json.loads(args.tests.read_text())
+    timeout = args.timeout or tests["timeout_s"]
+    if not args.table.exists():
+        sys.exit(f"{args.table} is missing: draw the mutants first")
+    rows = load_table(args.table)
+    if args.ids:
+        known = {row["id"] for row in rows}
+        missing = [i for i in args.ids if i not in known]
+        if missing:
+            sys.exit(f"unknown mutant ids: {' '.join(missing)}")
+        rows = [row for row in rows if row["id"] in args.ids]
+    args.build = args.build.resolve()
+    args.build.mkdir(parents=True, exist_ok=True)
+
+    # A row recorded as killed runs its recorded case alone first.
+    evidence = {}
+    if args.results is not None and args.results.exists() and not args.full:
+        recorded = {result["id"]: result for result in load_table(args.results)}
+        for row in rows:
+            test = evidence_test(row, recorded.get(row["id"]))
+            if test:
+                evidence[row["id"]] = test
+    return Mutants(args, tests, rows, timeout, evidence)
 
 
 # JUDGEMENT
@@ -248,99 +395,31 @@ def main():
     parser.add_argument("--timeout", type=float, default=None)
     parser.add_argument("-j", "--jobs", type=int, default=1, help="mutants run at once")
     parser.add_argument("--baseline", action="store_true",
-                        help="run each named test on the unchanged RTL first; it must pass")
+                        help="a fail counts as a kill only if the test passes on the unchanged RTL")
     parser.add_argument("--results", type=Path, nargs="?", const=RESULTS,
                         help="judge the rows against the recorded verdicts and proofs "
                              f"(default file {RESULTS.name})")
     parser.add_argument("--proof-threads", type=int, default=None,
-                        help="threads of each proof (default the number of jobs)")
+                        help="threads of each proof (default the number of jobs, at most 2)")
     parser.add_argument("--full", action="store_true",
                         help="run every row's full test, also for rows recorded as killed")
     args = parser.parse_args()
 
-    tests = json.loads(args.tests.read_text())
-    timeout = args.timeout or tests["timeout_s"]
-    if not args.table.exists():
-        sys.exit(f"{args.table} is missing: draw the mutants first")
-    rows = load_table(args.table)
-    if args.ids:
-        known = {row["id"] for row in rows}
-        missing = [i for i in args.ids if i not in known]
-        if missing:
-            sys.exit(f"unknown mutant ids: {' '.join(missing)}")
-        rows = [row for row in rows if row["id"] in args.ids]
-    args.build = args.build.resolve()
-    args.build.mkdir(parents=True, exist_ok=True)
-
-    # A row recorded as killed runs its recorded case alone first.
-    evidence = {}
-    if args.results is not None and args.results.exists() and not args.full:
-        recorded = {result["id"]: result for result in load_table(args.results)}
-        for row in rows:
-            test = evidence_test(row, recorded.get(row["id"]))
-            if test:
-                evidence[row["id"]] = test
-
-    if args.baseline:
-        def baseline(test):
-            outcome, detail = run_baseline(test, tests, args.repo, args.build, timeout)
-            print(f"baseline\t{test}\t{outcome}\t{detail}", flush=True)
-            return test, outcome
-
-        full_tests = sorted({row["test"] for row in rows})
-        alone_tests = sorted(set(evidence.values()) - set(full_tests))
-        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            outcomes = dict(pool.map(baseline, full_tests + alone_tests))
-        broken = [test for test in full_tests if outcomes[test] != PASSED]
-        if broken:
-            sys.exit(f"not passing on the unchanged RTL: {' '.join(broken)}")
-
-        # A case that does not pass alone on the unchanged RTL cannot kill alone either.
-        for mutant_id, test in sorted(evidence.items()):
-            if outcomes[test] != PASSED:
-                print(f"{mutant_id}\trecorded case does not pass alone on the unchanged RTL, "
-                      "so the full test runs", flush=True)
-        evidence = {i: test for i, test in evidence.items() if outcomes[test] == PASSED}
-
-    def judge(row):
-        verdict, detail = run_one(row, tests, args.repo, args.build, timeout,
-                                  evidence.get(row["id"]))
-        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}", flush=True)
-        return (row["id"], row["unit"], row["test"], verdict, detail)
-
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        verdicts = list(pool.map(judge, rows))
-
-    with (args.build / "verdicts.tsv").open("w") as handle:
-        handle.write("id\tunit\ttest\tverdict\tdetail\n")
-        for line in verdicts:
-            handle.write("\t".join(line) + "\n")
-    killed = sum(1 for v in verdicts if v[3] == KILLED)
-    print(f"{killed} killed, {len(verdicts) - killed} not killed, of {len(verdicts)}")
-    if args.results is None:
-        sys.exit(0 if killed == len(verdicts) else 1)
-    sys.exit(judge_all(args, rows, verdicts))
+    mutants = plan(args)
+    pool = run_tests.Pool(args.jobs)
+    mutants.schedule(pool)
+    pool.run()
+    for error in pool.errors:
+        print(f"error: {error}")
+    sys.exit(mutants.finish() or (1 if pool.errors else 0))
 
 
-def judge_all(args, rows, verdicts):
+def judge_all(args, rows, verdicts, proofs):
     """Judge every row against the results file; returns the exit code."""
     if not args.results.exists():
         print(f"{args.results} is missing")
         return 1
     results, problems = load_results(args.results, load_table(args.table))
-    by_id = {row["id"]: row for row in rows}
-    proofs = {}
-    equivalence = None
-    for mutant_id, _, _, verdict, _ in verdicts:
-        result = results.get(mutant_id)
-        if result and result["verdict"] == EQUIVALENT and verdict == SURVIVED:
-            equivalence = equivalence or prove.load_equivalence()
-            proofs[mutant_id] = prove.prove_row(by_id[mutant_id], result, args.repo,
-                                                args.build / "proofs",
-                                                args.proof_threads or max(1, args.jobs),
-                                                equivalence)
-            print(f"{mutant_id}\tproof\t{'passed' if proofs[mutant_id][0] else 'failed'}\t"
-                  f"{proofs[mutant_id][1]}", flush=True)
 
     counts = {}
     failed = []
