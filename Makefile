@@ -130,8 +130,8 @@ CI_JOBS ?= $(TEST_JOBS)
 .PHONY: ci
 ci:
 	$(PYTHON) dv/run_tests.py -j $(CI_JOBS) --mutants --mutant-build $(MUTANT_BUILD) \
-		--make 20 'test-model PYTHON=$(PYTHON)' --make 120 'lint REQUIRE_TOP=$(REQUIRE_TOP)' \
-		--make 120 'elab REQUIRE_TOP=$(REQUIRE_TOP)'
+		--make 10 'test-model PYTHON=$(PYTHON)' --make 75 'lint REQUIRE_TOP=$(REQUIRE_TOP)' \
+		--make 10 'elab REQUIRE_TOP=$(REQUIRE_TOP)'
 
 # FORMAT
 format:

@@ -177,7 +177,7 @@ def exactly(names):
 # seconds of the last run, for the order of the builds). A table [variants.NAME] overrides any
 # of them for one more build of the same suite. A variant may also name tests as
 # module.function to run only those. The variants of the same modules that name none run the
-# rest, so a new test always runs somewhere.
+# rest, so a new or renamed test always runs somewhere, and such a variant must exist.
 def load_suite(directory, args):
     if not (directory / "suite.toml").is_file():
         raise FileNotFoundError(f"{directory / 'suite.toml'} is missing")
@@ -191,6 +191,11 @@ def load_suite(directory, args):
             if module not in settings["modules"]:
                 raise ValueError(f"variant {variant}: {test} is not in its modules")
             claimed.setdefault(module, []).append(test)
+    rest = {m for v in variants.values() if not {**config, **v}.get("tests")
+            for m in {**config, **v}["modules"]}
+    orphans = sorted(set(claimed) - rest)
+    if orphans:
+        raise ValueError(f"no variant runs the other tests of {' '.join(orphans)}")
 
     jobs = []
     for variant, overrides in variants.items():
@@ -201,10 +206,6 @@ def load_suite(directory, args):
             tests = module_tests(directory, module)
             listed = None if tests is None or listed is None else listed + tests
         if settings.get("tests"):
-            if listed is not None:
-                gone = [t for t in settings["tests"] if not any(n.split("/")[0] == t for n in listed)]
-                if gone:
-                    raise ValueError(f"variant {variant}: no test named {' '.join(gone)}")
             own = exactly(settings["tests"])
         else:
             others = [t for m in settings["modules"] for t in claimed.get(m, [])]
@@ -214,7 +215,8 @@ def load_suite(directory, args):
         if listed and test_filter:
             pattern = re.compile(test_filter)
             share = sum(1 for n in listed if pattern.search(n.removesuffix(UNSURE))) / len(listed)
-            if not share and not any(n.endswith(UNSURE) for n in listed):
+            unsure = [n.removesuffix(UNSURE) + "/" for n in listed if n.endswith(UNSURE)]
+            if not share and not any(own is None or re.search(own, n) for n in unsure):
                 continue
 
         incdirs, sources = read_filelist(settings.get("filelist", "rtl/brq_base.f"))
@@ -454,7 +456,7 @@ class Report:
     def make(self, words, log):
         started = time.monotonic()
         with open(log, "w") as output:
-            code = subprocess.run(["make", *words], cwd=ROOT, stdout=output,
+            code = subprocess.run(["make", "-k", *words], cwd=ROOT, stdout=output,
                                   stderr=subprocess.STDOUT).returncode
         with self.lock:
             print(f"make {' '.join(words)} (exit {code}, wall {time.monotonic() - started:.0f} s)")

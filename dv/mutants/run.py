@@ -275,7 +275,7 @@ class Mutants:
                 print(f"{row['id']}\trecorded case does not pass alone on the unchanged RTL, "
                       "so the full test runs", flush=True)
                 self.evidence.pop(row["id"], None)
-            pool.submit(estimate(row["test"]), self.judge, pool, row)
+            pool.submit(estimate(self.evidence.get(row["id"], row["test"])), self.judge, pool, row)
 
     def judge(self, pool, row):
         verdict, detail, full_failed = run_one(row, self.tests, self.args.repo, self.args.build,
