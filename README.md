@@ -104,8 +104,6 @@ in `tools/README.rst`.
   (-213 ps, the fold buffer select fanning out to its RAM macros) and in brq_ncacc,
   brq_fold, brq_det and brq_sched alone (-172, -157, -36 and -35 ps). The layout
   estimate meets the clock, and place and route has not been run.
-- The stock open flow counts the 16 kbit twiddle tables as memories and refuses them,
-  so layout must start from the synthesized netlist.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
 - Some shared widths are written as numbers rather than names from `rtl/brq_defs.vh`,
