@@ -223,9 +223,9 @@ def estimate(test):
 
 
 # SCHEDULE
-# The rows, the unchanged-tree runs and the proofs are tasks of one pool, which make test can
-# share. A row recorded as killed waits for its recorded case to pass alone on the unchanged
-# RTL. The unchanged run of a full test is made only when a row's full test fails.
+# The rows, the unchanged-tree runs and the proofs are tasks of one pool, which make ci shares
+# with the test builds. A row recorded as killed waits for its recorded case to pass alone on the
+# unchanged RTL. The unchanged run of a full test is made only when a row's full test fails.
 
 
 class Mutants:
