@@ -57,7 +57,7 @@ module brq_sched #(
     output wire                              res_req_valid,
     input  wire                              res_req_ready,
     output wire [            `BRQ_CTX_W-1:0] res_req_ctx,
-    output wire                              res_req_job,
+    output wire [            `BRQ_JOB_W-1:0] res_req_job,
     output wire [              `BRQ_SAT_W:0] res_req_nsat,
     output wire [ `BRQ_NSAT*`BRQ_CODE_W-1:0] res_req_codes,
     output wire [ `BRQ_NSAT*`BRQ_RATE_W-1:0] res_req_rates,
@@ -70,7 +70,7 @@ module brq_sched #(
     output wire [          `BRQ_ENTRY_W-1:0] fill_grant_entry,
     output reg                               rel_sched_valid,
     output reg  [            `BRQ_CTX_W-1:0] rel_sched_ctx,
-    output reg                               rel_sched_job,
+    output reg  [            `BRQ_JOB_W-1:0] rel_sched_job,
 
     // FOLD
     output wire                    fold_cmd_valid,
@@ -96,19 +96,19 @@ module brq_sched #(
     // JOB KILL AND BLOCK COMPLETION
     output wire                  kill_valid,
     output wire [`BRQ_CTX_W-1:0] kill_ctx,
-    output wire [           1:0] kill_jobs,
+    output wire [ `BRQ_NJOB-1:0] kill_jobs,
     input  wire                  blk_done_valid,
     // Completion needs only the kind, context, job and last-block fields
     input  wire [`BRQ_TAG_W-1:0] blk_done_tag,
 
     // RESULTS
-    input  wire                   res_valid,
-    output wire                   res_ready,
-    input  wire [`BRQ_AXI_DW-1:0] res_data,
-    input  wire                   res_last,
-    input  wire [ `BRQ_CTX_W-1:0] res_ctx,
-    input  wire                   res_job,
-    input  wire [            3:0] res_space,
+    input  wire                     res_valid,
+    output wire                     res_ready,
+    input  wire [  `BRQ_AXI_DW-1:0] res_data,
+    input  wire                     res_last,
+    input  wire [   `BRQ_CTX_W-1:0] res_ctx,
+    input  wire [   `BRQ_JOB_W-1:0] res_job,
+    input  wire [`BRQ_RESBUF_W-1:0] res_space,
 
     // DESCRIPTOR READS
     output wire                   desc_rd_req_valid,
@@ -212,6 +212,8 @@ module brq_sched #(
     wire [NJOB*4-1:0] job_nclog;
     wire [NJOB*32-1:0] job_resaddr;
     wire [NJOB-1:0] job_dead;
+    wire [NJOB*`BRQ_JOB_W-1:0] job_num;
+    wire [1:0] kill_slots;
     wire [NCTX-1:0] gnt_job;
     wire [NCTX-1:0] gnt_active;
     wire [NCTX-1:0] kill_req;
@@ -238,7 +240,8 @@ module brq_sched #(
 
     wire blk_done_block = blk_done_valid & (blk_done_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
     wire blk_done_last = blk_done_block & blk_done_tag[`BRQ_TAG_JLAST];
-    wire [JW-1:0] blk_done_jid = {blk_done_tag[`BRQ_TAG_CTX], blk_done_tag[`BRQ_TAG_JOB]};
+    wire [`BRQ_JOB_W-1:0] blk_done_num = blk_done_tag[`BRQ_TAG_JOB];
+    wire [JW-1:0] blk_done_jid = {blk_done_tag[`BRQ_TAG_CTX], blk_done_num[0]};
 
     // CONTEXT TRACKERS
     genvar c;
@@ -280,7 +283,7 @@ module brq_sched #(
                 .gnt_last_jid(gnt_last_jid),
                 .kill_valid(kill_valid),
                 .kill_ctx(kill_ctx),
-                .kill_jobs(kill_jobs),
+                .kill_slots(kill_slots),
                 .launch_blk_valid(launch_blk_valid),
                 .launch_blk_jid(launch_blk_jid),
                 .fail_valid(fail_valid),
@@ -311,6 +314,7 @@ module brq_sched #(
                 .job_nclog(job_nclog[c*8+:8]),
                 .job_resaddr(job_resaddr[c*64+:64]),
                 .job_dead(job_dead[c*2+:2]),
+                .job_num(job_num[c*2*`BRQ_JOB_W+:2*`BRQ_JOB_W]),
                 .gnt_job(gnt_job[c]),
                 .gnt_active(gnt_active[c]),
                 .kill_req(kill_req[c]),
@@ -362,11 +366,11 @@ module brq_sched #(
         if (!rst_n) begin
             rel_sched_valid <= 1'b0;
             rel_sched_ctx   <= {CW{1'b0}};
-            rel_sched_job   <= 1'b0;
+            rel_sched_job   <= {`BRQ_JOB_W{1'b0}};
         end else begin
             rel_sched_valid <= |rel_req;
             rel_sched_ctx   <= rel_pick;
-            rel_sched_job   <= rel_job[rel_pick];
+            rel_sched_job   <= job_num[{rel_pick, rel_job[rel_pick]}*`BRQ_JOB_W+:`BRQ_JOB_W];
         end
     end
 
@@ -473,7 +477,7 @@ module brq_sched #(
         .job_nsat       (job_nsat),
         .kill_valid     (kill_valid),
         .kill_ctx       (kill_ctx),
-        .kill_jobs      (kill_jobs),
+        .kill_slots     (kill_slots),
         .done_last      (blk_done_last),
         .rel_sched_valid(rel_sched_valid),
         .st_valid       (st_b_valid),
@@ -484,6 +488,7 @@ module brq_sched #(
         .res_req_ready  (res_req_ready),
         .res_req_ctx    (res_req_ctx),
         .res_req_job    (res_req_job),
+        .job_num        (job_num),
         .res_req_nsat   (res_req_nsat),
         .res_req_codes  (res_req_codes),
         .res_req_rates  (res_req_rates),
@@ -523,6 +528,7 @@ module brq_sched #(
         .job_ncell       (job_ncell),
         .job_nsat        (job_nsat),
         .job_sign        (job_sign),
+        .job_num         (job_num),
         .job_thr         (job_thr),
         .job_nclog       (job_nclog),
         .job_entries     (job_entries),
@@ -556,6 +562,7 @@ module brq_sched #(
         .kill_next_ctx   (kill_next_ctx),
         .kill_valid      (kill_valid),
         .kill_ctx        (kill_ctx),
+        .kill_slots      (kill_slots),
         .kill_jobs       (kill_jobs)
     );
 

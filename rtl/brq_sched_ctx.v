@@ -48,7 +48,7 @@ module brq_sched_ctx #(
     input wire [  `BRQ_CTX_W:0] gnt_last_jid,
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
-    input wire [           1:0] kill_jobs,
+    input wire [           1:0] kill_slots,
     input wire                  launch_blk_valid,
     input wire [  `BRQ_CTX_W:0] launch_blk_jid,
     input wire                  fail_valid,
@@ -81,6 +81,7 @@ module brq_sched_ctx #(
     output wire [               7:0] job_nclog,
     output wire [              63:0] job_resaddr,
     output wire [               1:0] job_dead,
+    output wire [  2*`BRQ_JOB_W-1:0] job_num,
 
     // GRANT STATE
     output reg        gnt_job,
@@ -109,6 +110,7 @@ module brq_sched_ctx #(
 );
 
     localparam [`BRQ_CTX_W-1:0] ME = CTX;
+    localparam JBW = `BRQ_JOB_W;
 
     // EVENT DECODE
     wire here_alloc = alloc_valid & (alloc_ctx == ME);
@@ -154,13 +156,16 @@ module brq_sched_ctx #(
     reg [31:0] index_reg;
     reg [2*`BRQ_NCODE-1:0] codes_reg;
 
-    reg alloc_ptr_reg;
+    reg [`BRQ_JOB_W-1:0] alloc_num_reg;  // number of the next job, its low bit picks the slot
+    reg [2*`BRQ_JOB_W-1:0] num_reg;
     reg rec_ptr_reg;
     reg fetch_job_reg;
     reg enable_last_reg;
     reg want_reg;
     reg [16:0] used_reg;
     reg head_step_reg;  // rring_head advanced, used_reg not yet updated
+
+    wire alloc_slot = alloc_num_reg[0];
 
     // PER-JOB CONDITIONS
     wire [1:0] killed = abt_reg | ftg_reg | etg_reg;
@@ -243,14 +248,14 @@ module brq_sched_ctx #(
         end else begin
             used_reg <= {1'b0, rring_head - rring_tail};
             head_step_reg <= here_rec & ~record_err;
-            want_reg      <= (dring_head != dring_tail) & ~occ_reg[alloc_ptr_reg] & record_free
+            want_reg      <= (dring_head != dring_tail) & ~occ_reg[alloc_slot] & record_free
                 & ~here_alloc;
         end
     end
 
     // Enable, drain and error act in the cycle they change, so no fetch starts once they stop it
     assign fetch_want = want_reg & enable & ~drain & ~error;
-    assign alloc_job  = alloc_ptr_reg;
+    assign alloc_job  = alloc_slot;
 
     // JOB STATE
     integer k;
@@ -272,7 +277,8 @@ module brq_sched_ctx #(
             norec_reg       <= 2'b00;
             bout_reg        <= 10'd0;
             codes_reg       <= {2 * `BRQ_NCODE{1'b0}};
-            alloc_ptr_reg   <= 1'b0;
+            alloc_num_reg   <= {JBW{1'b0}};
+            num_reg         <= {2 * JBW{1'b0}};
             rec_ptr_reg     <= 1'b0;
             gnt_job         <= 1'b0;
             fetch_job_reg   <= 1'b0;
@@ -315,23 +321,24 @@ module brq_sched_ctx #(
 
             // ALLOCATION
             if (here_alloc) begin
-                occ_reg[alloc_ptr_reg]          <= 1'b1;
-                acc_reg[alloc_ptr_reg]          <= 1'b0;
-                rej_reg[alloc_ptr_reg]          <= 1'b0;
-                rsv_reg[alloc_ptr_reg]          <= 1'b0;
-                held_reg[alloc_ptr_reg]         <= 1'b0;
-                gdone_reg[alloc_ptr_reg]        <= 1'b0;
-                cmt_reg[alloc_ptr_reg]          <= 1'b0;
-                abt_reg[alloc_ptr_reg]          <= 1'b0;
-                ftg_reg[alloc_ptr_reg]          <= 1'b0;
-                etg_reg[alloc_ptr_reg]          <= 1'b0;
-                kd_reg[alloc_ptr_reg]           <= 1'b0;
-                reld_reg[alloc_ptr_reg]         <= 1'b0;
-                fin_reg[alloc_ptr_reg]          <= 1'b0;
-                norec_reg[alloc_ptr_reg]        <= 1'b0;
-                fetch_job_reg                   <= alloc_ptr_reg;
-                alloc_ptr_reg                   <= ~alloc_ptr_reg;
-                index_reg[16*alloc_ptr_reg+:16] <= dring_tail;
+                occ_reg[alloc_slot]          <= 1'b1;
+                acc_reg[alloc_slot]          <= 1'b0;
+                rej_reg[alloc_slot]          <= 1'b0;
+                rsv_reg[alloc_slot]          <= 1'b0;
+                held_reg[alloc_slot]         <= 1'b0;
+                gdone_reg[alloc_slot]        <= 1'b0;
+                cmt_reg[alloc_slot]          <= 1'b0;
+                abt_reg[alloc_slot]          <= 1'b0;
+                ftg_reg[alloc_slot]          <= 1'b0;
+                etg_reg[alloc_slot]          <= 1'b0;
+                kd_reg[alloc_slot]           <= 1'b0;
+                reld_reg[alloc_slot]         <= 1'b0;
+                fin_reg[alloc_slot]          <= 1'b0;
+                norec_reg[alloc_slot]        <= 1'b0;
+                fetch_job_reg                <= alloc_slot;
+                alloc_num_reg                <= alloc_num_reg + {{(JBW - 1) {1'b0}}, 1'b1};
+                num_reg[JBW*alloc_slot+:JBW] <= alloc_num_reg;
+                index_reg[16*alloc_slot+:16] <= dring_tail;
             end
 
             // DESCRIPTOR WORDS 0 AND 1
@@ -356,7 +363,7 @@ module brq_sched_ctx #(
             end
             if (here_ferr) begin
                 occ_reg[fetch_job_reg] <= 1'b0;
-                alloc_ptr_reg          <= fetch_job_reg;
+                alloc_num_reg          <= num_reg[JBW*fetch_job_reg+:JBW];
                 error                  <= 1'b1;
                 err_info               <= {1'b0, index_reg[16*fetch_job_reg+:16]};
                 ev_error               <= 1'b1;
@@ -423,7 +430,7 @@ module brq_sched_ctx #(
                 end
 
                 // KILL ISSUED
-                if (here_kill && kill_jobs[k]) begin
+                if (here_kill && kill_slots[k]) begin
                     kd_reg[k] <= 1'b1;
                 end
 
@@ -508,6 +515,7 @@ module brq_sched_ctx #(
     assign job_nclog = nclog_reg;
     assign job_resaddr = resaddr_reg;
     assign job_dead = killed;
+    assign job_num = num_reg;
 
     assign codes_used = (codes_reg[0+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[0] & acc_reg[0]}})
         | (codes_reg[`BRQ_NCODE+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[1] & acc_reg[1]}});

@@ -16,6 +16,7 @@ module brq_sched_grant (
     input wire [                     2*`BRQ_NCTX*6-1:0] job_ncell,
     input wire [                     2*`BRQ_NCTX*5-1:0] job_nsat,
     input wire [                       2*`BRQ_NCTX-1:0] job_sign,
+    input wire [            2*`BRQ_NCTX*`BRQ_JOB_W-1:0] job_num,
     input wire [            2*`BRQ_NCTX*`BRQ_THR_W-1:0] job_thr,
     input wire [                     2*`BRQ_NCTX*4-1:0] job_nclog,
     input wire [2*`BRQ_NCTX*`BRQ_NSAT*`BRQ_ENTRY_W-1:0] job_entries,
@@ -60,7 +61,8 @@ module brq_sched_grant (
     output wire [  `BRQ_CTX_W-1:0] kill_next_ctx,
     output wire                    kill_valid,
     output wire [  `BRQ_CTX_W-1:0] kill_ctx,
-    output wire [             1:0] kill_jobs
+    output wire [             1:0] kill_slots,
+    output reg  [   `BRQ_NJOB-1:0] kill_jobs
 );
 
     localparam NCTX = `BRQ_NCTX;
@@ -68,6 +70,8 @@ module brq_sched_grant (
     localparam JW = CW + 1;
     localparam EW = `BRQ_ENTRY_W;
     localparam NENTRY = `BRQ_NENTRY;
+    localparam JBW = `BRQ_JOB_W;
+    localparam NJOB = `BRQ_NJOB;
     localparam AW = 23;  // slide accumulator, modulo 2^23
 
     localparam [3:0] G_IDLE = 4'd0;
@@ -146,12 +150,12 @@ module brq_sched_grant (
     reg  [             3:0] fill_sat_reg;
     reg                     upd_carry_reg;
     reg  [          CW-1:0] kill_ctx_reg;
-    reg  [             1:0] kill_jobs_reg;
+    reg  [             1:0] kill_slots_reg;
     reg                     arb_start;
     wire                    arb_done;
     wire [          CW-1:0] arb_winner;
     reg  [        NCTX-1:0] backlog_reg;
-    reg  [      2*NCTX-1:0] gen_reg;  // kill generation per context and job bit
+    reg  [   NCTX*NJOB-1:0] gen_reg;  // kill generation per context and job number
 
     // FOLD COMMAND HOLD
     reg                     cmd_valid_reg;
@@ -199,6 +203,8 @@ module brq_sched_grant (
 
     // WINNER VIEW
     wire [JW-1:0] w_jid = {win_reg, gnt_job[win_reg]};
+    wire [JBW-1:0] w_num = job_num[w_jid*JBW+:JBW];
+    wire [CW+JBW-1:0] w_gen_index = {win_reg, w_num};
     wire [4:0] w_ord = cur_ord_reg[win_reg*5+:5];
     wire [7:0] w_blk = cur_blk_reg[win_reg*8+:8];
     wire [3:0] w_sat = cur_sat_reg[win_reg*4+:4];
@@ -238,7 +244,7 @@ module brq_sched_grant (
         block_tag                   = {`BRQ_TAG_W{1'b0}};
         block_tag[`BRQ_TAG_KIND]    = `BRQ_KIND_BLOCK;
         block_tag[`BRQ_TAG_CTX]     = win_reg;
-        block_tag[`BRQ_TAG_JOB]     = gnt_job[win_reg];
+        block_tag[`BRQ_TAG_JOB]     = w_num;
         block_tag[`BRQ_TAG_CELL]    = cur_cell_reg[win_reg*5+:5];
         block_tag[`BRQ_TAG_ORD]     = w_ord;
         block_tag[`BRQ_TAG_SAT]     = w_sat;
@@ -253,7 +259,7 @@ module brq_sched_grant (
         block_tag[`BRQ_TAG_NCLOG]   = job_nclog[w_jid*4+:4];
         block_tag[`BRQ_TAG_THR]     = job_thr[w_jid*`BRQ_THR_W+:`BRQ_THR_W];
         block_tag[`BRQ_TAG_SATLAST] = ({1'b0, w_sat} == w_nsat - 5'd1);
-        block_tag[`BRQ_TAG_GEN]     = gen_reg[w_jid];
+        block_tag[`BRQ_TAG_GEN]     = gen_reg[w_gen_index];
     end
 
     reg [`BRQ_TAG_W-1:0] fill_tag;
@@ -261,9 +267,9 @@ module brq_sched_grant (
         fill_tag                 = {`BRQ_TAG_W{1'b0}};
         fill_tag[`BRQ_TAG_KIND]  = `BRQ_KIND_FILL;
         fill_tag[`BRQ_TAG_CTX]   = win_reg;
-        fill_tag[`BRQ_TAG_JOB]   = gnt_job[win_reg];
+        fill_tag[`BRQ_TAG_JOB]   = w_num;
         fill_tag[`BRQ_TAG_ENTRY] = fill_entry_reg;
-        fill_tag[`BRQ_TAG_GEN]   = gen_reg[w_jid];
+        fill_tag[`BRQ_TAG_GEN]   = gen_reg[w_gen_index];
     end
 
     // GRANT SEQUENCE
@@ -280,12 +286,21 @@ module brq_sched_grant (
 
     // KILL GENERATIONS
     // Grants and kills share one state machine, so no tag is built in the cycle of a kill.
+    always @(*) begin
+        kill_jobs = {NJOB{1'b0}};
+        if (kill_slots_reg[0]) begin
+            kill_jobs[job_num[{kill_ctx_reg, 1'b0}*JBW+:JBW]] = 1'b1;
+        end
+        if (kill_slots_reg[1]) begin
+            kill_jobs[job_num[{kill_ctx_reg, 1'b1}*JBW+:JBW]] = 1'b1;
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            gen_reg <= {2 * NCTX{1'b0}};
+            gen_reg <= {NCTX * NJOB{1'b0}};
         end else if (kill_valid) begin
-            gen_reg[{kill_ctx_reg, 1'b0}] <= gen_reg[{kill_ctx_reg, 1'b0}] ^ kill_jobs_reg[0];
-            gen_reg[{kill_ctx_reg, 1'b1}] <= gen_reg[{kill_ctx_reg, 1'b1}] ^ kill_jobs_reg[1];
+            gen_reg[kill_ctx_reg*NJOB+:NJOB] <= gen_reg[kill_ctx_reg*NJOB+:NJOB] ^ kill_jobs;
         end
     end
 
@@ -309,7 +324,7 @@ module brq_sched_grant (
             fill_sat_reg     <= 4'd0;
             upd_carry_reg    <= 1'b0;
             kill_ctx_reg     <= {CW{1'b0}};
-            kill_jobs_reg    <= 2'b00;
+            kill_slots_reg   <= 2'b00;
             arb_start        <= 1'b0;
             push_valid       <= 1'b0;
             push_tag         <= {`BRQ_TAG_W{1'b0}};
@@ -343,9 +358,9 @@ module brq_sched_grant (
             case (g_state_reg)
                 G_IDLE: begin
                     if (kill_go) begin
-                        kill_ctx_reg  <= kill_pick;
-                        kill_jobs_reg <= kill_mask[kill_pick*2+:2];
-                        g_state_reg   <= G_KILL;
+                        kill_ctx_reg <= kill_pick;
+                        kill_slots_reg <= kill_mask[kill_pick*2+:2];
+                        g_state_reg <= G_KILL;
                     end else if (can_decide) begin
                         g_state_reg <= G_SNAP;
                     end
@@ -501,7 +516,7 @@ module brq_sched_grant (
             end
 
             // KILLED JOB
-            if (w_kill_cursor && kill_jobs_reg[cur_own_reg[kill_ctx_reg]]) begin
+            if (w_kill_cursor && kill_slots_reg[cur_own_reg[kill_ctx_reg]]) begin
                 cur_valid_reg[kill_ctx_reg]    <= 1'b0;
                 cur_ord_reg[kill_ctx_reg*5+:5] <= 5'd0;
             end
@@ -636,6 +651,6 @@ module brq_sched_grant (
     assign kill_next_ctx = kill_pick;
     assign kill_valid = (g_state_reg == G_KILL);
     assign kill_ctx = kill_ctx_reg;
-    assign kill_jobs = kill_jobs_reg;
+    assign kill_slots = kill_slots_reg;
 
 endmodule

@@ -71,7 +71,8 @@ module brq_sched_launch #(
     wire [TW-1:0] head_tag = head[0+:TW];
     wire head_block = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
     wire head_fill = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
-    wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_tag[`BRQ_TAG_JOB]};
+    wire [`BRQ_JOB_W-1:0] head_num = head_tag[`BRQ_TAG_JOB];
+    wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_num[0]};
     wire head_dead = job_dead[head_jid];
     wire head_last = head_tag[`BRQ_TAG_JLAST];
 
@@ -156,13 +157,17 @@ module brq_sched_launch #(
     end
 
     // JOB OCCUPANCY
+    reg [TW-1:0] entry_tag;
+    reg [`BRQ_JOB_W-1:0] entry_num;
     reg [JW-1:0] entry_jid;
     integer j;
     always @(*) begin
         job_queued = {NJOB{1'b0}};
         ctx_queued = {`BRQ_NCTX{1'b0}};
         for (j = 0; j < DEPTH; j = j + 1) begin
-            entry_jid = {q_data_reg[j*EW+2+:`BRQ_CTX_W], q_data_reg[j*EW+`BRQ_TAG_JOB]};
+            entry_tag = q_data_reg[j*EW+:TW];
+            entry_num = entry_tag[`BRQ_TAG_JOB];
+            entry_jid = {entry_tag[`BRQ_TAG_CTX], entry_num[0]};
             if (q_valid_reg[j]) begin
                 job_queued[entry_jid] = 1'b1;
                 if (q_data_reg[j*EW+:2] == `BRQ_KIND_BLOCK) begin

@@ -15,7 +15,7 @@ module brq_sched_resv (
     // KILL
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
-    input wire [           1:0] kill_jobs,
+    input wire [           1:0] kill_slots,
 
     // RETRY EVENTS
     input wire done_last,
@@ -32,7 +32,8 @@ module brq_sched_resv (
     output wire                              res_req_valid,
     input  wire                              res_req_ready,
     output wire [            `BRQ_CTX_W-1:0] res_req_ctx,
-    output wire                              res_req_job,
+    output wire [            `BRQ_JOB_W-1:0] res_req_job,
+    input  wire [2*`BRQ_NCTX*`BRQ_JOB_W-1:0] job_num,
     output wire [              `BRQ_SAT_W:0] res_req_nsat,
     output wire [ `BRQ_NSAT*`BRQ_CODE_W-1:0] res_req_codes,
     output wire [ `BRQ_NSAT*`BRQ_RATE_W-1:0] res_req_rates,
@@ -76,7 +77,7 @@ module brq_sched_resv (
     always @(*) begin
         for (i = 0; i < NJOB; i = i + 1) begin
             oldest[i]   = waiting_reg[i] & ~|(older_reg[i*NJOB+:NJOB] & waiting_reg);
-            kill_hit[i] = kill_valid & (kill_ctx == i[JW-1:1]) & kill_jobs[i%2];
+            kill_hit[i] = kill_valid & (kill_ctx == i[JW-1:1]) & kill_slots[i%2];
         end
     end
 
@@ -252,7 +253,7 @@ module brq_sched_resv (
 
     assign res_req_valid = (state_reg == ST_REQ);
     assign res_req_ctx = jid_reg[JW-1:1];
-    assign res_req_job = jid_reg[0];
+    assign res_req_job = job_num[jid_reg*`BRQ_JOB_W+:`BRQ_JOB_W];
     assign res_req_nsat = nsat_reg;
     assign res_req_codes = codes_reg;
     assign res_req_rates = rates_reg;

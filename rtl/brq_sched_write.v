@@ -19,7 +19,7 @@ module brq_sched_write (
     input  wire [   `BRQ_AXI_DW-1:0] res_data,
     input  wire                      res_last,
     input  wire [    `BRQ_CTX_W-1:0] res_ctx,
-    input  wire                      res_job,
+    input  wire [    `BRQ_JOB_W-1:0] res_job,
     input  wire [2*`BRQ_NCTX*32-1:0] job_resaddr,
     input  wire [ 2*`BRQ_NCTX*5-1:0] job_nsat,
 
@@ -110,7 +110,7 @@ module brq_sched_write (
     wire [12:0] r_lo = {1'b0, r_base[11:0]} + {5'd0, r_head & r_mask};
 
     // SUMMARY ACCEPTANCE
-    wire [JW-1:0] res_jid = {res_ctx, res_job};
+    wire [JW-1:0] res_jid = {res_ctx, res_job[0]};
     // An abort wins over a summary offered in its own cycle or while its kill waits, so the
     // commit point always follows the abort. The kill then drops the result in detection.
     wire kill_here = (kill_next & (kill_next_ctx == res_ctx)) | (kill_valid & (kill_ctx == res_ctx));

@@ -1,4 +1,6 @@
 // Protocol and invariant checks on the scheduler
+`include "brq_defs.vh"
+
 module brq_sched_sva #(
     parameter SLOT_CYCLES = 512
 ) (
@@ -7,14 +9,14 @@ module brq_sched_sva #(
 
     // SLOT LAUNCH
     input logic        launch_valid,
-    input logic [63:0] launch_tag,
+    input logic [`BRQ_TAG_W-1:0] launch_tag,
     input logic        kill_valid,
     input logic [ 2:0] kill_ctx,
-    input logic [ 1:0] kill_jobs,
+    input logic [`BRQ_NJOB-1:0] kill_jobs,
     input logic        fold_blk_discard,
     input logic        blk_done_valid,
-    input logic [63:0] blk_done_tag,
-    input logic [ 3:0] res_space,
+    input logic [`BRQ_TAG_W-1:0] blk_done_tag,
+    input logic [`BRQ_RESBUF_W-1:0] res_space,
 
     // HANDSHAKES
     input logic        chk_req_valid,
@@ -24,10 +26,10 @@ module brq_sched_sva #(
     input logic [ 7:0] chk_req_len,
     input logic        res_req_valid,
     input logic        res_req_ready,
-    input logic [ 3:0] res_req_jid,
+    input logic [`BRQ_CTX_W+`BRQ_JOB_W-1:0] res_req_jid,
     input logic        fold_cmd_valid,
     input logic        fold_cmd_ready,
-    input logic [63:0] fold_cmd_tag,
+    input logic [`BRQ_TAG_W-1:0] fold_cmd_tag,
     input logic        desc_rd_req_valid,
     input logic        desc_rd_req_ready,
     input logic [31:0] desc_rd_req_addr,
@@ -46,9 +48,7 @@ module brq_sched_sva #(
     input logic [ 7:0] quota_members
 );
 
-    localparam logic [1:0] KIND_BLOCK = 2'd1;
-    localparam int TAG_JLAST = 23;
-    localparam int TAG_GEN = 62;
+    localparam int NJOB = `BRQ_NJOB;
 
     // SLOT CLOCK
     int unsigned since_reset;
@@ -81,25 +81,24 @@ module brq_sched_sva #(
 
     // KILL GENERATIONS
     // Own copy of the generations, flipped by the kill pulses at the ports
-    logic [15:0] gen;
+    logic [`BRQ_NCTX*NJOB-1:0] gen;
     always_ff @(posedge clk) begin
         if (!rst_n) begin
             gen <= '0;
         end else if (kill_valid) begin
-            for (int job = 0; job < 2; job++) begin
-                if (kill_jobs[job]) gen[{kill_ctx, job[0]}] <= ~gen[{kill_ctx, job[0]}];
-            end
+            gen[kill_ctx*NJOB+:NJOB] <= gen[kill_ctx*NJOB+:NJOB] ^ kill_jobs;
         end
     end
 
     a_fold_cmd_gen :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         fold_cmd_valid && fold_cmd_ready
-        |-> fold_cmd_tag[TAG_GEN] == gen[{fold_cmd_tag[4:2], fold_cmd_tag[5]}]);
+        |-> fold_cmd_tag[`BRQ_TAG_GEN]
+            == gen[{fold_cmd_tag[`BRQ_TAG_CTX], fold_cmd_tag[`BRQ_TAG_JOB]}]);
     a_launch_gen :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        launch_valid && launch_tag[1:0] == KIND_BLOCK
-        |-> launch_tag[TAG_GEN] == gen[{launch_tag[4:2], launch_tag[5]}]);
+        launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
+        |-> launch_tag[`BRQ_TAG_GEN] == gen[{launch_tag[`BRQ_TAG_CTX], launch_tag[`BRQ_TAG_JOB]}]);
 
     // RESULT SPACE
     // A last block is launched only while det has more free buffers than there are last blocks
@@ -107,8 +106,10 @@ module brq_sched_sva #(
     logic [4:0] last_out;
     logic launch_last;
     logic done_last;
-    assign launch_last = launch_valid && launch_tag[1:0] == KIND_BLOCK && launch_tag[TAG_JLAST];
-    assign done_last = blk_done_valid && blk_done_tag[1:0] == KIND_BLOCK && blk_done_tag[TAG_JLAST];
+    assign launch_last = launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
+        && launch_tag[`BRQ_TAG_JLAST];
+    assign done_last = blk_done_valid && blk_done_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
+        && blk_done_tag[`BRQ_TAG_JLAST];
     always_ff @(posedge clk) begin
         if (!rst_n) last_out <= '0;
         else last_out <= last_out + 5'(launch_last) - 5'(done_last);
@@ -141,7 +142,7 @@ module brq_sched_sva #(
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         fold_cmd_valid && !fold_cmd_ready
         |=> (fold_cmd_valid && $stable(fold_cmd_tag))
-            || (kill_valid && kill_ctx == $past(fold_cmd_tag[4:2])));
+            || (kill_valid && kill_ctx == $past(fold_cmd_tag[`BRQ_TAG_CTX])));
 
     // BURSTS
     a_wr_page :

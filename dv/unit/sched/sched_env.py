@@ -9,6 +9,7 @@ from brq_model.sched_model import KIND_BLOCK, KIND_FILL, tag_decode
 from brq_model.words import decode_record
 
 NCTX = 8
+NJOB = 8
 NENTRY = 32
 MASK64 = (1 << 64) - 1
 EXP_MASK = ((1 << 7) - 1) << 42
@@ -147,7 +148,7 @@ class SchedEnv:
         self.det_results = []
         self.det_busy = 0
         self.det_head = None
-        self.gen = {(c, j): 0 for c in range(NCTX) for j in range(2)}
+        self.gen = {(c, j): 0 for c in range(NCTX) for j in range(NJOB)}
         self.last_out = 0  # last blocks launched and not yet done
         self.space_seen = {}  # res_space and last blocks in flight, by cycle
 
@@ -414,7 +415,7 @@ class SchedEnv:
             c, jobs = sig("kill_ctx"), sig("kill_jobs")
             self.kills.append((self.cycle, c, jobs))
             self.fold_queue = [q for q in self.fold_queue if tag_decode(q["tag"])["ctx"] != c]
-            for j in range(2):
+            for j in range(NJOB):
                 if jobs >> j & 1:
                     self.gen[(c, j)] ^= 1
                     self.det_results = [r for r in self.det_results

@@ -172,8 +172,8 @@ async def test_back_to_back(dut):
     assert all(r["status"] == DONE and r["index"] == i for i, r in enumerate(records(env, 0, 4)))
     entries = env.reservations[0][2]
     for i, desc in enumerate(descs):
-        assert env.reservations[i][1] == (0, i % 2)
-        check_job_slots(env, 0, i % 2, desc, entries, job_cmds(env, 0, i % 2)[8 * (i // 2):8 * (i // 2) + 8])
+        assert env.reservations[i][1] == (0, i)
+        check_job_slots(env, 0, i, desc, entries, job_cmds(env, 0, i))
 
     # From the first block on, every slot carries a block until the last one
     cycles = [cycle for cycle, tag, _, _ in env.launches]
@@ -263,12 +263,13 @@ async def test_failures(dut):
     kill = [k for k in env.kills if k[1] == 3]
     assert kill and kill[0][2] == 1
 
-    # The kill flipped the generation of job bit 0 only
-    def gens(jobbit, after):
-        return {tag_decode(cmd["tag"])["gen"] for cycle, cmd in env.fold_cmds
-                if tag_decode(cmd["tag"])["job"] == jobbit and (cycle > kill[0][0]) == after}
+    # The kill flipped the generation of job 0 only, and the later jobs keep theirs
+    def gens(number):
+        return {tag_decode(cmd["tag"])["gen"] for _, cmd in env.fold_cmds
+                if tag_decode(cmd["tag"])["job"] == number}
 
-    assert gens(0, False) == gens(1, False) == gens(1, True) == {0} and gens(0, True) == {1}
+    assert gens(0) == gens(1) == gens(2) == gens(3) == {0}
+    assert env.gen[(3, 0)] == 1 and all(env.gen[(3, j)] == 0 for j in range(1, 8))
 
 
 @cocotb.test()
@@ -529,7 +530,8 @@ async def test_abort(dut):
     assert all(in_use >> 1 & 1 for _, h, in_use in env.releases if h[0] == 0)
     assert env.sig("code_in_use") == 0
 
-    # Both job bits of context 0 are a generation on, and the next jobs carry it
+    # Jobs 0 and 1 of context 0 are a generation on, and the next jobs run as numbers 2 and 3
+    assert env.gen[(0, 0)] == env.gen[(0, 1)] == 1
     since = env.cycle
     again = [job(72, [(0, 0, 0, 0), (0, 1, 0, 0)], nc=2), job(73, [(0, 2, 0, 0)], nc=3)]
     env.post(0, [d.words() for d in again])
@@ -537,9 +539,9 @@ async def test_abort(dut):
     await env.step(20)
     env.check_clean()
     assert [(r["jobid"], r["status"]) for r in records(env, 0, 4)[2:]] == [(72, DONE), (73, DONE)]
-    for jobbit, desc in enumerate(again):
-        entries = [e for _, h, e in env.reservations if h == (0, jobbit)][-1]
-        check_job_slots(env, 0, jobbit, desc, entries, job_cmds(env, 0, jobbit, since=since), gen=1)
+    for number, desc in enumerate(again, start=2):
+        entries = [e for _, h, e in env.reservations if h == (0, number)][-1]
+        check_job_slots(env, 0, number, desc, entries, job_cmds(env, 0, number, since=since))
 
 
 @cocotb.test()
