@@ -63,7 +63,7 @@ rtl/brq_sched_fetch.v
 rtl/brq_sched_grant.v
 rtl/brq_sched_launch.v
 rtl/brq_sched_quota.v
-rtl/brq_sched_resv.v
+rtl/brq_sched_release.v
 rtl/brq_sched_store.v
 rtl/brq_sched_write.v
 rtl/brq_snap.v

@@ -54,23 +54,20 @@ module brq_sched #(
     input  wire                      sgn_chk_ok,
 
     // SPECTRUM RESERVATION
-    output wire                              res_req_valid,
-    input  wire                              res_req_ready,
-    output wire [            `BRQ_CTX_W-1:0] res_req_ctx,
-    output wire [            `BRQ_JOB_W-1:0] res_req_job,
-    output wire [              `BRQ_SAT_W:0] res_req_nsat,
-    output wire [ `BRQ_NSAT*`BRQ_CODE_W-1:0] res_req_codes,
-    output wire [ `BRQ_NSAT*`BRQ_RATE_W-1:0] res_req_rates,
-    input  wire                              res_rsp_valid,
-    input  wire                              res_rsp_ok,
-    input  wire [`BRQ_NSAT*`BRQ_ENTRY_W-1:0] res_rsp_entries,
-    input  wire [           `BRQ_NENTRY-1:0] entry_valid,
-    input  wire [           `BRQ_NENTRY-1:0] entry_fillable,
-    output wire                              fill_grant_valid,
-    output wire [          `BRQ_ENTRY_W-1:0] fill_grant_entry,
-    output reg                               rel_sched_valid,
-    output reg  [            `BRQ_CTX_W-1:0] rel_sched_ctx,
-    output reg  [            `BRQ_JOB_W-1:0] rel_sched_job,
+    output wire                    res_req_valid,
+    input  wire                    res_req_ready,
+    output wire [  `BRQ_CTX_W-1:0] res_req_ctx,
+    output wire [  `BRQ_JOB_W-1:0] res_req_job,
+    output wire [ `BRQ_CODE_W-1:0] res_req_code,
+    output wire [ `BRQ_RATE_W-1:0] res_req_rate,
+    input  wire                    res_rsp_valid,
+    input  wire [`BRQ_ENTRY_W-1:0] res_rsp_entry,
+    input  wire [ `BRQ_NENTRY-1:0] entry_valid,
+    input  wire [ `BRQ_NENTRY-1:0] entry_fillable,
+    output wire                    fill_grant_valid,
+    output wire [`BRQ_ENTRY_W-1:0] fill_grant_entry,
+    output wire                    rel_sched_valid,
+    output wire [`BRQ_ENTRY_W-1:0] rel_sched_entry,
 
     // FOLD
     output wire                    fold_cmd_valid,
@@ -163,13 +160,16 @@ module brq_sched #(
     wire [`BRQ_NCODE-1:0] val_codes;
     wire [3:0] val_nclog;
 
-    // RESERVATION EVENTS
-    wire rsv_ok_valid;
-    wire [JW-1:0] rsv_ok_jid;
-    wire rsv_busy_valid;
-    wire [JW-1:0] rsv_busy_jid;
-    wire [NJOB*`BRQ_NSAT*`BRQ_ENTRY_W-1:0] job_entries;
-    wire [NJOB*`BRQ_NENTRY-1:0] job_entry_mask;
+    // SPECTRUM HOLDS AND RELEASES
+    wire [NJOB-1:0] hold_slots;
+    wire hold_kill_valid;
+    wire [`BRQ_ENTRY_W-1:0] hold_kill_entry;
+    wire hold_drop_valid;
+    wire [`BRQ_ENTRY_W-1:0] hold_drop_entry;
+    wire [2:0] drop_valid;
+    wire [3*`BRQ_ENTRY_W-1:0] drop_entries;
+    wire release_room;
+    wire release_empty;
 
     // GRANT AND LAUNCH EVENTS
     wire gnt_last_valid;
@@ -218,20 +218,14 @@ module brq_sched #(
     wire [NCTX-1:0] gnt_active;
     wire [NCTX-1:0] kill_req;
     wire [2*NCTX-1:0] kill_mask;
-    wire [NCTX-1:0] rel_req;
-    wire [NCTX-1:0] rel_job;
     wire [NCTX-1:0] rec_req;
     wire [NCTX*`BRQ_AXI_DW-1:0] rec_word0;
     wire [NCTX*16-1:0] rec_index;
     wire [NCTX*`BRQ_NCODE-1:0] codes_used;
-    reg [NCTX-1:0] rel_ack;
 
     // STORE PORTS
     wire st_a_valid;
     wire [9:0] st_a_addr;
-    wire st_b_valid;
-    wire [9:0] st_b_addr;
-    wire st_b_ready;
     wire st_w_valid;
     wire [9:0] st_w_addr;
     wire [`BRQ_AXI_DW-1:0] st_w_data;
@@ -275,10 +269,8 @@ module brq_sched #(
                 .val_cause(val_cause),
                 .val_codes(val_codes),
                 .val_nclog(val_nclog),
-                .rsv_ok_valid(rsv_ok_valid),
-                .rsv_ok_jid(rsv_ok_jid),
-                .rsv_busy_valid(rsv_busy_valid),
-                .rsv_busy_jid(rsv_busy_jid),
+                .hold_slots(hold_slots[2*c+:2]),
+                .release_empty(release_empty),
                 .gnt_last_valid(gnt_last_valid),
                 .gnt_last_jid(gnt_last_jid),
                 .kill_valid(kill_valid),
@@ -303,7 +295,6 @@ module brq_sched #(
                 .record_valid(record_valid),
                 .record_ctx(record_ctx),
                 .record_err(record_err),
-                .rel_ack(rel_ack[c]),
                 .job_epoch(job_epoch[c*2*`BRQ_EPOCH_W+:2*`BRQ_EPOCH_W]),
                 .job_span(job_span[c*2*`BRQ_SPAN_W+:2*`BRQ_SPAN_W]),
                 .job_nc(job_nc[c*2*`BRQ_NC_W+:2*`BRQ_NC_W]),
@@ -319,8 +310,6 @@ module brq_sched #(
                 .gnt_active(gnt_active[c]),
                 .kill_req(kill_req[c]),
                 .kill_mask(kill_mask[c*2+:2]),
-                .rel_req(rel_req[c]),
-                .rel_job(rel_job[c]),
                 .rec_req(rec_req[c]),
                 .rec_word0(rec_word0[c*`BRQ_AXI_DW+:`BRQ_AXI_DW]),
                 .rec_index(rec_index[c*16+:16]),
@@ -349,30 +338,17 @@ module brq_sched #(
     end
     assign code_in_use = in_use;
 
-    // RELEASES, ONE PER CYCLE
-    reg [CW-1:0] rel_pick;
-    always @(*) begin
-        rel_pick = {CW{1'b0}};
-        rel_ack  = {NCTX{1'b0}};
-        for (i = NCTX - 1; i >= 0; i = i - 1) begin
-            if (rel_req[i]) begin
-                rel_pick = i[CW-1:0];
-            end
-        end
-        rel_ack[rel_pick] = |rel_req;
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            rel_sched_valid <= 1'b0;
-            rel_sched_ctx   <= {CW{1'b0}};
-            rel_sched_job   <= {`BRQ_JOB_W{1'b0}};
-        end else begin
-            rel_sched_valid <= |rel_req;
-            rel_sched_ctx   <= rel_pick;
-            rel_sched_job   <= job_num[{rel_pick, rel_job[rel_pick]}*`BRQ_JOB_W+:`BRQ_JOB_W];
-        end
-    end
+    // RELEASES
+    brq_sched_release u_release (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .push_valid     ({drop_valid, hold_drop_valid, hold_kill_valid}),
+        .push_entries   ({drop_entries, hold_drop_entry, hold_kill_entry}),
+        .room           (release_room),
+        .empty          (release_empty),
+        .rel_sched_valid(rel_sched_valid),
+        .rel_sched_entry(rel_sched_entry)
+    );
 
     // FETCH
     brq_sched_fetch u_fetch (
@@ -456,51 +432,11 @@ module brq_sched #(
         .rst_n  (rst_n),
         .a_valid(st_a_valid),
         .a_addr (st_a_addr),
-        .b_valid(st_b_valid),
-        .b_addr (st_b_addr),
-        .b_ready(st_b_ready),
         .w_valid(st_w_valid),
         .w_addr (st_w_addr),
         .w_data (st_w_data),
         .w_ready(st_w_ready),
         .rdata  (st_rdata)
-    );
-
-    // RESERVATION
-    brq_sched_resv u_resv (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .val_valid      (val_valid),
-        .val_ok         (val_ok),
-        .val_ctx        (val_ctx),
-        .val_job        (val_job),
-        .job_nsat       (job_nsat),
-        .kill_valid     (kill_valid),
-        .kill_ctx       (kill_ctx),
-        .kill_slots     (kill_slots),
-        .done_last      (blk_done_last),
-        .rel_sched_valid(rel_sched_valid),
-        .st_valid       (st_b_valid),
-        .st_addr        (st_b_addr),
-        .st_ready       (st_b_ready),
-        .st_rdata       (st_rdata),
-        .res_req_valid  (res_req_valid),
-        .res_req_ready  (res_req_ready),
-        .res_req_ctx    (res_req_ctx),
-        .res_req_job    (res_req_job),
-        .job_num        (job_num),
-        .res_req_nsat   (res_req_nsat),
-        .res_req_codes  (res_req_codes),
-        .res_req_rates  (res_req_rates),
-        .res_rsp_valid  (res_rsp_valid),
-        .res_rsp_ok     (res_rsp_ok),
-        .res_rsp_entries(res_rsp_entries),
-        .rsv_ok_valid   (rsv_ok_valid),
-        .rsv_ok_jid     (rsv_ok_jid),
-        .busy_valid     (rsv_busy_valid),
-        .busy_jid       (rsv_busy_jid),
-        .job_entries    (job_entries),
-        .job_entry_mask (job_entry_mask)
     );
 
     // QUOTAS
@@ -531,14 +467,26 @@ module brq_sched #(
         .job_num         (job_num),
         .job_thr         (job_thr),
         .job_nclog       (job_nclog),
-        .job_entries     (job_entries),
-        .job_entry_mask  (job_entry_mask),
         .quota           (quota),
         .quota_members   (quota_members),
         .entry_valid     (entry_valid),
         .entry_fillable  (entry_fillable),
         .queue_space     (queue_space),
         .kill_block      (kill_block),
+        .release_room    (release_room),
+        .res_req_valid   (res_req_valid),
+        .res_req_ready   (res_req_ready),
+        .res_req_ctx     (res_req_ctx),
+        .res_req_job     (res_req_job),
+        .res_req_code    (res_req_code),
+        .res_req_rate    (res_req_rate),
+        .res_rsp_valid   (res_rsp_valid),
+        .res_rsp_entry   (res_rsp_entry),
+        .hold_kill_valid (hold_kill_valid),
+        .hold_drop_valid (hold_drop_valid),
+        .hold_kill_entry (hold_kill_entry),
+        .hold_drop_entry (hold_drop_entry),
+        .hold_slots      (hold_slots),
         .st_valid        (st_a_valid),
         .st_addr         (st_a_addr),
         .st_rdata        (st_rdata),
@@ -597,7 +545,9 @@ module brq_sched #(
         .fail_valid      (fail_valid),
         .fail_jid        (fail_jid),
         .job_queued      (job_queued),
-        .ctx_queued      (ctx_queued)
+        .ctx_queued      (ctx_queued),
+        .drop_valid      (drop_valid),
+        .drop_entries    (drop_entries)
     );
 
     // RESULTS AND RECORDS

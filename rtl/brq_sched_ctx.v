@@ -37,11 +37,9 @@ module brq_sched_ctx #(
     input wire [`BRQ_NCODE-1:0] val_codes,
     input wire [           3:0] val_nclog,
 
-    // RESERVATION
-    input wire                rsv_ok_valid,
-    input wire [`BRQ_CTX_W:0] rsv_ok_jid,
-    input wire                rsv_busy_valid,
-    input wire [`BRQ_CTX_W:0] rsv_busy_jid,
+    // SPECTRUM HOLDS
+    input wire [1:0] hold_slots,
+    input wire       release_empty,
 
     // GRANT, KILL AND LAUNCH
     input wire                  gnt_last_valid,
@@ -68,7 +66,6 @@ module brq_sched_ctx #(
     input wire                  record_valid,
     input wire [`BRQ_CTX_W-1:0] record_ctx,
     input wire                  record_err,
-    input wire                  rel_ack,
 
     // JOB FIELDS
     output wire [2*`BRQ_EPOCH_W-1:0] job_epoch,
@@ -88,8 +85,6 @@ module brq_sched_ctx #(
     output wire       gnt_active,
     output wire       kill_req,
     output wire [1:0] kill_mask,
-    output wire       rel_req,
-    output wire       rel_job,
 
     // RECORD REQUEST
     output wire                   rec_req,
@@ -125,15 +120,12 @@ module brq_sched_ctx #(
     reg [1:0] occ_reg;  // fetched and not yet recorded
     reg [1:0] acc_reg;  // accepted
     reg [1:0] rej_reg;
-    reg [1:0] rsv_reg;  // entries reserved
-    reg [1:0] held_reg;  // entries referenced in the code unit
     reg [1:0] gdone_reg;  // every slot granted
     reg [1:0] cmt_reg;  // past the commit point
     reg [1:0] abt_reg;  // abort target
     reg [1:0] ftg_reg;  // failed by a refused span
     reg [1:0] etg_reg;  // ends without record
     reg [1:0] kd_reg;  // kill issued
-    reg [1:0] reld_reg;  // release issued
     reg [1:0] fin_reg;  // record fields final
     reg [1:0] norec_reg;
     reg [9:0] bout_reg;  // launched blocks not yet done, 5 bits per job
@@ -169,23 +161,18 @@ module brq_sched_ctx #(
 
     // PER-JOB CONDITIONS
     wire [1:0] killed = abt_reg | ftg_reg | etg_reg;
-    wire [1:0] inflight;
     wire [1:0] ended;
     wire [1:0] job_bout_zero;
-    wire [1:0] rel_need;
 
     genvar j;
     generate
         for (j = 0; j < 2; j = j + 1) begin : g_job
-            wire [`BRQ_CTX_W:0] jid = {ME, j[0]};
-            assign inflight[j] = rsv_busy_valid & (rsv_busy_jid == jid);
             assign job_bout_zero[j] = (bout_reg[5*j+:5] == 5'd0);
 
             // Ready to leave once every unit has let go of the job
             assign ended[j] = occ_reg[j] & killed[j] & (acc_reg[j] | rej_reg[j])
                 & (kd_reg[j] | ~acc_reg[j] | cmt_reg[j])
-                & job_bout_zero[j] & ~job_queued[j] & ~inflight[j];
-            assign rel_need[j] = ended[j] & rsv_reg[j] & ~reld_reg[j] & ~cmt_reg[j];
+                & job_bout_zero[j] & ~job_queued[j] & ~hold_slots[j] & release_empty;
         end
     endgenerate
 
@@ -198,22 +185,18 @@ module brq_sched_ctx #(
     assign kill_mask = hard_target | (fail_target & {2{hard_any | ~ctx_queued}});
     assign kill_req  = |kill_mask;
 
-    // RELEASE REQUEST
-    assign rel_req   = |rel_need;
-    assign rel_job   = ~rel_need[0];
-
     // GRANT POINTER
     wire gp_free_or_done = ~occ_reg[gnt_job] | gdone_reg[gnt_job];
     wire gp_other_live = occ_reg[~gnt_job] & ~gdone_reg[~gnt_job];
-    assign gnt_active = occ_reg[gnt_job] & acc_reg[gnt_job] & rsv_reg[gnt_job] & ~gdone_reg[gnt_job]
+    assign gnt_active = occ_reg[gnt_job] & acc_reg[gnt_job] & ~gdone_reg[gnt_job]
         & ~killed[gnt_job] & ~(|fail_target);
 
     // RECORD REQUEST
     wire rp = rec_ptr_reg;
     wire rp_norec = occ_reg[rp] & norec_reg[rp];
     // A slot leaves only once its entries are released, so its codes stay in use until then
-    wire rp_abend = ended[rp] & ~etg_reg[rp] & ~held_reg[rp];
-    wire rp_silent = ended[rp] & etg_reg[rp] & ~held_reg[rp];
+    wire rp_abend = ended[rp] & ~etg_reg[rp];
+    wire rp_silent = ended[rp] & etg_reg[rp];
     assign rec_req   = occ_reg[rp] & fin_reg[rp] & ~norec_reg[rp];
     assign rec_index = index_reg[16*rp+:16];
 
@@ -264,15 +247,12 @@ module brq_sched_ctx #(
             occ_reg         <= 2'b00;
             acc_reg         <= 2'b00;
             rej_reg         <= 2'b00;
-            rsv_reg         <= 2'b00;
-            held_reg        <= 2'b00;
             gdone_reg       <= 2'b00;
             cmt_reg         <= 2'b00;
             abt_reg         <= 2'b00;
             ftg_reg         <= 2'b00;
             etg_reg         <= 2'b00;
             kd_reg          <= 2'b00;
-            reld_reg        <= 2'b00;
             fin_reg         <= 2'b00;
             norec_reg       <= 2'b00;
             bout_reg        <= 10'd0;
@@ -324,15 +304,12 @@ module brq_sched_ctx #(
                 occ_reg[alloc_slot]          <= 1'b1;
                 acc_reg[alloc_slot]          <= 1'b0;
                 rej_reg[alloc_slot]          <= 1'b0;
-                rsv_reg[alloc_slot]          <= 1'b0;
-                held_reg[alloc_slot]         <= 1'b0;
                 gdone_reg[alloc_slot]        <= 1'b0;
                 cmt_reg[alloc_slot]          <= 1'b0;
                 abt_reg[alloc_slot]          <= 1'b0;
                 ftg_reg[alloc_slot]          <= 1'b0;
                 etg_reg[alloc_slot]          <= 1'b0;
                 kd_reg[alloc_slot]           <= 1'b0;
-                reld_reg[alloc_slot]         <= 1'b0;
                 fin_reg[alloc_slot]          <= 1'b0;
                 norec_reg[alloc_slot]        <= 1'b0;
                 fetch_job_reg                <= alloc_slot;
@@ -388,12 +365,6 @@ module brq_sched_ctx #(
             end
 
             for (k = 0; k < 2; k = k + 1) begin
-                // RESERVATION
-                if (rsv_ok_valid && rsv_ok_jid == {ME, k[0]}) begin
-                    rsv_reg[k]  <= 1'b1;
-                    held_reg[k] <= 1'b1;
-                end
-
                 // LAST GRANT
                 if (gnt_last_valid && gnt_last_jid == {ME, k[0]}) begin
                     gdone_reg[k] <= 1'b1;
@@ -435,10 +406,8 @@ module brq_sched_ctx #(
                 end
 
                 // COMMIT
-                // The multiply released the entries before the result could commit
                 if (commit_valid && commit_jid == {ME, k[0]}) begin
                     cmt_reg[k]        <= 1'b1;
-                    held_reg[k]       <= 1'b0;
                     abt_reg[k]        <= 1'b0;
                     sat_reg[k]        <= commit_fields[0];
                     aexp_reg[8*k+:8]  <= commit_fields[8:1];
@@ -454,16 +423,6 @@ module brq_sched_ctx #(
                     if (result_err) begin
                         aexp_reg[8*k+:8] <= 8'd0;
                     end
-                end
-
-                // RELEASE ISSUED
-                if (rel_ack && rel_job == k[0]) begin
-                    reld_reg[k] <= 1'b1;
-                end
-
-                // Held through the cycle of the release pulse, which the code unit takes at its end
-                if (reld_reg[k]) begin
-                    held_reg[k] <= 1'b0;
                 end
             end
 

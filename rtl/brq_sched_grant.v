@@ -6,21 +6,19 @@ module brq_sched_grant (
     input wire rst_n,
 
     // CONTEXT STATE
-    input wire [                         `BRQ_NCTX-1:0] gnt_active,
-    input wire [                         `BRQ_NCTX-1:0] gnt_job,
-    input wire [                         `BRQ_NCTX-1:0] kill_req,
-    input wire [                       2*`BRQ_NCTX-1:0] kill_mask,
-    input wire [          2*`BRQ_NCTX*`BRQ_EPOCH_W-1:0] job_epoch,
-    input wire [           2*`BRQ_NCTX*`BRQ_SPAN_W-1:0] job_span,
-    input wire [             2*`BRQ_NCTX*`BRQ_NC_W-1:0] job_nc,
-    input wire [                     2*`BRQ_NCTX*6-1:0] job_ncell,
-    input wire [                     2*`BRQ_NCTX*5-1:0] job_nsat,
-    input wire [                       2*`BRQ_NCTX-1:0] job_sign,
-    input wire [            2*`BRQ_NCTX*`BRQ_JOB_W-1:0] job_num,
-    input wire [            2*`BRQ_NCTX*`BRQ_THR_W-1:0] job_thr,
-    input wire [                     2*`BRQ_NCTX*4-1:0] job_nclog,
-    input wire [2*`BRQ_NCTX*`BRQ_NSAT*`BRQ_ENTRY_W-1:0] job_entries,
-    input wire [           2*`BRQ_NCTX*`BRQ_NENTRY-1:0] job_entry_mask,
+    input wire [               `BRQ_NCTX-1:0] gnt_active,
+    input wire [               `BRQ_NCTX-1:0] gnt_job,
+    input wire [               `BRQ_NCTX-1:0] kill_req,
+    input wire [             2*`BRQ_NCTX-1:0] kill_mask,
+    input wire [2*`BRQ_NCTX*`BRQ_EPOCH_W-1:0] job_epoch,
+    input wire [ 2*`BRQ_NCTX*`BRQ_SPAN_W-1:0] job_span,
+    input wire [   2*`BRQ_NCTX*`BRQ_NC_W-1:0] job_nc,
+    input wire [           2*`BRQ_NCTX*6-1:0] job_ncell,
+    input wire [           2*`BRQ_NCTX*5-1:0] job_nsat,
+    input wire [             2*`BRQ_NCTX-1:0] job_sign,
+    input wire [  2*`BRQ_NCTX*`BRQ_JOB_W-1:0] job_num,
+    input wire [  2*`BRQ_NCTX*`BRQ_THR_W-1:0] job_thr,
+    input wire [           2*`BRQ_NCTX*4-1:0] job_nclog,
 
     // ARBITRATION INPUTS
     input wire [`BRQ_NCTX*9-1:0] quota,
@@ -29,6 +27,22 @@ module brq_sched_grant (
     input wire [`BRQ_NENTRY-1:0] entry_fillable,
     input wire                   queue_space,
     input wire                   kill_block,
+    input wire                   release_room,
+
+    // SPECTRUM RESERVATION
+    output wire                    res_req_valid,
+    input  wire                    res_req_ready,
+    output wire [  `BRQ_CTX_W-1:0] res_req_ctx,
+    output wire [  `BRQ_JOB_W-1:0] res_req_job,
+    output wire [ `BRQ_CODE_W-1:0] res_req_code,
+    output wire [ `BRQ_RATE_W-1:0] res_req_rate,
+    input  wire                    res_rsp_valid,
+    input  wire [`BRQ_ENTRY_W-1:0] res_rsp_entry,
+    output wire                    hold_kill_valid,
+    output wire                    hold_drop_valid,
+    output wire [`BRQ_ENTRY_W-1:0] hold_kill_entry,
+    output wire [`BRQ_ENTRY_W-1:0] hold_drop_entry,
+    output wire [ 2*`BRQ_NCTX-1:0] hold_slots,
 
     // DESCRIPTOR STORE
     output wire                   st_valid,
@@ -94,6 +108,8 @@ module brq_sched_grant (
     localparam [3:0] L_SAT_DATA = 4'd6;
     localparam [3:0] L_MUL = 4'd7;
     localparam [3:0] L_DONE = 4'd8;
+    localparam [3:0] L_REQ = 4'd9;
+    localparam [3:0] L_RSP = 4'd10;
 
     // CELL CURSORS
     reg     [   NCTX-1:0] cur_valid_reg;
@@ -118,7 +134,6 @@ module brq_sched_grant (
     reg     [   NCTX-1:0] stale_own;
     reg     [ NENTRY-1:0] granting;
     reg     [ NENTRY-1:0] fillable;
-    reg     [ NENTRY-1:0] held;
     reg     [ NENTRY-1:0] readable;
     integer               c;
     always @(*) begin
@@ -128,19 +143,38 @@ module brq_sched_grant (
         granting[fill_grant_entry] = fill_grant_valid;
         fillable                   = entry_fillable & ~granting;
 
-        // A running job's entries are pending, granted or valid, so a held entry that is not
-        // fillable has had its fill granted. Blocks on it queue behind that fill and read each
-        // bin at least one slot after the fill wrote it, because reads and writes share a phase.
+        // A held entry is pending, granted or valid, so one that is not fillable has had its
+        // fill granted. Blocks on it queue behind that fill and read each bin at least one slot
+        // after the fill wrote it, because reads and writes share a phase.
+        readable                   = entry_valid | ~fillable;
         for (c = 0; c < NCTX; c = c + 1) begin
-            held = job_entry_mask[(2*c+gnt_job[c])*NENTRY+:NENTRY];
-            readable = entry_valid | (held & ~fillable);
             stale_own[c] = gnt_active[c] & (cur_own_reg[c] != gnt_job[c]);
             need_load[c] = gnt_active[c] & ~stale_own[c] & ~cur_valid_reg[c];
-            fill_avail[c] = gnt_active[c] & ~stale_own[c] & |(held & fillable);
+            fill_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
+                & fillable[cur_entry_reg[c*EW+:EW]];
             blk_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
                 & readable[cur_entry_reg[c*EW+:EW]];
         end
     end
+
+    // SATELLITE HOLDS
+    // Each context holds the entry of its current satellite from the reservation until the
+    // grant of that satellite's last block, which hands the reference on to the multiply.
+    reg [NCTX-1:0] hold_valid_reg;
+    reg [NCTX*EW-1:0] hold_entry_reg;
+    reg [CW-1:0] drop_pick;
+    reg drop_any;
+    always @(*) begin
+        drop_pick = {CW{1'b0}};
+        drop_any  = 1'b0;
+        for (c = NCTX - 1; c >= 0; c = c - 1) begin
+            if (stale_own[c] && hold_valid_reg[c]) begin
+                drop_pick = c[CW-1:0];
+                drop_any  = 1'b1;
+            end
+        end
+    end
+    wire                    drop_go = drop_any & release_room & (g_state_reg != G_KILL);
 
     // GRANT STATE
     reg  [             3:0] g_state_reg;
@@ -180,6 +214,7 @@ module brq_sched_grant (
     reg  [            31:0] l_fcw_reg;
     reg                     l_dhi_reg;
     reg  [             4:0] l_code_reg;
+    reg  [ `BRQ_RATE_W-1:0] l_rate_reg;
     reg                     l_mul_done_reg;
 
     // CANDIDATE PICKS
@@ -217,26 +252,7 @@ module brq_sched_grant (
     wire w_cfirst = (w_blk == 8'd0);
     wire w_clast = (w_blk == w_nc - 8'd1);
     wire w_jlast = w_clast & ({1'b0, w_ord} == w_ncell - 6'd1);
-    wire [`BRQ_NSAT*EW-1:0] w_entries = job_entries[w_jid*`BRQ_NSAT*EW+:`BRQ_NSAT*EW];
-    wire [`BRQ_NENTRY-1:0] w_fillable = job_entry_mask[w_jid*`BRQ_NENTRY+:`BRQ_NENTRY] & fillable;
-
-    reg [EW-1:0] fill_pick;
-    reg [3:0] sat_pick;
-    integer e;
-    always @(*) begin
-        fill_pick = {EW{1'b0}};
-        for (e = `BRQ_NENTRY - 1; e >= 0; e = e - 1) begin
-            if (w_fillable[e]) begin
-                fill_pick = e[EW-1:0];
-            end
-        end
-        sat_pick = 4'd0;
-        for (e = `BRQ_NSAT - 1; e >= 0; e = e - 1) begin
-            if ((e < w_nsat) && (w_entries[e*EW+:EW] == fill_entry_reg)) begin
-                sat_pick = e[3:0];
-            end
-        end
-    end
+    wire w_dhi = cur_dhi_reg[win_reg];
 
     // BLOCK TAG
     reg [`BRQ_TAG_W-1:0] block_tag;
@@ -275,7 +291,10 @@ module brq_sched_grant (
     // GRANT SEQUENCE
     wire loader_idle = (l_state_reg == L_IDLE) & ~load_any;
     wire can_decide = queue_space & ~cmd_valid_reg & loader_idle & ~|stale_own;
-    wire kill_go = (g_state_reg == G_IDLE) & (|kill_req) & ~kill_block;
+    // A kill waits while the loader may be reserving, so no answer arrives for a killed job
+    wire l_reserving = (l_state_reg == L_SAT_DATA) | (l_state_reg == L_REQ) | (l_state_reg == L_RSP);
+    wire kill_go = (g_state_reg == G_IDLE) & (|kill_req) & ~kill_block & release_room
+        & ~l_reserving;
     wire w_kill_cursor = (g_state_reg == G_KILL);
 
     // Slide step operands are taken out of the cursor array first to keep the mux off the adder
@@ -386,7 +405,7 @@ module brq_sched_grant (
 
                 G_PICK: begin
                     if (snap_fill_reg[win_reg]) begin
-                        fill_entry_reg <= fill_pick;
+                        fill_entry_reg <= cur_entry_reg[win_reg*EW+:EW];
                         g_state_reg    <= G_FSAT;
                     end else begin
                         push_valid    <= 1'b1;
@@ -410,7 +429,7 @@ module brq_sched_grant (
                 end
 
                 G_FSAT: begin
-                    fill_sat_reg <= sat_pick;
+                    fill_sat_reg <= w_sat;
                     g_state_reg  <= G_FREAD;
                 end
 
@@ -448,7 +467,6 @@ module brq_sched_grant (
     end
 
     // CURSOR UPDATE
-    wire [  `BRQ_NSAT*EW-1:0] l_entries = job_entries[{l_ctx_reg, gnt_job[l_ctx_reg]}*`BRQ_NSAT*EW+:`BRQ_NSAT*EW];
     wire [JW-1:0] l_jid = {l_ctx_reg, gnt_job[l_ctx_reg]};
     wire [4:0] l_ord = cur_ord_reg[l_ctx_reg*5+:5];
     wire [5:0] l_ncell = job_ncell[l_jid*6+:6];
@@ -473,9 +491,9 @@ module brq_sched_grant (
             cur_acc_reg   <= {NCTX * AW{1'b0}};
             cur_epoch_reg <= {NCTX * 16{1'b0}};
         end else begin
-            // New job at the grant pointer
+            // New job at the grant pointer, once the old job's hold is dropped
             for (c = 0; c < NCTX; c = c + 1) begin
-                if (stale_own[c]) begin
+                if (stale_own[c] && (!hold_valid_reg[c] || (drop_go && drop_pick == c[CW-1:0]))) begin
                     cur_own_reg[c]      <= gnt_job[c];
                     cur_valid_reg[c]    <= 1'b0;
                     cur_ord_reg[c*5+:5] <= 5'd0;
@@ -506,7 +524,7 @@ module brq_sched_grant (
                 cur_cell_reg[l_ctx_reg*5+:5] <= l_cell_reg;
                 cur_sat_reg[l_ctx_reg*4+:4] <= l_sat_reg;
                 cur_code_reg[l_ctx_reg*5+:5] <= l_code_reg;
-                cur_entry_reg[l_ctx_reg*EW+:EW] <= l_entries[l_sat_reg*EW+:EW];
+                cur_entry_reg[l_ctx_reg*EW+:EW] <= hold_entry_reg[l_ctx_reg*EW+:EW];
                 cur_dlo_reg[l_ctx_reg]            <= (l_ord == 5'd0) | (l_sat_reg != cur_sat_reg[l_ctx_reg*4+:4]);
                 cur_dhi_reg[l_ctx_reg] <= l_dhi_reg;
                 cur_fcw_reg[l_ctx_reg*32+:32] <= l_fcw_reg;
@@ -546,6 +564,7 @@ module brq_sched_grant (
             l_fcw_reg      <= 32'd0;
             l_dhi_reg      <= 1'b0;
             l_code_reg     <= 5'd0;
+            l_rate_reg     <= {`BRQ_RATE_W{1'b0}};
             l_mul_done_reg <= 1'b0;
         end else begin
             case (l_state_reg)
@@ -576,8 +595,23 @@ module brq_sched_grant (
                 end
                 L_SAT:   l_state_reg <= L_SAT_DATA;
                 L_SAT_DATA: begin
-                    l_code_reg  <= st_rdata[`BRQ_DS_CODE];
-                    l_state_reg <= l_mul_done_reg ? L_DONE : L_MUL;
+                    l_code_reg <= st_rdata[`BRQ_DS_CODE];
+                    l_rate_reg <= st_rdata[`BRQ_DS_RATE];
+                    if (!hold_valid_reg[l_ctx_reg]) begin
+                        l_state_reg <= L_REQ;
+                    end else begin
+                        l_state_reg <= l_mul_done_reg ? L_DONE : L_MUL;
+                    end
+                end
+                L_REQ: begin
+                    if (res_req_ready) begin
+                        l_state_reg <= L_RSP;
+                    end
+                end
+                L_RSP: begin
+                    if (res_rsp_valid) begin
+                        l_state_reg <= l_mul_done_reg ? L_DONE : L_MUL;
+                    end
                 end
                 L_MUL: begin
                     if (l_mul_done_reg) begin
@@ -616,6 +650,40 @@ module brq_sched_grant (
         end
     end
 
+    // HOLD UPDATE
+    wire hold_kill = w_kill_cursor & hold_valid_reg[kill_ctx_reg]
+        & kill_slots_reg[cur_own_reg[kill_ctx_reg]];
+    wire hold_pass = (g_state_reg == G_PICK) & ~snap_fill_reg[win_reg] & w_clast & w_dhi;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            hold_valid_reg <= {NCTX{1'b0}};
+            hold_entry_reg <= {NCTX * EW{1'b0}};
+        end else begin
+            if (l_state_reg == L_RSP && res_rsp_valid) begin
+                hold_valid_reg[l_ctx_reg]        <= 1'b1;
+                hold_entry_reg[l_ctx_reg*EW+:EW] <= res_rsp_entry;
+            end
+            if (hold_pass) begin
+                hold_valid_reg[win_reg] <= 1'b0;
+            end
+            if (hold_kill) begin
+                hold_valid_reg[kill_ctx_reg] <= 1'b0;
+            end
+            if (drop_go) begin
+                hold_valid_reg[drop_pick] <= 1'b0;
+            end
+        end
+    end
+
+    genvar h;
+    generate
+        for (h = 0; h < NCTX; h = h + 1) begin : g_hold
+            assign hold_slots[2*h]   = hold_valid_reg[h] & ~cur_own_reg[h];
+            assign hold_slots[2*h+1] = hold_valid_reg[h] & cur_own_reg[h];
+        end
+    endgenerate
+
     // STORE READS
     wire l_read_cell = (l_state_reg == L_CELL);
     wire l_read_next = (l_state_reg == L_NEXT);
@@ -639,6 +707,16 @@ module brq_sched_grant (
     );
 
     // OUTPUTS
+    assign res_req_valid = (l_state_reg == L_REQ);
+    assign res_req_ctx = l_ctx_reg;
+    assign res_req_job = job_num[l_jid*JBW+:JBW];
+    assign res_req_code = l_code_reg;
+    assign res_req_rate = l_rate_reg;
+    assign hold_kill_valid = hold_kill;
+    assign hold_kill_entry = hold_entry_reg[kill_ctx_reg*EW+:EW];
+    assign hold_drop_valid = drop_go;
+    assign hold_drop_entry = hold_entry_reg[drop_pick*EW+:EW];
+
     assign fold_cmd_valid = cmd_valid_reg & ~(kill_valid & (cmd_tag_reg[`BRQ_TAG_CTX] == kill_ctx));
     assign fold_cmd_tag = cmd_tag_reg;
     assign fold_cmd_epoch = cmd_epoch_reg;

@@ -44,7 +44,11 @@ module brq_sched_launch #(
     output wire                   fail_valid,
     output wire [   `BRQ_CTX_W:0] fail_jid,
     output reg  [2*`BRQ_NCTX-1:0] job_queued,
-    output reg  [  `BRQ_NCTX-1:0] ctx_queued
+    output reg  [  `BRQ_NCTX-1:0] ctx_queued,
+
+    // Satellites whose last block leaves the queue without a launch
+    output reg [                   DEPTH:0] drop_valid,
+    output reg [(DEPTH+1)*`BRQ_ENTRY_W-1:0] drop_entries
 );
 
     localparam NJOB = 2 * `BRQ_NCTX;
@@ -89,6 +93,22 @@ module brq_sched_launch #(
     wire discard = discard_ok & head_block
         & (fold_blk_err | (head_dead & ~head_kill_req & fold_blk_ready));
     wire pop = launch_fill | launch_block | discard;
+
+    // DROPPED SATELLITE ENDS
+    reg [TW-1:0] drop_tag;
+    integer d;
+    always @(*) begin
+        for (d = 0; d < DEPTH; d = d + 1) begin
+            drop_tag = q_data_reg[d*EW+:TW];
+            drop_valid[d] = q_valid_reg[d] & kill_valid
+                & (drop_tag[`BRQ_TAG_CTX] == kill_ctx)
+                & (drop_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK)
+                & drop_tag[`BRQ_TAG_DHI] & drop_tag[`BRQ_TAG_CLAST];
+            drop_entries[d*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = drop_tag[`BRQ_TAG_ENTRY];
+        end
+        drop_valid[DEPTH] = discard & head_tag[`BRQ_TAG_DHI] & head_tag[`BRQ_TAG_CLAST];
+        drop_entries[DEPTH*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = head_tag[`BRQ_TAG_ENTRY];
+    end
 
     // QUEUE UPDATE
     reg [DEPTH-1:0] next_valid;

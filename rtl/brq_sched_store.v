@@ -9,11 +9,6 @@ module brq_sched_store (
     input wire       a_valid,
     input wire [9:0] a_addr,
 
-    // RESERVATION READS
-    input  wire       b_valid,
-    input  wire [9:0] b_addr,
-    output wire       b_ready,
-
     // FETCH WRITES
     input  wire                   w_valid,
     input  wire [            9:0] w_addr,
@@ -33,11 +28,9 @@ module brq_sched_store (
     reg  [BW-1:0] slot1_reg;
 
     // PORT ARBITRATION
-    // Grant reads always win, so that port has no ready. Reservation reads wait for the
-    // buffer to empty, so they never see a word older than the fetch that wrote it.
+    // Grant reads always win, so that port has no ready
     wire          drain = (count_reg != 2'd0) & ~a_valid;
     wire          push = w_valid & (count_reg != 2'd2);
-    assign b_ready = ~a_valid & (count_reg == 2'd0);
     assign w_ready = (count_reg != 2'd2);
 
     always @(posedge clk) begin
@@ -75,8 +68,8 @@ module brq_sched_store (
         end
     end
 
-    wire       ram_en = a_valid | drain | (b_valid & b_ready);
-    wire [9:0] ram_addr = a_valid ? a_addr : (drain ? slot0_reg[BW-1-:10] : b_addr);
+    wire       ram_en = a_valid | drain;
+    wire [9:0] ram_addr = a_valid ? a_addr : slot0_reg[BW-1-:10];
 
     brq_ram_sp #(
         .DEPTH(DEPTH),

@@ -26,7 +26,7 @@ module brq_sched_sva #(
     input logic [ 7:0] chk_req_len,
     input logic        res_req_valid,
     input logic        res_req_ready,
-    input logic [`BRQ_CTX_W+`BRQ_JOB_W-1:0] res_req_jid,
+    input logic [`BRQ_CTX_W+`BRQ_JOB_W+`BRQ_CODE_W+`BRQ_RATE_W-1:0] res_req_fields,
     input logic        fold_cmd_valid,
     input logic        fold_cmd_ready,
     input logic [`BRQ_TAG_W-1:0] fold_cmd_tag,
@@ -125,7 +125,7 @@ module brq_sched_sva #(
         chk_req_valid && !chk_req_ready |=> chk_req_valid && $stable({chk_req_ctx, chk_req_epoch, chk_req_len}));
     a_res_stable :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        res_req_valid && !res_req_ready |=> res_req_valid && $stable(res_req_jid));
+        res_req_valid && !res_req_ready |=> res_req_valid && $stable(res_req_fields));
     a_desc_stable :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         desc_rd_req_valid && !desc_rd_req_ready
@@ -180,7 +180,6 @@ module brq_sched_ctx_sva (
     input logic        rec_done,
     input logic        fetch_err,
     input logic        fetch_job,
-    input logic [ 1:0] held,
     input logic        enable,
     input logic        drain,
     input logic        error,
@@ -204,10 +203,6 @@ module brq_sched_ctx_sva (
             $past(occ[j]) && !occ[j]
             |-> $past(rec_done && rec_ptr == j) || $past(norec[j] && rec_ptr == j)
                 || $past(fetch_err && fetch_job == j));
-
-        // A job slot holding spectrum entries is never freed, so its codes stay in use
-        a_held_occupied :
-        assert property (@(posedge clk) disable iff (rst_n !== 1'b1) held[j] |-> occ[j]);
 
         // A job slot is taken only by a fetch that starts while fetching is allowed
         a_fetch_allowed :
@@ -265,7 +260,7 @@ bind brq_sched brq_sched_sva #(
     .chk_req_len(chk_req_len),
     .res_req_valid(res_req_valid),
     .res_req_ready(res_req_ready),
-    .res_req_jid({res_req_ctx, res_req_job}),
+    .res_req_fields({res_req_ctx, res_req_job, res_req_code, res_req_rate}),
     .fold_cmd_valid(fold_cmd_valid),
     .fold_cmd_ready(fold_cmd_ready),
     .fold_cmd_tag(fold_cmd_tag),
@@ -295,7 +290,6 @@ bind brq_sched_ctx brq_sched_ctx_sva u_sva (
     .rec_done(here_rec),
     .fetch_err(here_ferr),
     .fetch_job(fetch_job_reg),
-    .held(held_reg),
     .enable(enable),
     .drain(drain),
     .error(error),

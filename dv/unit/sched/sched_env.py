@@ -44,55 +44,55 @@ class Context:
 
 
 class SpectrumCacheModel:
-    """Entries with a tag, a state and the jobs that reference them."""
+    """Entries with a tag, a state and a count of references."""
 
     FREE, PEND, GRANT, VALID = range(4)
 
     def __init__(self, entries=NENTRY):
         self.state = [self.FREE] * NENTRY
         self.tag = [None] * NENTRY
-        self.refs = [set() for _ in range(NENTRY)]
+        self.refs = [0] * NENTRY
         self.launched = [False] * NENTRY  # fill slot of the current tag launched
         self.usable = entries
         self.order = list(range(NENTRY))
 
-    def reserve(self, holder, tags):
-        chosen, taken = [], set()
-        for tag in tags:
-            hit = [e for e in range(self.usable)
-                   if self.tag[e] == tag and self.state[e] != self.FREE]
-            if hit:
-                chosen.append(hit[0])
-                continue
-            free = [e for e in self.order if e < self.usable and e not in taken
-                    and not self.refs[e] and self.state[e] in (self.FREE, self.VALID)]
-            if not free:
-                return None
-            taken.add(free[0])
-            chosen.append(free[0])
-        for tag, e in zip(tags, chosen):
-            if e in taken:
-                self.tag[e] = tag
-                self.state[e] = self.PEND
-                self.launched[e] = False
-            self.refs[e].add(holder)
-        return chosen
+    def reserve(self, tag):
+        """One reference on the entry of a code and rate, None when no entry is free."""
+        hit = [e for e in range(self.usable) if self.tag[e] == tag and self.state[e] != self.FREE]
+        if hit:
+            self.refs[hit[0]] += 1
+            return hit[0]
+        free = [e for e in self.order if e < self.usable and not self.refs[e]
+                and self.state[e] in (self.FREE, self.VALID)]
+        if not free:
+            return None
+        e = free[0]
+        self.tag[e] = tag
+        self.state[e] = self.PEND
+        self.launched[e] = False
+        self.refs[e] = 1
+        return e
 
-    def release(self, holder):
-        for e in range(NENTRY):
-            if holder in self.refs[e]:
-                self.refs[e].discard(holder)
-                if not self.refs[e]:
-                    self.order.remove(e)
-                    self.order.append(e)
-                    if self.state[e] == self.PEND:
-                        self.state[e] = self.FREE
+    def release(self, e):
+        """Drop one reference; False if the entry had none."""
+        if not self.refs[e]:
+            return False
+        self.refs[e] -= 1
+        if not self.refs[e]:
+            self.order.remove(e)
+            self.order.append(e)
+            if self.state[e] == self.PEND:
+                self.state[e] = self.FREE
+        return True
 
-    def readable(self, e, holder):
-        """A block may read an entry it holds once the entry is valid or its fill has gone
-        into the chain in an earlier slot, because fills write in the phase of block reads."""
+    def readable(self, e):
+        """A block may read a referenced entry once it is valid or its fill has gone into the
+        chain in an earlier slot, because fills write in the phase of block reads."""
         ready = self.state[e] == self.VALID or (self.state[e] == self.GRANT and self.launched[e])
-        return ready and holder in self.refs[e]
+        return ready and self.refs[e] > 0
+
+    def held(self):
+        return sum(1 for e in range(NENTRY) if self.refs[e])
 
     def valid_mask(self):
         return sum(1 << e for e in range(NENTRY) if self.state[e] == self.VALID)
@@ -142,7 +142,7 @@ class SchedEnv:
         self.chk_wait = 0
         self.sgn_pending = []
         self.res_wait = 0
-        self.res_rsp = None
+        self.res_rsp = []
         self.fold_queue = []
         self.timers = []
         self.det_results = []
@@ -158,8 +158,10 @@ class SchedEnv:
         self.fill_grants = []
         self.kills = []
         self.releases = []
-        self.reservations = []
-        self.res_order = []
+        self.reservations = []  # (cycle, holder, entry, code, rate)
+        self.held_max = 0
+        self.entry_bound = NCTX + 2 + 3  # current satellites, launch queue, launched before the multiply
+        self.nsat_count = {}
         self.ev_record = [0] * NCTX
         self.ev_error = [0] * NCTX
         self.writes = []
@@ -253,11 +255,11 @@ class SchedEnv:
         d.sgn_chk_rsp_valid.value = int(bool(sgn))
         d.sgn_chk_ok.value = sgn[0][1] if sgn else 0
 
-        # Reservation
-        d.res_req_ready.value = int(self.res_wait >= 2)
-        d.res_rsp_valid.value = int(self.res_rsp is not None)
-        d.res_rsp_ok.value = int(self.res_rsp is not None and self.res_rsp[0])
-        d.res_rsp_entries.value = pack(self.res_rsp[1], 5) if self.res_rsp and self.res_rsp[0] else 0
+        # Reservation, answered a few cycles after acceptance
+        d.res_req_ready.value = int(self.res_wait >= 2 and not self.res_rsp)
+        rsp = [r for r in self.res_rsp if r[0] == self.cycle]
+        d.res_rsp_valid.value = int(bool(rsp))
+        d.res_rsp_entry.value = rsp[0][1] if rsp else 0
         d.entry_valid.value = self.cache.valid_mask()
         d.entry_fillable.value = self.cache.fillable_mask()
 
@@ -313,7 +315,7 @@ class SchedEnv:
                 self.in_use_checks += 1
                 if not in_use >> code & 1:
                     self.errors.append(f"code {code} not in use at cycle {self.cycle} while entry {e} "
-                                       f"is held by {sorted(self.cache.refs[e])}")
+                                       f"has {self.cache.refs[e]} references")
 
         # Descriptor read requests and beats
         if sig("desc_rd_req_valid") and sig("desc_rd_req_ready"):
@@ -370,23 +372,24 @@ class SchedEnv:
         self.sgn_pending = [p for p in self.sgn_pending if p[0] > self.cycle]
 
         # Reservation
-        self.res_rsp = None
+        self.res_rsp = [r for r in self.res_rsp if r[0] > self.cycle]
         if sig("res_req_valid"):
             if sig("res_req_ready"):
                 holder = (sig("res_req_ctx"), sig("res_req_job"))
-                nsat = sig("res_req_nsat")
-                codes = unpack(sig("res_req_codes"), 5, 16)[:nsat]
-                rates = unpack(sig("res_req_rates"), 32, 16)[:nsat]
-                chosen = self.cache.reserve(holder, list(zip(codes, rates)))
-                self.res_order.append((self.cycle, holder, chosen is not None))
-                if chosen is not None:
-                    self.reservations.append((self.cycle, holder, chosen))
-                    self.res_rsp = (True, chosen + [0] * (16 - len(chosen)))
-                else:
-                    self.res_rsp = (False, [0] * 16)
+                code, rate = sig("res_req_code"), sig("res_req_rate")
+                e = self.cache.reserve((code, rate))
+                if e is None:
+                    self.errors.append(f"no free entry for {holder} at cycle {self.cycle}")
+                    e = 0
+                self.reservations.append((self.cycle, holder, e, code, rate))
+                self.nsat_count[holder] = self.nsat_count.get(holder, 0) + 1
+                self.res_rsp.append((self.cycle + self.rng.randint(1, 4), e))
                 self.res_wait = 0
             else:
                 self.res_wait += 1
+        self.held_max = max(self.held_max, self.cache.held())
+        if self.cache.held() > self.entry_bound:
+            self.errors.append(f"{self.cache.held()} entries held at cycle {self.cycle}")
         if sig("fill_grant_valid"):
             e = sig("fill_grant_entry")
             if self.cache.state[e] != self.cache.PEND:
@@ -394,9 +397,10 @@ class SchedEnv:
             self.cache.state[e] = self.cache.GRANT
             self.fill_grants.append((self.cycle, e))
         if sig("rel_sched_valid"):
-            holder = (sig("rel_sched_ctx"), sig("rel_sched_job"))
-            self.releases.append((self.cycle, holder, in_use))
-            self.cache.release(holder)
+            e = sig("rel_sched_entry")
+            self.releases.append((self.cycle, e, in_use))
+            if not self.cache.release(e):
+                self.errors.append(f"release of entry {e} with no reference at cycle {self.cycle}")
 
         # Fold commands
         if sig("fold_cmd_valid") and sig("fold_cmd_ready"):
@@ -418,6 +422,7 @@ class SchedEnv:
             for j in range(NJOB):
                 if jobs >> j & 1:
                     self.gen[(c, j)] ^= 1
+                    self.nsat_count.pop((c, j), None)
                     self.det_results = [r for r in self.det_results
                                         if not ((r["ctx"], r["job"]) == (c, j) and r["next"] == 0)]
             self.det_busy = len(self.det_results)
@@ -445,12 +450,13 @@ class SchedEnv:
                 if fields["gen"] != self.gen[holder]:
                     self.errors.append(f"launched block {tag:#x} carries an old generation")
                 e = fields["entry"]
-                if not self.cache.readable(e, holder):
+                if not self.cache.readable(e):
                     self.errors.append(f"launched block {tag:#x} on entry {e} in state "
                                        f"{self.cache.state[e]}, not held or not yet filled")
                 self.timers.append((self.cycle + self.done_latency, "done", tag))
+                if fields["dhi"] and fields["clast"]:
+                    self.timers.append((self.cycle + self.mul_latency, "release", e))
                 if fields["jlast"]:
-                    self.timers.append((self.cycle + self.mul_latency, "release", holder))
 
                     # The decision was taken in the cycle before the launch pulse
                     space, out = self.space_seen[self.cycle - 1]
@@ -471,7 +477,8 @@ class SchedEnv:
                 if self.cache.state[e] == self.cache.GRANT:
                     self.cache.state[e] = self.cache.VALID
             elif timer[1] == "release":
-                self.cache.release(timer[2])
+                if not self.cache.release(timer[2]):
+                    self.errors.append(f"multiply released entry {timer[2]} with no reference")
         if self.done_now is not None:
             self.timers.remove(self.done_now)
             fields = tag_decode(self.done_now[2])
@@ -479,12 +486,14 @@ class SchedEnv:
             self.last_out -= fields["jlast"]
 
             # As ncacc does, a block of an older generation is dropped and gives no result
+            if fields["jlast"]:
+                nsat = self.nsat_count.pop(holder, 1)
             if fields["jlast"] and fields["gen"] == self.gen[holder]:
                 self.det_busy += 1
                 if self.det_busy > 2:
                     self.errors.append("detection had no result space for a last block")
                 self.det_results.append(dict(ctx=holder[0], job=holder[1], at=self.cycle + self.det_latency,
-                                             next=0, words=self.result_words(holder)))
+                                             next=0, words=self.result_words(holder, nsat)))
 
         # Result hand-off
         if self.res_word is not None and sig("res_ready"):
@@ -503,10 +512,9 @@ class SchedEnv:
 
     # RESULTS
 
-    def result_words(self, holder):
+    def result_words(self, holder, nsat=1):
         """Summary and peak words of a job: NSAT from the job, A and saturation from its ctx."""
         c, job = holder
-        nsat = self.nsat_of.get(holder, 1)
         aexp = (7 * c + 3 * job + 1) & 0xFF
         summary = (nsat << 48) | (aexp << 56) | ((c & 1) << 40)
         return [summary] + [((c << 60) | (job << 56) | (k << 8) | 0xA5) for k in range(8 * nsat)]
@@ -515,7 +523,6 @@ class SchedEnv:
 
     async def start(self, clock=True):
         """Start the clock, unless an earlier environment of the same test did, and reset."""
-        self.nsat_of = {}
         if clock:
             self.dut.rst_n.value = 0
             Clock(self.dut.clk, 10, unit="ns").start()
@@ -538,14 +545,8 @@ class SchedEnv:
             await FallingEdge(self.dut.clk)
             self.drive()
             await ReadOnly()
-            self.track_nsat()
             self.observe()
             self.cycle += 1
-
-    def track_nsat(self):
-        # NSAT of each job as the reservation names it, for the result length
-        if self.sig("res_req_valid"):
-            self.nsat_of[(self.sig("res_req_ctx"), self.sig("res_req_job"))] = self.sig("res_req_nsat")
 
     async def run_until(self, condition, limit, what="condition"):
         for _ in range(limit):
@@ -553,6 +554,17 @@ class SchedEnv:
                 return
             await self.step()
         raise AssertionError(f"timed out after {limit} cycles waiting for {what}")
+
+    def entries_of(self, holder):
+        """Entries a job reserved, in satellite order."""
+        return [e for _, h, e, _, _ in self.reservations if h == holder]
+
+    def reserved_jobs(self):
+        jobs = []
+        for _, holder, _, _, _ in self.reservations:
+            if holder not in jobs:
+                jobs.append(holder)
+        return jobs
 
     def check_clean(self):
         assert not self.errors, "; ".join(self.errors[:5])

@@ -120,14 +120,18 @@ async def test_one_job(dut):
     env.check_clean()
 
     assert expected_cause(env, 2, desc) == NONE
-    assert len(env.reservations) == 1
-    _, holder, entries = env.reservations[0]
-    assert holder == (2, 0)
+    assert env.reserved_jobs() == [(2, 0)]
+    entries = env.entries_of((2, 0))
+    assert len(entries) == 2
 
-    # Fills of both new entries come before any block
+    # Each satellite's fill comes before the first block on its entry
     slots = [tag_decode(t) for _, t, _, _ in env.launches if tag_decode(t)["kind"] != 0]
     kinds = [s["kind"] for s in slots]
-    assert kinds[:2] == [KIND_FILL, KIND_FILL] and all(k == KIND_BLOCK for k in kinds[2:])
+    assert kinds.count(KIND_FILL) == 2
+    for e in entries:
+        fill = [i for i, s in enumerate(slots) if s["kind"] == KIND_FILL and s["entry"] == e]
+        block = [i for i, s in enumerate(slots) if s["kind"] == KIND_BLOCK and s["entry"] == e]
+        assert fill and block and fill[0] < block[0], f"entry {e}: fill {fill} blocks {block}"
     fills = launched(env, kind=KIND_FILL)
     assert sorted(tag_decode(t)["entry"] for _, t, _, _ in fills) == sorted(entries[:2])
     for _, tag, code, rate in fills:
@@ -138,7 +142,7 @@ async def test_one_job(dut):
     assert [t & ~EXP_MASK for _, t, _, _ in blocks] == [c["tag"] for c in job_cmds(env, 2, 0)]
 
     # Result block in bursts that never cross 4 KB
-    words = env.result_words((2, 0))
+    words = env.result_words((2, 0), nsat=2)
     for i, word in enumerate(words[1:]):
         assert env.memory.get(0x10FC0 + 8 * i) == word, f"result word {i}"
     bursts = result_bursts(0x10FC0, 8 * 2)
@@ -170,10 +174,9 @@ async def test_back_to_back(dut):
 
     assert [r["jobid"] for r in records(env, 0, 4)] == [10, 11, 12, 13]
     assert all(r["status"] == DONE and r["index"] == i for i, r in enumerate(records(env, 0, 4)))
-    entries = env.reservations[0][2]
+    assert env.reserved_jobs() == [(0, i) for i in range(4)]
     for i, desc in enumerate(descs):
-        assert env.reservations[i][1] == (0, i)
-        check_job_slots(env, 0, i, desc, entries, job_cmds(env, 0, i))
+        check_job_slots(env, 0, i, desc, env.entries_of((0, i)), job_cmds(env, 0, i))
 
     # From the first block on, every slot carries a block until the last one
     cycles = [cycle for cycle, tag, _, _ in env.launches]
@@ -231,7 +234,7 @@ async def test_reject_causes(dut):
             (desc.jobid, status, cause, i), f"descriptor {i}: {record}"
         if cause != NONE:
             assert record["nsat"] == desc.nsat & 31 and record["aexp"] == 0
-    assert len(env.reservations) == 1
+    assert len(env.reserved_jobs()) == 1
     assert len(launched(env, kind=KIND_BLOCK)) == 4
 
 
@@ -258,7 +261,8 @@ async def test_failures(dut):
     assert (got[1]["status"], got[1]["cause"]) == (DONE, NONE)
     assert (got[2]["status"], got[2]["cause"], got[2]["aexp"]) == (FAILED, RESULT, 0)
     assert (got[3]["status"], got[3]["cause"]) == (DONE, NONE)
-    assert any(holder == (3, 0) for _, holder, _ in env.releases), "failed job not released"
+    assert any(e in env.entries_of((3, 0)) for _, e, _ in env.releases), "failed job not released"
+    assert env.cache.held() == 0
     assert env.discards == 1
     kill = [k for k in env.kills if k[1] == 3]
     assert kill and kill[0][2] == 1
@@ -512,7 +516,8 @@ async def test_abort(dut):
     assert [(r["jobid"], r["status"], r["cause"]) for r in got] == [(70, ABORTED, 0), (71, ABORTED, 0)]
     kills = [k for k in env.kills if k[1] == 0]
     assert kills and kills[0][2] == 3 and kills[0][0] - abort_cycle <= 32
-    assert {h for _, h, _ in env.releases} >= {(0, 0), (0, 1)}
+    assert {e for _, e, _ in env.releases} >= set(env.entries_of((0, 0)))
+    assert env.cache.held() == 0
 
     # Records only after every launched block of the aborted jobs is done
     last_done = max(c for c, t, _, _ in launched(env, ctx=0, kind=KIND_BLOCK)) + env.done_latency
@@ -521,13 +526,14 @@ async def test_abort(dut):
 
     # The other context ran its job untouched
     assert env.record_at(1, 0)["status"] == DONE
-    entries = [e for _, h, e in env.reservations if h == (1, 0)][0]
+    entries = env.entries_of((1, 0))
     check_job_slots(env, 1, 0, other, entries, job_cmds(env, 1, 0))
     assert env.sig("ctx_aborting") == 0 and env.sig("ctx_busy") == 0
 
     # The code stayed in use up to the release pulses of the aborted jobs
     assert env.in_use_checks > 0
-    assert all(in_use >> 1 & 1 for _, h, in_use in env.releases if h[0] == 0)
+    aborted = set(env.entries_of((0, 0)) + env.entries_of((0, 1)))
+    assert all(in_use >> 1 & 1 for _, e, in_use in env.releases if e in aborted)
     assert env.sig("code_in_use") == 0
 
     # Jobs 0 and 1 of context 0 are a generation on, and the next jobs run as numbers 2 and 3
@@ -540,41 +546,38 @@ async def test_abort(dut):
     env.check_clean()
     assert [(r["jobid"], r["status"]) for r in records(env, 0, 4)[2:]] == [(72, DONE), (73, DONE)]
     for number, desc in enumerate(again, start=2):
-        entries = [e for _, h, e in env.reservations if h == (0, number)][-1]
+        entries = env.entries_of((0, number))
         check_job_slots(env, 0, number, desc, entries, job_cmds(env, 0, number, since=since))
 
 
 @cocotb.test()
-async def test_reservation_order(dut):
-    """A big job waiting for entries is not overtaken by later small jobs."""
+async def test_reservation_bound(dut):
+    """Many satellites of distinct spectra in eight contexts, with a cache cut to the bound:
+    every reservation finds an entry, a big job runs beside small ones, nothing stays held."""
     env = SchedEnv(dut, SEED + 7)
     standard(env)
-    env.cache.usable = 16
-    configure(env, 0, first=0, count=10)
-    configure(env, 1, first=10, count=12)
-    configure(env, 2, first=22, count=10)
-    holder_job = job(90, [(s, s, 0, 0) for s in range(10)],
-                     sats=[Satellite(code=s, rate=RATE + s) for s in range(10)], nc=3)
-    big = job(91, [(s, 10 + s, 0, 0) for s in range(12)],
-              sats=[Satellite(code=s, rate=RATE + 100 + s) for s in range(12)], nc=1)
-    small = [job(92 + i, [(0, 22 + i, 0, 0)], sats=[Satellite(code=15, rate=RATE + 200 + i)], nc=1)
-             for i in range(4)]
+    env.cache.usable = env.entry_bound
+    for c in range(8):
+        configure(env, c, first=4 * c, count=4)
+    jobid = 200
+    for c in range(8):
+        descs = []
+        for j in range(3):
+            nsat = 1 + (c + j) % 4
+            sats = [Satellite(code=(c + s) % 16, rate=RATE + 8 * c + s + 64 * j) for s in range(nsat)]
+            cells = [(s, 4 * c + s, 0, 0) for s in range(nsat)]
+            descs.append(job(jobid, cells, sats=sats, nc=1 + (j % 2), epoch=8 + j))
+            jobid += 1
+        env.post(c, [d.words() for d in descs])
     await env.start()
-    env.post(0, [holder_job.words()])
-    await env.run_until(lambda: len(env.reservations) == 1, 20000, "first reservation")
-    env.post(1, [big.words()])
-    await env.run_until(lambda: any(h == (1, 0) for _, h, _ in env.res_order), 20000, "big attempt")
-    env.post(2, [s.words() for s in small])
-    await wait_records(env, 1, 1, 200000)
-    await wait_records(env, 2, 4, 200000)
+    for c in range(8):
+        await wait_records(env, c, 3, 200000)
+    await env.step(3000)
     env.check_clean()
-
-    order = [(h, ok) for _, h, ok in env.res_order]
-    first_big = order.index(((1, 0), False))
-    big_ok = order.index(((1, 0), True))
-    between = [h for h, ok in order[first_big:big_ok] if ok]
-    assert not between, f"reserved while the big job waited: {between}"
-    assert [r["status"] for r in records(env, 2, 4)] == [DONE] * 4
+    dut._log.info("entries held at most %d, bound %d", env.held_max, env.entry_bound)
+    assert all(r["status"] == DONE for c in range(8) for r in records(env, c, 3))
+    assert env.held_max <= env.entry_bound
+    assert env.cache.held() == 0 and env.sig("code_in_use") == 0
 
 
 @cocotb.test()
@@ -630,7 +633,7 @@ async def test_rate_bounds(dut):
         assert (record["jobid"], record["status"], record["cause"]) == (desc.jobid, status, cause), \
             f"rate {desc.sats[-1].rate:#010x}: {record}"
     accepted = [d for d, cause in zip(descs, causes) if cause == NONE]
-    assert len(env.reservations) == len(accepted)
+    assert len(env.reserved_jobs()) == len(accepted)
     assert sorted(rate for _, _, _, rate in launched(env, kind=KIND_FILL)) == \
         sorted(d.sats[0].rate for d in accepted)
 

@@ -32,7 +32,7 @@ async def test_result_error_before_last_burst(dut):
     assert env.ev_record[3] == 2 and sum(env.ev_record) == 2
     assert not env.det_results and env.det_busy == 0, "detection still holds result words"
 
-    holder = env.reservations[1][1]
+    holder = env.reserved_jobs()[1]
     expected = env.result_words(holder)
     summary = expected[0]
     assert got[1]["nsat"] == 1
