@@ -169,6 +169,7 @@ module brq_sched #(
     wire [2:0] drop_valid;
     wire [3*`BRQ_ENTRY_W-1:0] drop_entries;
     wire release_room;
+    wire [2:0] drop_last;
     wire release_empty;
 
     // GRANT AND LAUNCH EVENTS
@@ -474,6 +475,10 @@ module brq_sched #(
         .queue_space     (queue_space),
         .kill_block      (kill_block),
         .release_room    (release_room),
+        .release_empty   (release_empty),
+        .res_space       (res_space),
+        .done_last       (blk_done_last),
+        .drop_last       (drop_last),
         .res_req_valid   (res_req_valid),
         .res_req_ready   (res_req_ready),
         .res_req_ctx     (res_req_ctx),
@@ -531,8 +536,6 @@ module brq_sched #(
         .kill_req        (kill_req),
         .kill_block      (kill_block),
         .job_dead        (job_dead),
-        .done_last       (blk_done_last),
-        .res_space       (res_space),
         .fold_blk_ready  (fold_blk_ready),
         .fold_blk_err    (fold_blk_err),
         .fold_blk_discard(fold_blk_discard),
@@ -547,7 +550,8 @@ module brq_sched #(
         .job_queued      (job_queued),
         .ctx_queued      (ctx_queued),
         .drop_valid      (drop_valid),
-        .drop_entries    (drop_entries)
+        .drop_entries    (drop_entries),
+        .drop_last       (drop_last)
     );
 
     // RESULTS AND RECORDS

@@ -28,6 +28,12 @@ module brq_sched_grant (
     input wire                   queue_space,
     input wire                   kill_block,
     input wire                   release_room,
+    input wire                   release_empty,
+
+    // RESULT BUFFERS
+    input wire [`BRQ_RESBUF_W-1:0] res_space,
+    input wire                     done_last,
+    input wire [              2:0] drop_last,
 
     // SPECTRUM RESERVATION
     output wire                    res_req_valid,
@@ -127,10 +133,18 @@ module brq_sched_grant (
     reg     [NCTX*AW-1:0] cur_acc_reg;
     reg     [NCTX*16-1:0] cur_epoch_reg;
 
+    // RESULT BUFFERS
+    // Last blocks granted and not yet done, each with a buffer promised. Dropped blocks that
+    // were launched are reported done by ncacc, so only queue drops are taken off here.
+    reg     [        4:0] last_out_reg;
+    wire                  last_room = ({1'b0, res_space} > last_out_reg);
+
     // PER-CONTEXT JOB VIEW
     reg     [   NCTX-1:0] need_load;
     reg     [   NCTX-1:0] fill_avail;
     reg     [   NCTX-1:0] blk_avail;
+    reg     [   NCTX-1:0] at_last;
+    reg     [     JW-1:0] view_jid;
     reg     [   NCTX-1:0] stale_own;
     reg     [ NENTRY-1:0] granting;
     reg     [ NENTRY-1:0] fillable;
@@ -152,8 +166,11 @@ module brq_sched_grant (
             need_load[c] = gnt_active[c] & ~stale_own[c] & ~cur_valid_reg[c];
             fill_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
                 & fillable[cur_entry_reg[c*EW+:EW]];
+            view_jid = {c[CW-1:0], gnt_job[c]};
+            at_last[c] = (cur_blk_reg[c*8+:8] == job_nc[view_jid*`BRQ_NC_W+:`BRQ_NC_W] - 8'd1)
+                & ({1'b0, cur_ord_reg[c*5+:5]} == job_ncell[view_jid*6+:6] - 6'd1);
             blk_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
-                & readable[cur_entry_reg[c*EW+:EW]];
+                & readable[cur_entry_reg[c*EW+:EW]] & (~at_last[c] | last_room);
         end
     end
 
@@ -302,6 +319,18 @@ module brq_sched_grant (
     reg [AW-1:0] upd_sd_reg;
     wire [11:0] upd_lo = {1'b0, upd_acc_reg[10:0]} + {1'b0, upd_sd_reg[10:0]};
     wire [11:0] upd_hi = upd_acc_reg[AW-1:11] + upd_sd_reg[AW-1:11] + {11'd0, upd_carry_reg};
+
+    wire grant_last = (g_state_reg == G_PICK) & ~snap_fill_reg[win_reg] & w_jlast;
+    wire [1:0] drop_count = {1'b0, drop_last[0]} + {1'b0, drop_last[1]} + {1'b0, drop_last[2]};
+    wire [4:0] last_less = {3'd0, drop_count} + {4'd0, done_last};
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            last_out_reg <= 5'd0;
+        end else begin
+            last_out_reg <= last_out_reg + {4'd0, grant_last} - last_less;
+        end
+    end
 
     // KILL GENERATIONS
     // Grants and kills share one state machine, so no tag is built in the cycle of a kill.
@@ -604,7 +633,7 @@ module brq_sched_grant (
                     end
                 end
                 L_REQ: begin
-                    if (res_req_ready) begin
+                    if (res_req_valid && res_req_ready) begin
                         l_state_reg <= L_RSP;
                     end
                 end
@@ -707,7 +736,8 @@ module brq_sched_grant (
     );
 
     // OUTPUTS
-    assign res_req_valid = (l_state_reg == L_REQ);
+    // A request waits for earlier releases to reach the cache, which keeps the entry bound
+    assign res_req_valid = (l_state_reg == L_REQ) & release_empty;
     assign res_req_ctx = l_ctx_reg;
     assign res_req_job = job_num[l_jid*JBW+:JBW];
     assign res_req_code = l_code_reg;

@@ -24,8 +24,6 @@ module brq_sched_launch #(
 
     // JOB STATE
     input wire [2*`BRQ_NCTX-1:0] job_dead,
-    input wire                   done_last,
-    input wire [            3:0] res_space,
 
     // FOLD
     input  wire fold_blk_ready,
@@ -48,7 +46,9 @@ module brq_sched_launch #(
 
     // Satellites whose last block leaves the queue without a launch
     output reg [                   DEPTH:0] drop_valid,
-    output reg [(DEPTH+1)*`BRQ_ENTRY_W-1:0] drop_entries
+    output reg [(DEPTH+1)*`BRQ_ENTRY_W-1:0] drop_entries,
+    // Last blocks that leave the queue without a launch
+    output reg [                   DEPTH:0] drop_last
 );
 
     localparam NJOB = 2 * `BRQ_NCTX;
@@ -69,7 +69,6 @@ module brq_sched_launch #(
     reg [DEPTH-1:0] q_valid_reg;
     reg [DEPTH*EW-1:0] q_data_reg;
     reg [QW-1:0] q_count_reg;
-    reg [4:0] last_out_reg;  // last blocks launched and not yet done
 
     wire [EW-1:0] head = q_data_reg[0+:EW];
     wire [TW-1:0] head_tag = head[0+:TW];
@@ -82,10 +81,8 @@ module brq_sched_launch #(
 
     // Fold still shows its old head in the cycle after a launch or a discard
     wire fold_settled = ~launch_valid & ~fold_blk_discard;
-    wire room_for_last = ({1'b0, res_space} > last_out_reg);
     wire launch_fill = decide & head_fill;
-    wire launch_block = decide & head_block & ~head_dead & fold_settled & fold_blk_ready
-        & (~head_last | room_for_last);
+    wire launch_block = decide & head_block & ~head_dead & fold_settled & fold_blk_ready;
     wire discard_ok = ~decide & fold_settled & ~kill_valid & ~kill_next;
     // Only a failed job's ready block is discarded, because its kill waits for the queue to
     // empty. An aborted job's block is left to its kill, which drops it from fold as well.
@@ -105,7 +102,9 @@ module brq_sched_launch #(
                 & (drop_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK)
                 & drop_tag[`BRQ_TAG_DHI] & drop_tag[`BRQ_TAG_CLAST];
             drop_entries[d*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = drop_tag[`BRQ_TAG_ENTRY];
+            drop_last[d] = drop_valid[d] & drop_tag[`BRQ_TAG_JLAST];
         end
+        drop_last[DEPTH] = discard & head_last;
         drop_valid[DEPTH] = discard & head_tag[`BRQ_TAG_DHI] & head_tag[`BRQ_TAG_CLAST];
         drop_entries[DEPTH*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = head_tag[`BRQ_TAG_ENTRY];
     end
@@ -144,7 +143,6 @@ module brq_sched_launch #(
             q_valid_reg      <= {DEPTH{1'b0}};
             q_data_reg       <= {DEPTH * EW{1'b0}};
             q_count_reg      <= {QW{1'b0}};
-            last_out_reg     <= 5'd0;
             launch_valid     <= 1'b0;
             launch_tag       <= {TW{1'b0}};
             launch_code      <= {`BRQ_CODE_W{1'b0}};
@@ -157,17 +155,7 @@ module brq_sched_launch #(
             q_count_reg      <= fill_at[QW-1:0] + {{(QW - 1) {1'b0}}, push_valid};
             fold_blk_discard <= discard;
 
-            // LAST BLOCKS IN FLIGHT
-            // A kill leaves the count alone, because ncacc reports dropped blocks as done too.
-            case ({
-                launch_block & head_last, done_last
-            })
-                2'b10:   last_out_reg <= last_out_reg + 5'd1;
-                2'b01:   last_out_reg <= last_out_reg - 5'd1;
-                default: last_out_reg <= last_out_reg;
-            endcase
-
-            launch_valid <= decide;
+            launch_valid     <= decide;
             if (decide) begin
                 launch_tag <= (launch_fill | launch_block) ? head_tag : {TW{1'b0}};
                 launch_code <= launch_fill ? head[TW+:`BRQ_CODE_W] : {`BRQ_CODE_W{1'b0}};

@@ -25,6 +25,11 @@ module brq_sched_sva #(
     input logic [15:0] chk_req_epoch,
     input logic [ 7:0] chk_req_len,
     input logic        res_req_valid,
+    input logic        res_rsp_valid,
+    input logic        rel_sched_valid,
+    input logic        grant_valid,
+    input logic [`BRQ_TAG_W-1:0] grant_tag,
+    input logic [2:0] drop_last,
     input logic        res_req_ready,
     input logic [`BRQ_CTX_W+`BRQ_JOB_W+`BRQ_CODE_W+`BRQ_RATE_W-1:0] res_req_fields,
     input logic        fold_cmd_valid,
@@ -101,23 +106,51 @@ module brq_sched_sva #(
         |-> launch_tag[`BRQ_TAG_GEN] == gen[{launch_tag[`BRQ_TAG_CTX], launch_tag[`BRQ_TAG_JOB]}]);
 
     // RESULT SPACE
-    // A last block is launched only while det has more free buffers than there are last blocks
-    // launched and not yet reported done. The decision falls in the cycle before the pulse.
+    // A last block is granted only after a decision, a few cycles earlier, that saw det with
+    // more free buffers than last blocks granted and not yet done or dropped from the queue.
     logic [4:0] last_out;
-    logic launch_last;
+    logic grant_last;
     logic done_last;
-    assign launch_last = launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
-        && launch_tag[`BRQ_TAG_JLAST];
+    logic [11:0] room_seen;
+    assign grant_last = grant_valid && grant_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
+        && grant_tag[`BRQ_TAG_JLAST];
     assign done_last = blk_done_valid && blk_done_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
         && blk_done_tag[`BRQ_TAG_JLAST];
     always_ff @(posedge clk) begin
-        if (!rst_n) last_out <= '0;
-        else last_out <= last_out + 5'(launch_last) - 5'(done_last);
+        if (!rst_n) begin
+            last_out  <= '0;
+            room_seen <= '0;
+        end else begin
+            last_out  <= last_out + 5'(grant_last) - 5'(done_last) - 5'($countones(drop_last));
+            room_seen <= {room_seen[10:0], 5'(res_space) > last_out};
+        end
     end
 
     a_last_block_room :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) grant_last |-> |room_seen);
+
+    // SPECTRUM ENTRIES
+    // References the scheduler owns: reserved, less its releases and the satellite ends it has
+    // launched, which the multiply releases. They cover one current satellite per context and
+    // the satellite ends in the launch queue. Up to three launched ends add to them before the
+    // multiply, so the cache never holds more than 13 referenced entries.
+    localparam int QUEUE_DEPTH = 2;
+    localparam int LAUNCHED_MAX = 3;
+    int owned;
+    logic launch_end;
+    assign launch_end = launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
+        && launch_tag[`BRQ_TAG_DHI] && launch_tag[`BRQ_TAG_CLAST];
+    always_ff @(posedge clk) begin
+        if (!rst_n) owned <= 0;
+        else owned <= owned + int'(res_rsp_valid) - int'(rel_sched_valid) - int'(launch_end);
+    end
+
+    a_entries_owned :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        launch_last |-> $past(res_space) > $past(last_out));
+        owned >= 0 && owned <= `BRQ_NCTX + QUEUE_DEPTH);
+    a_entry_bound_below_cache :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        `BRQ_NCTX + QUEUE_DEPTH + LAUNCHED_MAX < `BRQ_NENTRY);
 
     // HANDSHAKE STABILITY
     a_chk_stable :
@@ -177,6 +210,7 @@ module brq_sched_ctx_sva (
     input logic [ 1:0] fin,
     input logic [ 1:0] norec,
     input logic        rec_ptr,
+    input logic [ 1:0] hold,
     input logic        rec_done,
     input logic        fetch_err,
     input logic        fetch_job,
@@ -203,6 +237,10 @@ module brq_sched_ctx_sva (
             $past(occ[j]) && !occ[j]
             |-> $past(rec_done && rec_ptr == j) || $past(norec[j] && rec_ptr == j)
                 || $past(fetch_err && fetch_job == j));
+
+        // A satellite entry is held only for an occupied slot, so its codes stay in use
+        a_hold_occupied :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hold[j] |-> occ[j]);
 
         // A job slot is taken only by a fetch that starts while fetching is allowed
         a_fetch_allowed :
@@ -259,6 +297,11 @@ bind brq_sched brq_sched_sva #(
     .chk_req_epoch(chk_req_epoch),
     .chk_req_len(chk_req_len),
     .res_req_valid(res_req_valid),
+    .res_rsp_valid(res_rsp_valid),
+    .rel_sched_valid(rel_sched_valid),
+    .grant_valid(u_grant.push_valid),
+    .grant_tag(u_grant.push_tag),
+    .drop_last(drop_last),
     .res_req_ready(res_req_ready),
     .res_req_fields({res_req_ctx, res_req_job, res_req_code, res_req_rate}),
     .fold_cmd_valid(fold_cmd_valid),
@@ -287,6 +330,7 @@ bind brq_sched_ctx brq_sched_ctx_sva u_sva (
     .fin(fin_reg),
     .norec(norec_reg),
     .rec_ptr(rec_ptr_reg),
+    .hold(hold_slots),
     .rec_done(here_rec),
     .fetch_err(here_ferr),
     .fetch_job(fetch_job_reg),

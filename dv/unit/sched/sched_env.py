@@ -12,7 +12,7 @@ NCTX = 8
 NJOB = 8
 NENTRY = 32
 MASK64 = (1 << 64) - 1
-EXP_MASK = ((1 << 7) - 1) << 42
+EXP_MASK = ((1 << 7) - 1) << 44
 
 
 def pack(values, width):
@@ -149,7 +149,8 @@ class SchedEnv:
         self.det_busy = 0
         self.det_head = None
         self.gen = {(c, j): 0 for c in range(NCTX) for j in range(NJOB)}
-        self.last_out = 0  # last blocks launched and not yet done
+        self.last_out = 0  # last blocks granted and not yet done
+        self.last_queued = []  # tags of last blocks granted and not yet launched
         self.space_seen = {}  # res_space and last blocks in flight, by cycle
 
         # Observations
@@ -167,6 +168,7 @@ class SchedEnv:
         self.writes = []
         self.discards = 0
         self.last_launches = []
+        self.last_grants = []  # (cycle, ctx, (res_space, last blocks out) at the decision)
         self.in_use_checks = 0
         self.errors = []
 
@@ -300,6 +302,7 @@ class SchedEnv:
             d.res_job.value = 0
         d.res_space.value = 2 - self.det_busy
         self.space_seen[self.cycle] = (2 - self.det_busy, self.last_out)
+        self.space_seen.pop(self.cycle - 64, None)
 
     # OBSERVE
 
@@ -402,6 +405,20 @@ class SchedEnv:
             if not self.cache.release(e):
                 self.errors.append(f"release of entry {e} with no reference at cycle {self.cycle}")
 
+        # Grants of last blocks, each decided a few cycles earlier with a result buffer free
+        if int(d.u_grant.push_valid.value):
+            tag = int(d.u_grant.push_tag.value)
+            fields = tag_decode(tag)
+            if fields["kind"] == KIND_BLOCK and fields["jlast"]:
+                window = [self.space_seen[c] for c in range(self.cycle - 12, self.cycle)
+                          if c in self.space_seen]
+                self.last_grants.append((self.cycle, fields["ctx"], window[-1]))
+                if not any(space > out for space, out in window):
+                    self.errors.append(f"last block granted at cycle {self.cycle} with result "
+                                       f"space and last blocks out {window[-4:]}")
+                self.last_out += 1
+                self.last_queued.append(tag & ~EXP_MASK)
+
         # Fold commands
         if sig("fold_cmd_valid") and sig("fold_cmd_ready"):
             cmd = dict(tag=sig("fold_cmd_tag"), epoch=sig("fold_cmd_epoch"), span=sig("fold_cmd_span"),
@@ -419,6 +436,9 @@ class SchedEnv:
             c, jobs = sig("kill_ctx"), sig("kill_jobs")
             self.kills.append((self.cycle, c, jobs))
             self.fold_queue = [q for q in self.fold_queue if tag_decode(q["tag"])["ctx"] != c]
+            dropped = [t for t in self.last_queued if tag_decode(t)["ctx"] == c]
+            self.last_queued = [t for t in self.last_queued if tag_decode(t)["ctx"] != c]
+            self.last_out -= len(dropped)
             for j in range(NJOB):
                 if jobs >> j & 1:
                     self.gen[(c, j)] ^= 1
@@ -432,7 +452,10 @@ class SchedEnv:
             if not self.fold_queue:
                 self.errors.append("discard with an empty fold queue")
             else:
-                self.fold_queue.pop(0)
+                head = self.fold_queue.pop(0)
+                if head["tag"] in self.last_queued:
+                    self.last_queued.remove(head["tag"])
+                    self.last_out -= 1
             self.discards += 1
 
         # Launch
@@ -457,14 +480,9 @@ class SchedEnv:
                 if fields["dhi"] and fields["clast"]:
                     self.timers.append((self.cycle + self.mul_latency, "release", e))
                 if fields["jlast"]:
-
-                    # The decision was taken in the cycle before the launch pulse
-                    space, out = self.space_seen[self.cycle - 1]
-                    self.last_launches.append((self.cycle, space, out))
-                    if space <= out:
-                        self.errors.append(f"last block launched at cycle {self.cycle} with result "
-                                           f"space {space} and {out} last blocks in flight")
-                    self.last_out += 1
+                    self.last_launches.append(self.cycle)
+                    if tag & ~EXP_MASK in self.last_queued:
+                        self.last_queued.remove(tag & ~EXP_MASK)
             elif fields["kind"] == KIND_FILL:
                 self.cache.launched[fields["entry"]] = True
                 self.timers.append((self.cycle + self.fill_latency, "fill", fields["entry"]))

@@ -638,27 +638,15 @@ async def test_rate_bounds(dut):
         sorted(d.sats[0].rate for d in accepted)
 
 
-def last_block_launch(env, c):
-    hits = [cycle for cycle, tag, _, _ in launched(env, ctx=c, kind=KIND_BLOCK)
-            if tag_decode(tag)["jlast"]]
+def last_grant(env, c):
+    hits = [(cycle, seen) for cycle, ctx, seen in env.last_grants if ctx == c]
     return hits[0] if hits else None
-
-
-def waited_decisions(env, c):
-    """(res_space, last blocks in flight) at each slot decision while the context's last block
-    was ready at fold's head, up to and including the one that launched it."""
-    head = [cmd for _, cmd in env.fold_cmds if tag_decode(cmd["tag"])["ctx"] == c
-            and tag_decode(cmd["tag"])["jlast"]][0]
-    before = [cycle for cycle, _, _, _ in launched(env, ctx=c, kind=KIND_BLOCK)
-              if cycle < last_block_launch(env, c)]
-    start = max([head["ready"]] + [cycle + 1 for cycle in before])
-    return [env.space_seen[cycle - 1] for cycle, _, _, _ in env.launches
-            if start < cycle <= last_block_launch(env, c)]
 
 
 @cocotb.test()
 async def test_result_space(dut):
-    """Det holding results: a last block waits while res_space is at most the last blocks in flight."""
+    """Det holding results: a last block is not granted while res_space is at most the last
+    blocks granted and not yet done, and no launch ever waits for a result buffer."""
     env = SchedEnv(dut, SEED + 10)
     standard(env)
     for c in range(4):
@@ -675,27 +663,21 @@ async def test_result_space(dut):
     env.post(3, [descs[3].words()])
     await env.run_until(lambda: len(launched(env, ctx=2, kind=KIND_BLOCK)) == 1, 20000, "first block")
     await env.step(4 * env.slot_cycles)
-    assert last_block_launch(env, 2) is None, "last block launched with res_space 0"
+    assert last_grant(env, 2) is None, "last block granted with res_space 0"
     assert env.sig("res_space") == 0
 
-    # One result leaves: the last block goes at the next slot
-    opened = env.cycle
+    # One result leaves: the last block is granted with the buffer free
     env.results_allowed = 1
-    await env.run_until(lambda: last_block_launch(env, 2) is not None, 4000, "last block of context 2")
-    waits = waited_decisions(env, 2)
-    assert (0, 0) in waits[:-1] and waits[-1] == (1, 0), waits
-    assert all(space <= out for space, out in waits[:-1]), waits
-    assert [cycle for cycle, _, _ in env.last_launches if cycle > opened] == [last_block_launch(env, 2)]
+    await env.run_until(lambda: last_grant(env, 2) is not None, 4000, "last block of context 2")
+    assert last_grant(env, 2)[1] == (1, 0), last_grant(env, 2)
 
-    # Context 3's last block waits with space 1 behind one launched last block, then with none
+    # Context 3's last block waits with space 1 behind one granted last block, then with none
     await env.run_until(lambda: env.det_busy == 2 and env.last_out == 0, 10000, "result of context 2")
     await env.step(2 * env.slot_cycles)
-    assert last_block_launch(env, 3) is None, "last block launched without result space"
+    assert last_grant(env, 3) is None, "last block granted without result space"
     env.results_allowed = 1
-    await env.run_until(lambda: last_block_launch(env, 3) is not None, 4000, "last block of context 3")
-    waits = waited_decisions(env, 3)
-    assert (1, 1) in waits[:-1] and (0, 0) in waits[:-1] and waits[-1] == (1, 0), waits
-    assert all(space <= out for space, out in waits[:-1]), waits
+    await env.run_until(lambda: last_grant(env, 3) is not None, 4000, "last block of context 3")
+    assert last_grant(env, 3)[1] == (1, 0), last_grant(env, 3)
 
     # Every result then leaves and each job completes
     env.results_allowed = None
@@ -703,4 +685,4 @@ async def test_result_space(dut):
         await wait_records(env, c, 1, 20000)
     env.check_clean()
     assert [env.record_at(c, 0)["status"] for c in range(4)] == [DONE] * 4
-    assert len(env.last_launches) == 4
+    assert len(env.last_launches) == len(env.last_grants) == 4
