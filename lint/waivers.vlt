@@ -32,3 +32,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_ctx.v" -match "*'word_data'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_grant.v" -match "*'st_rdata'*"
 // Satellite words carry reserved bits that no field uses.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_resv.v" -match "*'st_rdata'*"
+
+// The low bit of a job number picks the job slot; the whole number travels in the tag.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'blk_done_num'*"
+// The low bit of the head's job number picks the job slot.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_launch.v" -match "*'head_num'*"
+// The low bit of a queued job number picks the job slot.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_launch.v" -match "*'entry_num'*"
+// The low bit of the result's job number picks the job slot.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_write.v" -match "*'res_job'*"
+// Queue entries are read whole, and only some tag fields decide drops.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_launch.v" -match "*'drop_tag'*"
+// Queue entries are read whole, and only the context and job decide occupancy.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_launch.v" -match "*'entry_tag'*"

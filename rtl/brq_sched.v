@@ -191,6 +191,7 @@ module brq_sched #(
     wire [NCTX-1:0] ctx_queued;
     wire [NCTX*9-1:0] quota;
     wire [NCTX-1:0] quota_members;
+    wire [NCTX-1:0] host_backlog;
 
     // WRITER EVENTS
     wire commit_valid;
@@ -316,6 +317,7 @@ module brq_sched #(
                 .rec_index(rec_index[c*16+:16]),
                 .codes_used(codes_used[c*`BRQ_NCODE+:`BRQ_NCODE]),
                 .busy(ctx_busy[c]),
+                .backlog(host_backlog[c]),
                 .error(ctx_error[c]),
                 .aborting(ctx_aborting[c]),
                 .jobs(ctx_jobs[c*4+:4]),
@@ -470,6 +472,7 @@ module brq_sched #(
         .job_nclog       (job_nclog),
         .quota           (quota),
         .quota_members   (quota_members),
+        .host_backlog    (host_backlog),
         .entry_valid     (entry_valid),
         .entry_fillable  (entry_fillable),
         .queue_space     (queue_space),

@@ -6,6 +6,7 @@ module brq_sched_arb (
     input  wire                   rst_n,
     input  wire                   start,
     input  wire [  `BRQ_NCTX-1:0] backlog,
+    input  wire [  `BRQ_NCTX-1:0] live,
     input  wire [`BRQ_NCTX*9-1:0] quota,
     output reg                    done,
     output reg  [ `BRQ_CTX_W-1:0] winner
@@ -14,6 +15,7 @@ module brq_sched_arb (
     localparam NCTX = `BRQ_NCTX;
     localparam CW = `BRQ_CTX_W;
     localparam DW = 12;  // deficits stay within +-512
+    localparam [DW-1:0] CREDIT_MAX = 12'd256;
 
     reg [NCTX*DW-1:0] deficit_reg;
 
@@ -53,6 +55,14 @@ module brq_sched_arb (
     endfunction
 
     integer c;
+    reg [NCTX*9-1:0] gain;
+    always @(*) begin
+        for (c = 0; c < NCTX; c = c + 1) begin
+            gain[c*9+:9] = (backlog[c] && $signed(deficit_reg[c*DW+:DW]) <= $signed(CREDIT_MAX)) ?
+                quota[c*9+:9] : 9'd0;
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             deficit_reg  <= {NCTX * DW{1'b0}};
@@ -81,20 +91,21 @@ module brq_sched_arb (
             s4_reg <= s3_reg;
             done   <= s4_reg;
 
+            // A backlogged context gains its quota unless it already holds a frame of credit,
+            // which bounds what a context without a grantable slot can save up
             if (start) begin
-                s1_live_reg <= backlog;
+                s1_live_reg <= live & backlog;
                 for (c = 0; c < NCTX; c = c + 1) begin
                     s1_def_reg[c*DW+:DW] <= backlog[c]
-                        ? deficit_reg[c*DW+:DW] + {{(DW - 9) {1'b0}}, quota[c*9+:9]} : {DW{1'b0}};
+                        ? deficit_reg[c*DW+:DW] + {{(DW - 9) {1'b0}}, gain[c*9+:9]} : {DW{1'b0}};
                 end
                 for (c = 0; c < 4; c = c + 1) begin
-                    s1_qpair_reg[c*10+:10] <= (backlog[2*c] ? {1'b0, quota[2*c*9+:9]} : 10'd0)
-                        + (backlog[2*c+1] ? {1'b0, quota[(2*c+1)*9+:9]} : 10'd0);
+                    s1_qpair_reg[c*10+:10] <= {1'b0, gain[2*c*9+:9]} + {1'b0, gain[(2*c+1)*9+:9]};
                 end
             end
 
             if (s1_reg) begin
-                // Deficits of contexts without a grantable slot drop to zero
+                // Deficits of contexts that are not backlogged drop to zero
                 deficit_reg <= s1_def_reg;
                 for (c = 0; c < 4; c = c + 1) begin
                     if (pick_right(
@@ -142,7 +153,7 @@ module brq_sched_arb (
                     s3_idx_reg[0+:CW];
             end
 
-            // The winner pays the quotas of every backlogged context
+            // The winner pays every quota gained at this decision
             if (s4_reg) begin
                 deficit_reg[s4_idx_reg*DW+:DW] <= deficit_reg[s4_idx_reg*DW+:DW] - s3_qsum_reg;
                 winner                         <= s4_idx_reg;

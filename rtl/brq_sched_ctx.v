@@ -94,6 +94,7 @@ module brq_sched_ctx #(
     // STATUS
     output wire [`BRQ_NCODE-1:0] codes_used,
     output wire                  busy,
+    output wire                  backlog,
     output reg                   error,
     output wire                  aborting,
     output wire [           3:0] jobs,
@@ -479,6 +480,11 @@ module brq_sched_ctx #(
     assign codes_used = (codes_reg[0+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[0] & acc_reg[0]}})
         | (codes_reg[`BRQ_NCODE+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[1] & acc_reg[1]}});
     assign busy = |occ_reg;
+
+    // Backlogged as the host sees it. A full record ring is the one wait that does not count.
+    wire job_left = |(occ_reg & acc_reg & ~gdone_reg & ~killed);
+    assign backlog = job_left
+        | (enable & ~drain & ~error & (dring_head != dring_tail) & record_free);
     assign aborting = |(abt_reg & occ_reg);
     assign jobs = {3'd0, occ_reg[0] & acc_reg[0]} + {3'd0, occ_reg[1] & acc_reg[1]};
 

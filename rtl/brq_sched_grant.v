@@ -23,6 +23,7 @@ module brq_sched_grant (
     // ARBITRATION INPUTS
     input wire [`BRQ_NCTX*9-1:0] quota,
     input wire [  `BRQ_NCTX-1:0] quota_members,
+    input wire [  `BRQ_NCTX-1:0] host_backlog,
     input wire [`BRQ_NENTRY-1:0] entry_valid,
     input wire [`BRQ_NENTRY-1:0] entry_fillable,
     input wire                   queue_space,
@@ -117,6 +118,8 @@ module brq_sched_grant (
     localparam [3:0] L_REQ = 4'd9;
     localparam [3:0] L_RSP = 4'd10;
 
+    reg     [        3:0] g_state_reg;
+
     // CELL CURSORS
     reg     [   NCTX-1:0] cur_valid_reg;
     reg     [   NCTX-1:0] cur_own_reg;  // job bit the cursor belongs to
@@ -144,6 +147,7 @@ module brq_sched_grant (
     reg     [   NCTX-1:0] fill_avail;
     reg     [   NCTX-1:0] blk_avail;
     reg     [   NCTX-1:0] at_last;
+    reg     [   NCTX-1:0] last_wait;
     reg     [     JW-1:0] view_jid;
     reg     [   NCTX-1:0] stale_own;
     reg     [ NENTRY-1:0] granting;
@@ -171,6 +175,8 @@ module brq_sched_grant (
                 & ({1'b0, cur_ord_reg[c*5+:5]} == job_ncell[view_jid*6+:6] - 6'd1);
             blk_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
                 & readable[cur_entry_reg[c*EW+:EW]] & (~at_last[c] | last_room);
+            last_wait[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c] & at_last[c]
+                & ~last_room & ~fill_avail[c];
         end
     end
 
@@ -191,10 +197,9 @@ module brq_sched_grant (
             end
         end
     end
-    wire                    drop_go = drop_any & release_room & (g_state_reg != G_KILL);
+
 
     // GRANT STATE
-    reg  [             3:0] g_state_reg;
     reg  [        NCTX-1:0] snap_fill_reg;
     reg  [          CW-1:0] win_reg;
     reg  [          EW-1:0] fill_entry_reg;
@@ -206,7 +211,10 @@ module brq_sched_grant (
     wire                    arb_done;
     wire [          CW-1:0] arb_winner;
     reg  [        NCTX-1:0] backlog_reg;
+    reg  [        NCTX-1:0] live_reg;
     reg  [   NCTX*NJOB-1:0] gen_reg;  // kill generation per context and job number
+
+    wire                    drop_go = drop_any & release_room & (g_state_reg != G_KILL);
 
     // FOLD COMMAND HOLD
     reg                     cmd_valid_reg;
@@ -367,6 +375,7 @@ module brq_sched_grant (
             g_state_reg      <= G_IDLE;
             snap_fill_reg    <= {NCTX{1'b0}};
             backlog_reg      <= {NCTX{1'b0}};
+            live_reg         <= {NCTX{1'b0}};
             win_reg          <= {CW{1'b0}};
             fill_entry_reg   <= {EW{1'b0}};
             fill_sat_reg     <= 4'd0;
@@ -415,7 +424,9 @@ module brq_sched_grant (
                 end
 
                 G_SNAP: begin
-                    backlog_reg   <= (fill_avail | blk_avail) & quota_members;
+                    backlog_reg <= (host_backlog | fill_avail | blk_avail) & ~last_wait
+                        & quota_members;
+                    live_reg <= (fill_avail | blk_avail) & quota_members;
                     snap_fill_reg <= fill_avail;
                     if (|((fill_avail | blk_avail) & quota_members)) begin
                         arb_start   <= 1'b1;
@@ -730,6 +741,7 @@ module brq_sched_grant (
         .rst_n  (rst_n),
         .start  (arb_start),
         .backlog(backlog_reg),
+        .live   (live_reg),
         .quota  (quota),
         .done   (arb_done),
         .winner (arb_winner)

@@ -28,21 +28,19 @@ module brq_sched_release #(
 
     // COMPACTION
     reg [DEPTH*EW-1:0] next_fifo;
-    integer at;
+    reg [CW-1:0] at;
     integer p;
     always @(*) begin
         next_fifo = fifo_reg;
-        at = 0;
+        at = count_reg;
         if (count_reg != {CW{1'b0}}) begin
             next_fifo = fifo_reg >> EW;
-            at = count_reg - 1;
-        end else begin
-            at = 0;
+            at = count_reg - {{(CW - 1) {1'b0}}, 1'b1};
         end
         for (p = 0; p < PORTS; p = p + 1) begin
             if (push_valid[p]) begin
                 next_fifo[at*EW+:EW] = push_entries[p*EW+:EW];
-                at = at + 1;
+                at = at + {{(CW - 1) {1'b0}}, 1'b1};
             end
         end
     end
@@ -55,7 +53,7 @@ module brq_sched_release #(
             rel_sched_entry <= {EW{1'b0}};
         end else begin
             fifo_reg        <= next_fifo;
-            count_reg       <= at[CW-1:0];
+            count_reg       <= at;
             rel_sched_valid <= (count_reg != {CW{1'b0}});
             rel_sched_entry <= fifo_reg[EW-1:0];
         end

@@ -71,231 +71,228 @@ module brq_top #(
     localparam NCTX = `BRQ_NCTX;
 
     // CAPTURE CONTROL
-    wire                              cap_start;
-    wire                              cap_stop;
-    wire                              cap_mode;
-    wire [                      15:0] cap_count;
-    wire [          `BRQ_EPOCH_W-1:0] cap_epoch;
-    wire                              cap_dropped_clr;
-    wire                              cap_slips_clr;
-    wire                              cap_running;
-    wire                              cap_overflow;
-    wire                              cap_aligned;
-    wire [          `BRQ_EPOCH_W-1:0] cap_cur_epoch;
-    wire [                      31:0] cap_dropped;
-    wire [                      31:0] cap_slips;
-    wire                              ev_cap_overflow;
-    wire                              ev_cap_slip;
-    wire                              ev_cap_done;
-    wire [        `BRQ_RING_MS_W-1:0] stamp_rd_idx;
-    wire [                      17:0] stamp_rd_data;
+    wire                            cap_start;
+    wire                            cap_stop;
+    wire                            cap_mode;
+    wire [                    15:0] cap_count;
+    wire [        `BRQ_EPOCH_W-1:0] cap_epoch;
+    wire                            cap_dropped_clr;
+    wire                            cap_slips_clr;
+    wire                            cap_running;
+    wire                            cap_overflow;
+    wire                            cap_aligned;
+    wire [        `BRQ_EPOCH_W-1:0] cap_cur_epoch;
+    wire [                    31:0] cap_dropped;
+    wire [                    31:0] cap_slips;
+    wire                            ev_cap_overflow;
+    wire                            ev_cap_slip;
+    wire                            ev_cap_done;
+    wire [      `BRQ_RING_MS_W-1:0] stamp_rd_idx;
+    wire [                    17:0] stamp_rd_data;
 
     // CODE LOAD CONTROL
-    wire                              code_load_go;
-    wire [           `BRQ_CODE_W-1:0] code_load_idx;
-    wire [           `BRQ_AXI_AW-1:0] code_load_addr;
-    wire                              code_busy;
-    wire [                       2:0] code_status;
-    wire [            `BRQ_NCODE-1:0] code_loaded;
-    wire                              ev_code_done;
-    wire                              ev_code_refused;
-    wire                              ev_code_error;
+    wire                            code_load_go;
+    wire [         `BRQ_CODE_W-1:0] code_load_idx;
+    wire [         `BRQ_AXI_AW-1:0] code_load_addr;
+    wire                            code_busy;
+    wire [                     2:0] code_status;
+    wire [          `BRQ_NCODE-1:0] code_loaded;
+    wire                            ev_code_done;
+    wire                            ev_code_refused;
+    wire                            ev_code_error;
 
     // CONTEXT CONFIGURATION
-    wire [                  NCTX-1:0] ctx_enable;
-    wire [                  NCTX-1:0] ctx_drain;
-    wire [                  NCTX-1:0] ctx_abort;
-    wire [    NCTX*`BRQ_WEIGHT_W-1:0] ctx_weight;
-    wire [      NCTX*`BRQ_CELL_W-1:0] ctx_region_first;
-    wire [  NCTX*(`BRQ_CELL_W+1)-1:0] ctx_region_count;
-    wire [     NCTX*`BRQ_EPOCH_W-1:0] ctx_win_start;
-    wire [   NCTX*`BRQ_WIN_LEN_W-1:0] ctx_win_len;
-    wire [      NCTX*`BRQ_AXI_AW-1:0] dring_base;
-    wire [                NCTX*4-1:0] dring_log2;
-    wire [               NCTX*16-1:0] dring_head;
-    wire [      NCTX*`BRQ_AXI_AW-1:0] rring_base;
-    wire [                NCTX*4-1:0] rring_log2;
-    wire [               NCTX*16-1:0] rring_tail;
+    wire [                NCTX-1:0] ctx_enable;
+    wire [                NCTX-1:0] ctx_drain;
+    wire [                NCTX-1:0] ctx_abort;
+    wire [  NCTX*`BRQ_WEIGHT_W-1:0] ctx_weight;
+    wire [    NCTX*`BRQ_CELL_W-1:0] ctx_region_first;
+    wire [NCTX*(`BRQ_CELL_W+1)-1:0] ctx_region_count;
+    wire [   NCTX*`BRQ_EPOCH_W-1:0] ctx_win_start;
+    wire [ NCTX*`BRQ_WIN_LEN_W-1:0] ctx_win_len;
+    wire [    NCTX*`BRQ_AXI_AW-1:0] dring_base;
+    wire [              NCTX*4-1:0] dring_log2;
+    wire [             NCTX*16-1:0] dring_head;
+    wire [    NCTX*`BRQ_AXI_AW-1:0] rring_base;
+    wire [              NCTX*4-1:0] rring_log2;
+    wire [             NCTX*16-1:0] rring_tail;
 
     // CONTEXT STATUS
-    wire [                  NCTX-1:0] ctx_busy;
-    wire [                  NCTX-1:0] ctx_error;
-    wire [                  NCTX-1:0] ctx_aborting;
-    wire [                NCTX*4-1:0] ctx_jobs;
-    wire [               NCTX*16-1:0] dring_tail;
-    wire [               NCTX*16-1:0] rring_head;
-    wire [               NCTX*17-1:0] err_info;
-    wire [                  NCTX-1:0] ev_record;
-    wire [                  NCTX-1:0] ev_ctx_error;
+    wire [                NCTX-1:0] ctx_busy;
+    wire [                NCTX-1:0] ctx_error;
+    wire [                NCTX-1:0] ctx_aborting;
+    wire [              NCTX*4-1:0] ctx_jobs;
+    wire [             NCTX*16-1:0] dring_tail;
+    wire [             NCTX*16-1:0] rring_head;
+    wire [             NCTX*17-1:0] err_info;
+    wire [                NCTX-1:0] ev_record;
+    wire [                NCTX-1:0] ev_ctx_error;
 
     // SPAN CHECK
-    wire                              chk_req_valid;
-    wire                              chk_req_ready;
-    wire [            `BRQ_CTX_W-1:0] chk_req_ctx;
-    wire [          `BRQ_EPOCH_W-1:0] chk_req_epoch;
-    wire [        `BRQ_WIN_LEN_W-1:0] chk_req_len;
-    wire                              chk_rsp_valid;
-    wire                              chk_rsp_window_ok;
-    wire                              chk_rsp_capture_ok;
+    wire                            chk_req_valid;
+    wire                            chk_req_ready;
+    wire [          `BRQ_CTX_W-1:0] chk_req_ctx;
+    wire [        `BRQ_EPOCH_W-1:0] chk_req_epoch;
+    wire [      `BRQ_WIN_LEN_W-1:0] chk_req_len;
+    wire                            chk_rsp_valid;
+    wire                            chk_rsp_window_ok;
+    wire                            chk_rsp_capture_ok;
 
     // RING READ
-    wire                              rd_req_valid;
-    wire                              rd_req_ready;
-    wire [            `BRQ_CTX_W-1:0] rd_req_ctx;
-    wire [          `BRQ_EPOCH_W-1:0] rd_req_epoch;
-    wire [           `BRQ_SPAN_W-1:0] rd_req_span;
-    wire                              rd_cancel;
-    wire                              rd_data_valid;
-    wire                              rd_data_ready;
-    wire [      `BRQ_RING_WORD_W-1:0] rd_data;
-    wire                              rd_data_last;
-    wire                              rd_data_err;
+    wire                            rd_req_valid;
+    wire                            rd_req_ready;
+    wire [          `BRQ_CTX_W-1:0] rd_req_ctx;
+    wire [        `BRQ_EPOCH_W-1:0] rd_req_epoch;
+    wire [         `BRQ_SPAN_W-1:0] rd_req_span;
+    wire                            rd_cancel;
+    wire                            rd_data_valid;
+    wire                            rd_data_ready;
+    wire [    `BRQ_RING_WORD_W-1:0] rd_data;
+    wire                            rd_data_last;
+    wire                            rd_data_err;
 
     // SIGN LOOKUP AND CHECK
-    wire                              sign_req_valid;
-    wire [           `BRQ_CODE_W-1:0] sign_req_code;
-    wire [          `BRQ_EPOCH_W-1:0] sign_req_epoch;
-    wire                              sign_rsp_valid;
-    wire                              sign_rsp_bit;
-    wire                              sgn_chk_valid;
-    wire [           `BRQ_CODE_W-1:0] sgn_chk_code;
-    wire [          `BRQ_EPOCH_W-1:0] sgn_chk_epoch;
-    wire [        `BRQ_WIN_LEN_W-1:0] sgn_chk_len;
-    wire                              sgn_chk_rsp_valid;
-    wire                              sgn_chk_ok;
+    wire                            sign_req_valid;
+    wire [         `BRQ_CODE_W-1:0] sign_req_code;
+    wire [        `BRQ_EPOCH_W-1:0] sign_req_epoch;
+    wire                            sign_rsp_valid;
+    wire                            sign_rsp_bit;
+    wire                            sgn_chk_valid;
+    wire [         `BRQ_CODE_W-1:0] sgn_chk_code;
+    wire [        `BRQ_EPOCH_W-1:0] sgn_chk_epoch;
+    wire [      `BRQ_WIN_LEN_W-1:0] sgn_chk_len;
+    wire                            sgn_chk_rsp_valid;
+    wire                            sgn_chk_ok;
 
     // SPECTRUM RESERVATION AND STATE
-    wire [            `BRQ_NCODE-1:0] code_in_use;
-    wire                              res_req_valid;
-    wire                              res_req_ready;
-    wire [            `BRQ_CTX_W-1:0] res_req_ctx;
-    wire                              res_req_job;
-    wire [              `BRQ_SAT_W:0] res_req_nsat;
-    wire [ `BRQ_NSAT*`BRQ_CODE_W-1:0] res_req_codes;
-    wire [ `BRQ_NSAT*`BRQ_RATE_W-1:0] res_req_rates;
-    wire                              res_rsp_valid;
-    wire                              res_rsp_ok;
-    wire [`BRQ_NSAT*`BRQ_ENTRY_W-1:0] res_rsp_entries;
-    wire [           `BRQ_NENTRY-1:0] entry_valid;
-    wire [           `BRQ_NENTRY-1:0] entry_fillable;
-    wire                              fill_grant_valid;
-    wire [          `BRQ_ENTRY_W-1:0] fill_grant_entry;
-    wire                              rel_sched_valid;
-    wire [            `BRQ_CTX_W-1:0] rel_sched_ctx;
-    wire                              rel_sched_job;
+    wire [          `BRQ_NCODE-1:0] code_in_use;
+    wire                            res_req_valid;
+    wire                            res_req_ready;
+    wire [          `BRQ_CTX_W-1:0] res_req_ctx;
+    wire [          `BRQ_JOB_W-1:0] res_req_job;
+    wire [         `BRQ_CODE_W-1:0] res_req_code;
+    wire [         `BRQ_RATE_W-1:0] res_req_rate;
+    wire                            res_rsp_valid;
+    wire [        `BRQ_ENTRY_W-1:0] res_rsp_entry;
+    wire [         `BRQ_NENTRY-1:0] entry_valid;
+    wire [         `BRQ_NENTRY-1:0] entry_fillable;
+    wire                            fill_grant_valid;
+    wire [        `BRQ_ENTRY_W-1:0] fill_grant_entry;
+    wire                            rel_sched_valid;
+    wire [        `BRQ_ENTRY_W-1:0] rel_sched_entry;
 
     // SLOT LAUNCH
-    wire                              launch_valid;
-    wire [            `BRQ_TAG_W-1:0] launch_tag;
-    wire [           `BRQ_CODE_W-1:0] launch_code;
-    wire [           `BRQ_RATE_W-1:0] launch_rate;
+    wire                            launch_valid;
+    wire [          `BRQ_TAG_W-1:0] launch_tag;
+    wire [         `BRQ_CODE_W-1:0] launch_code;
+    wire [         `BRQ_RATE_W-1:0] launch_rate;
 
     // FOLD COMMANDS
-    wire                              fold_cmd_valid;
-    wire                              fold_cmd_ready;
-    wire [            `BRQ_TAG_W-1:0] fold_cmd_tag;
-    wire [          `BRQ_EPOCH_W-1:0] fold_cmd_epoch;
-    wire [           `BRQ_SPAN_W-1:0] fold_cmd_span;
-    wire [            `BRQ_FCW_W-1:0] fold_cmd_fcw;
-    wire                              fold_cmd_sign_en;
-    wire [           `BRQ_CODE_W-1:0] fold_cmd_code;
-    wire                              fold_blk_ready;
-    wire                              fold_blk_err;
-    wire [            `BRQ_TAG_W-1:0] fold_blk_tag;
-    wire                              fold_blk_discard;
+    wire                            fold_cmd_valid;
+    wire                            fold_cmd_ready;
+    wire [          `BRQ_TAG_W-1:0] fold_cmd_tag;
+    wire [        `BRQ_EPOCH_W-1:0] fold_cmd_epoch;
+    wire [         `BRQ_SPAN_W-1:0] fold_cmd_span;
+    wire [          `BRQ_FCW_W-1:0] fold_cmd_fcw;
+    wire                            fold_cmd_sign_en;
+    wire [         `BRQ_CODE_W-1:0] fold_cmd_code;
+    wire                            fold_blk_ready;
+    wire                            fold_blk_err;
+    wire [          `BRQ_TAG_W-1:0] fold_blk_tag;
+    wire                            fold_blk_discard;
 
     // JOB KILL
-    wire                              kill_valid;
-    wire [            `BRQ_CTX_W-1:0] kill_ctx;
-    wire [                       1:0] kill_jobs;
+    wire                            kill_valid;
+    wire [          `BRQ_CTX_W-1:0] kill_ctx;
+    wire [           `BRQ_NJOB-1:0] kill_jobs;
 
     // CHAIN STREAMS
-    wire                              fold_first;
-    wire                              fold_valid;
-    wire [            `BRQ_TAG_W-1:0] fold_tag;
-    wire [      `BRQ_LANE_DATA_W-1:0] fold_data;
-    wire                              fill_first;
-    wire                              fill_valid;
-    wire [            `BRQ_LANES-1:0] fill_chips;
-    wire                              spec_en;
-    wire                              spec_we;
-    wire [          `BRQ_SPEC_AW-1:0] spec_addr;
-    wire [      `BRQ_SPEC_WORD_W-1:0] spec_wdata;
-    wire [      `BRQ_SPEC_WORD_W-1:0] spec_rdata;
-    wire                              fill_done_valid;
-    wire [          `BRQ_ENTRY_W-1:0] fill_done_entry;
-    wire                              rel_mul_valid;
-    wire [            `BRQ_CTX_W-1:0] rel_mul_ctx;
-    wire                              rel_mul_job;
-    wire                              fft_first;
-    wire                              fft_valid;
-    wire [            `BRQ_TAG_W-1:0] fft_tag;
-    wire [      `BRQ_LANE_DATA_W-1:0] fft_data;
+    wire                            fold_first;
+    wire                            fold_valid;
+    wire [          `BRQ_TAG_W-1:0] fold_tag;
+    wire [    `BRQ_LANE_DATA_W-1:0] fold_data;
+    wire                            fill_first;
+    wire                            fill_valid;
+    wire [          `BRQ_LANES-1:0] fill_chips;
+    wire                            spec_en;
+    wire                            spec_we;
+    wire [        `BRQ_SPEC_AW-1:0] spec_addr;
+    wire [    `BRQ_SPEC_WORD_W-1:0] spec_wdata;
+    wire [    `BRQ_SPEC_WORD_W-1:0] spec_rdata;
+    wire                            fill_done_valid;
+    wire [        `BRQ_ENTRY_W-1:0] fill_done_entry;
+    wire                            rel_mul_valid;
+    wire [          `BRQ_CTX_W-1:0] rel_mul_ctx;
+    wire                            rel_mul_job;
+    wire                            fft_first;
+    wire                            fft_valid;
+    wire [          `BRQ_TAG_W-1:0] fft_tag;
+    wire [    `BRQ_LANE_DATA_W-1:0] fft_data;
 
     // ACCUMULATOR TO DETECTION
-    wire                              acc_valid;
-    wire                              acc_first;
-    wire                              acc_last;
-    wire [            `BRQ_TAG_W-1:0] acc_tag;
-    wire [       `BRQ_LANE_ACC_W-1:0] acc_data;
-    wire [     `BRQ_LANE_PHASE_W-1:0] acc_phase;
-    wire [           `BRQ_AEXP_W-1:0] acc_aexp;
-    wire                              acc_sat;
-    wire                              det_rd_valid;
-    wire [           `BRQ_CELL_W-1:0] det_rd_cell;
-    wire [          `BRQ_PHASE_W-1:0] det_rd_phase;
-    wire                              det_rd_rsp_valid;
-    wire [            `BRQ_ACC_W-1:0] det_rd_rsp_data;
-    wire                              blk_done_valid;
-    wire [            `BRQ_TAG_W-1:0] blk_done_tag;
+    wire                            acc_valid;
+    wire                            acc_first;
+    wire                            acc_last;
+    wire [          `BRQ_TAG_W-1:0] acc_tag;
+    wire [     `BRQ_LANE_ACC_W-1:0] acc_data;
+    wire [   `BRQ_LANE_PHASE_W-1:0] acc_phase;
+    wire [         `BRQ_AEXP_W-1:0] acc_aexp;
+    wire                            acc_sat;
+    wire                            det_rd_valid;
+    wire [         `BRQ_CELL_W-1:0] det_rd_cell;
+    wire [        `BRQ_PHASE_W-1:0] det_rd_phase;
+    wire                            det_rd_rsp_valid;
+    wire [          `BRQ_ACC_W-1:0] det_rd_rsp_data;
+    wire                            blk_done_valid;
+    wire [          `BRQ_TAG_W-1:0] blk_done_tag;
 
     // RESULTS
-    wire                              res_valid;
-    wire                              res_ready;
-    wire [           `BRQ_AXI_DW-1:0] res_data;
-    wire                              res_last;
-    wire [            `BRQ_CTX_W-1:0] res_ctx;
-    wire                              res_job;
-    wire [                       3:0] res_space;
+    wire                            res_valid;
+    wire                            res_ready;
+    wire [         `BRQ_AXI_DW-1:0] res_data;
+    wire                            res_last;
+    wire [          `BRQ_CTX_W-1:0] res_ctx;
+    wire [          `BRQ_JOB_W-1:0] res_job;
+    wire [       `BRQ_RESBUF_W-1:0] res_space;
 
     // MEMORY CLIENTS
-    wire                              desc_rd_req_valid;
-    wire                              desc_rd_req_ready;
-    wire [           `BRQ_AXI_AW-1:0] desc_rd_req_addr;
-    wire [                       3:0] desc_rd_req_len;
-    wire                              desc_rd_valid;
-    wire                              desc_rd_ready;
-    wire [           `BRQ_AXI_DW-1:0] desc_rd_data;
-    wire                              desc_rd_last;
-    wire                              desc_rd_err;
-    wire                              code_rd_req_valid;
-    wire                              code_rd_req_ready;
-    wire [           `BRQ_AXI_AW-1:0] code_rd_req_addr;
-    wire [                       3:0] code_rd_req_len;
-    wire                              code_rd_valid;
-    wire                              code_rd_ready;
-    wire [           `BRQ_AXI_DW-1:0] code_rd_data;
-    wire                              code_rd_last;
-    wire                              code_rd_err;
-    wire                              geo_rd_req_valid;
-    wire                              geo_rd_req_ready;
-    wire [           `BRQ_AXI_AW-1:0] geo_rd_req_addr;
-    wire [                       3:0] geo_rd_req_len;
-    wire                              geo_rd_valid;
-    wire                              geo_rd_ready;
-    wire [           `BRQ_AXI_DW-1:0] geo_rd_data;
-    wire                              geo_rd_last;
-    wire                              geo_rd_err;
-    wire                              wr_req_valid;
-    wire                              wr_req_ready;
-    wire [           `BRQ_AXI_AW-1:0] wr_req_addr;
-    wire [                       3:0] wr_req_len;
-    wire                              wr_data_valid;
-    wire                              wr_data_ready;
-    wire [           `BRQ_AXI_DW-1:0] wr_data;
-    wire                              wr_data_last;
-    wire                              wr_done_valid;
-    wire                              wr_done_err;
+    wire                            desc_rd_req_valid;
+    wire                            desc_rd_req_ready;
+    wire [         `BRQ_AXI_AW-1:0] desc_rd_req_addr;
+    wire [                     3:0] desc_rd_req_len;
+    wire                            desc_rd_valid;
+    wire                            desc_rd_ready;
+    wire [         `BRQ_AXI_DW-1:0] desc_rd_data;
+    wire                            desc_rd_last;
+    wire                            desc_rd_err;
+    wire                            code_rd_req_valid;
+    wire                            code_rd_req_ready;
+    wire [         `BRQ_AXI_AW-1:0] code_rd_req_addr;
+    wire [                     3:0] code_rd_req_len;
+    wire                            code_rd_valid;
+    wire                            code_rd_ready;
+    wire [         `BRQ_AXI_DW-1:0] code_rd_data;
+    wire                            code_rd_last;
+    wire                            code_rd_err;
+    wire                            geo_rd_req_valid;
+    wire                            geo_rd_req_ready;
+    wire [         `BRQ_AXI_AW-1:0] geo_rd_req_addr;
+    wire [                     3:0] geo_rd_req_len;
+    wire                            geo_rd_valid;
+    wire                            geo_rd_ready;
+    wire [         `BRQ_AXI_DW-1:0] geo_rd_data;
+    wire                            geo_rd_last;
+    wire                            geo_rd_err;
+    wire                            wr_req_valid;
+    wire                            wr_req_ready;
+    wire [         `BRQ_AXI_AW-1:0] wr_req_addr;
+    wire [                     3:0] wr_req_len;
+    wire                            wr_data_valid;
+    wire                            wr_data_ready;
+    wire [         `BRQ_AXI_DW-1:0] wr_data;
+    wire                            wr_data_last;
+    wire                            wr_done_valid;
+    wire                            wr_done_err;
 
     // No geometry client in this build
     assign geo_rd_req_valid = 1'b0;
@@ -668,19 +665,16 @@ module brq_top #(
         .res_req_ready     (res_req_ready),
         .res_req_ctx       (res_req_ctx),
         .res_req_job       (res_req_job),
-        .res_req_nsat      (res_req_nsat),
-        .res_req_codes     (res_req_codes),
-        .res_req_rates     (res_req_rates),
+        .res_req_code      (res_req_code),
+        .res_req_rate      (res_req_rate),
         .res_rsp_valid     (res_rsp_valid),
-        .res_rsp_ok        (res_rsp_ok),
-        .res_rsp_entries   (res_rsp_entries),
+        .res_rsp_entry     (res_rsp_entry),
         .entry_valid       (entry_valid),
         .entry_fillable    (entry_fillable),
         .fill_grant_valid  (fill_grant_valid),
         .fill_grant_entry  (fill_grant_entry),
         .rel_sched_valid   (rel_sched_valid),
-        .rel_sched_ctx     (rel_sched_ctx),
-        .rel_sched_job     (rel_sched_job),
+        .rel_sched_entry   (rel_sched_entry),
         .fold_cmd_valid    (fold_cmd_valid),
         .fold_cmd_ready    (fold_cmd_ready),
         .fold_cmd_tag      (fold_cmd_tag),

@@ -131,6 +131,7 @@ class SchedEnv:
         self.det_latency = 60
         self.hold_fold = False
         self.results_allowed = None  # results det may hand off, None for no limit
+        self.result_buffers = 2
 
         # Neighbour state
         self.read_queue = []
@@ -300,8 +301,8 @@ class SchedEnv:
             d.res_last.value = 0
             d.res_ctx.value = 0
             d.res_job.value = 0
-        d.res_space.value = 2 - self.det_busy
-        self.space_seen[self.cycle] = (2 - self.det_busy, self.last_out)
+        d.res_space.value = self.result_buffers - self.det_busy
+        self.space_seen[self.cycle] = (self.result_buffers - self.det_busy, self.last_out)
         self.space_seen.pop(self.cycle - 64, None)
 
     # OBSERVE
@@ -508,7 +509,7 @@ class SchedEnv:
                 nsat = self.nsat_count.pop(holder, 1)
             if fields["jlast"] and fields["gen"] == self.gen[holder]:
                 self.det_busy += 1
-                if self.det_busy > 2:
+                if self.det_busy > self.result_buffers:
                     self.errors.append("detection had no result space for a last block")
                 self.det_results.append(dict(ctx=holder[0], job=holder[1], at=self.cycle + self.det_latency,
                                              next=0, words=self.result_words(holder, nsat)))

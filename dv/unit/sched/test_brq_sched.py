@@ -603,6 +603,41 @@ async def test_drain(dut):
 
 
 @cocotb.test()
+async def test_disabled_and_draining_finish(dut):
+    """A context disabled and one draining once their jobs are accepted keep their quotas
+    beside a heavier busy context, and every accepted job completes."""
+    env = SchedEnv(dut, SEED + 14)
+    standard(env)
+    configure(env, 0, first=0, count=4)
+    configure(env, 1, first=4, count=4)
+    configure(env, 2, first=8, count=8, weight=6)
+    mine = {c: [job(300 + 10 * c + k, [(0, 4 * c + k, 0, 0), (0, 4 * c + k + 2, 0, 0)], nc=3,
+                    epoch=8 + k) for k in range(2)] for c in range(2)}
+    heavy = [job(320 + k, [(0, 8 + k, 0, 0)], nc=12, epoch=8) for k in range(4)]
+    await env.start()
+    env.post(2, [d.words() for d in heavy])
+    for c in range(2):
+        env.post(c, [d.words() for d in mine[c]])
+    await env.run_until(lambda: all(env.sig("ctx_jobs") >> (4 * c) & 0xF == 2 for c in range(2)),
+                        20000, "both jobs accepted")
+    since = env.cycle
+    env.ctx[0].enable = 0
+    env.ctx[1].drain = 1
+    for c in range(2):
+        await wait_records(env, c, 2, 100000)
+    await env.step(20)
+    env.check_clean()
+    for c in range(2):
+        got = [(r["jobid"], r["status"]) for r in records(env, c, 2)]
+        assert got == [(d.jobid, DONE) for d in mine[c]], got
+        assert len(job_cmds(env, c, 0) + job_cmds(env, c, 1)) == 12
+        assert not env.sig("ctx_busy") >> c & 1
+    assert all(len(launched(env, ctx=c, kind=KIND_BLOCK)) for c in range(2))
+    later = [tag_decode(t)["ctx"] for cycle, t, _, _ in launched(env, kind=KIND_BLOCK) if cycle > since]
+    assert later.count(0) and later.count(1), "a disabled or draining context got no slot"
+
+
+@cocotb.test()
 async def test_rate_bounds(dut):
     """Rate words just outside either bound are rejected with COUNT, the bounds themselves run."""
     env = SchedEnv(dut, SEED + 9)
@@ -666,18 +701,22 @@ async def test_result_space(dut):
     assert last_grant(env, 2) is None, "last block granted with res_space 0"
     assert env.sig("res_space") == 0
 
-    # One result leaves: the last block is granted with the buffer free
+    # One result leaves: one of the two last blocks is granted with the buffer free. Which
+    # one follows the deficits, and context 3 can hold credit from decisions at which it was
+    # backlogged while its descriptor was still being read.
     env.results_allowed = 1
-    await env.run_until(lambda: last_grant(env, 2) is not None, 4000, "last block of context 2")
-    assert last_grant(env, 2)[1] == (1, 0), last_grant(env, 2)
+    await env.run_until(lambda: last_grant(env, 2) or last_grant(env, 3), 4000, "a last block")
+    first = 2 if last_grant(env, 2) else 3
+    second = 5 - first
+    assert last_grant(env, first)[1] == (1, 0), last_grant(env, first)
 
-    # Context 3's last block waits with space 1 behind one granted last block, then with none
-    await env.run_until(lambda: env.det_busy == 2 and env.last_out == 0, 10000, "result of context 2")
+    # The other last block waits with space 1 behind one granted last block, then with none
+    await env.run_until(lambda: env.det_busy == 2 and env.last_out == 0, 10000, "first result")
     await env.step(2 * env.slot_cycles)
-    assert last_grant(env, 3) is None, "last block granted without result space"
+    assert last_grant(env, second) is None, "last block granted without result space"
     env.results_allowed = 1
-    await env.run_until(lambda: last_grant(env, 3) is not None, 4000, "last block of context 3")
-    assert last_grant(env, 3)[1] == (1, 0), last_grant(env, 3)
+    await env.run_until(lambda: last_grant(env, second) is not None, 4000, "second last block")
+    assert last_grant(env, second)[1] == (1, 0), last_grant(env, second)
 
     # Every result then leaves and each job completes
     env.results_allowed = None

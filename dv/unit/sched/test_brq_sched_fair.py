@@ -86,3 +86,63 @@ async def test_fairness(dut):
                     f"weights {weights}: window at {start} gives context {c} {counts.get(c, 0)}"
                 assert abs(counts.get(c, 0) - 256 * weights[c] / sum(weights)) < 1
         dut._log.info("weights %s quotas %s: %d grants match", weights, quota, GRANTS)
+
+
+async def one_block_jobs(dut, weights, seed, first, grants=600, warmup=60):
+    """Two contexts of one-block jobs, a host that keeps their rings topped up and takes their
+    records at once, and memory reads 200 cycles long at the full slot length."""
+    env = SchedEnv(dut, seed, slot_cycles=64)
+    env.stamps = set(range(256))
+    env.load_code(0)
+    env.result_buffers = 8
+    env.done_latency = 200
+    env.mul_latency = 150
+    env.fold_latency = 20
+    env.det_latency = 8
+    env.read_latency = (200 * 64 // 512, 200 * 64 // 512)
+    for c, weight in enumerate(weights):
+        ctx = env.ctx[c]
+        ctx.enable, ctx.weight = 1, weight
+        ctx.region_first, ctx.region_count = 4 * c, 4
+        ctx.win_start, ctx.win_len = 0, 128
+        ctx.dring_base, ctx.dring_log2 = 0x100000 + 0x10000 * c, 4
+        ctx.rring_base, ctx.rring_log2 = 0x200000 + 0x1000 * c, 4
+    await env.start(clock=first)
+    posted = [0, 0]
+    while len(env.fold_cmds) < grants + warmup:
+        for c in range(len(weights)):
+            ctx = env.ctx[c]
+            ctx.rring_tail = (env.sig("rring_head") >> (16 * c)) & 0xFFFF
+            tail = (env.sig("dring_tail") >> (16 * c)) & 0xFFFF
+            while (ctx.dring_head - tail) & 0xFFFF < 12:
+                desc = Descriptor(epoch=8 + posted[c] % 64, span=1, nc=1,
+                                  sats=[Satellite(code=0, rate=RATE)],
+                                  cells=[Cell(sat=0, cell=4 * c)], jobid=(c << 16) | posted[c],
+                                  resaddr=0x300000 + 0x10000 * c + 0x100 * (posted[c] % 16))
+                env.post(c, [desc.words()])
+                posted[c] += 1
+        await env.step(16)
+    env.check_clean()
+    sequence = [tag_decode(cmd["tag"])["ctx"] for _, cmd in env.fold_cmds][warmup:warmup + grants]
+    slots = [tag_decode(t)["kind"] for _, t, _, _ in env.launches]
+    return sequence, slots
+
+
+@cocotb.test()
+async def test_one_block_jobs_weighted(dut):
+    """One-block jobs of two contexts at weights 3:1 and 32:1: every 256-grant window holds
+    each quota exactly, so the job depth never leaves a backlogged context short."""
+    problems = []
+    for index, weights in enumerate([[3, 1], [32, 1]]):
+        sequence, slots = await one_block_jobs(dut, weights, SEED + 40 + index, index == 0)
+        quota = quotas({c: w for c, w in enumerate(weights)})
+        worst = {c: (quota[c], quota[c]) for c in quota}
+        for counts in window_counts(sequence):
+            for c in quota:
+                low, high = worst[c]
+                worst[c] = (min(low, counts.get(c, 0)), max(high, counts.get(c, 0)))
+        dut._log.info("weights %s quotas %s: grants per window %s, idle slots %d of %d", weights,
+                      quota, worst, slots.count(0), len(slots))
+        if any(worst[c] != (quota[c], quota[c]) for c in quota):
+            problems.append(f"weights {weights}: window range {worst}, quotas {quota}")
+    assert not problems, "; ".join(problems)
