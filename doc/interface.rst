@@ -480,10 +480,12 @@ neighbouring Doppler bins. For each cell the engine runs blocks ``b = 0`` to
 ``N - 1``; block ``b`` covers epochs ``EPOCH + b S`` to ``EPOCH + b S + S - 1``.
 
 A descriptor is fetched only when the context is enabled, not draining and not in
-error, ``DRING_HEAD`` differs from ``DRING_TAIL``, and the record ring has a free
-record slot that is not already reserved. The slot is reserved for that descriptor,
-so every accepted job's record can be written. The next descriptor is fetched and
-validated while the current job runs.
+error, ``DRING_HEAD`` differs from ``DRING_TAIL``, the context holds fewer than two
+jobs, and the record ring has a free record slot that is not already reserved. The
+slot is reserved for that descriptor, so every accepted job's record can be written.
+The next descriptor is fetched and validated while the current job runs. Each
+fetched descriptor takes the next job number of its context (0 to 7, in fetch order
+modulo 8), which names its slots in the chain until its record is written.
 
 Commit point. A job reaches its commit point when detection hands its result over.
 From then on it completes normally even if aborted. An abort that reaches the
@@ -719,9 +721,14 @@ Abort ends the context's accepted jobs that have not reached their commit point.
 No slot of an aborted job starts more than 1,024 cycles after the abort write is
 accepted. Blocks of the job already in the chain are dropped before they write any
 cell, pending result writes are cancelled, and when every unit has let go of the job
-it gets one aborted record and its cells and spectra are released. A job past its
-commit point is not affected. Other contexts' slots, cells, spectra and results are
-not affected in any way: their grids are bit-identical to a run without the abort.
+it gets one aborted record, in ring order, and its cells and spectra are released.
+A job past its commit point is not affected. Other contexts' slots, cells, spectra
+and results are not affected in any way: their grids are bit-identical to a run
+without the abort. A refused span fails only its own job, which gets a failed record
+in ring order, and the context's next job continues.
+
+A context that is disabled or draining keeps its quota while it has an accepted job
+with a slot left to grant, so that job completes at its weighted share.
 
 Arbitration
 -----------
@@ -730,34 +737,56 @@ The chain takes one block per slot of 512 cycles. Each slot is granted to one
 context, as a block slot (one block of one cell) or a fill slot (one new spectrum).
 A slot in which no context is backlogged is idle.
 
-Quotas. Over the contexts that are enabled or still have an accepted job, with
+Quotas. Over the contexts that are enabled or still hold a fetched job, with
 weights ``w``, ``W = sum w`` and the quota of each is ``floor(256 w / W)`` plus one for the contexts with the largest remainders
 ``(256 w) mod W``, ties to the lower context index, so that the quotas sum to 256.
 Quotas are recomputed when that set changes. A context disabled while its job runs
 keeps its quota until its last accepted job ends, so that job always completes.
 
-Weighted deficit round robin. A context is backlogged while it has a slot that can be
-granted. Two waits are not backlogged: a job that waits for spectrum cache entries,
-and a job whose only slot left is its last block while detection has no free result
-buffer. The last block of a job is launched only when a result buffer will be free
-for it, because the final pass cannot be stalled. Detection has enough result buffers
-for the whole chain with 1 ms spans, even with a last block in every slot, so this
-wait binds only while result writes fall behind the chain. A context holds at most
-two jobs from descriptor fetch to record, and a one-block job lasts about five slots,
-so a context with one-block jobs fills about two slots in five, whatever its weight.
-Each slot,
-every backlogged context adds its quota to its deficit; the largest deficit wins
-(ties to the lowest index); the winner's deficit drops by the sum of the quotas of
-the backlogged contexts. A context that is not backlogged has deficit zero. With all
-enabled contexts backlogged, every window of 256 consecutive slots holds exactly
-each context's quota, which is within one slot of its weighted share ``256 w / W``.
+Backlog. A context is backlogged while it has an accepted job with a slot left to
+grant, or while it is enabled, not draining and not in error with a descriptor
+waiting in its ring (``DRING_HEAD`` differs from ``DRING_TAIL``). Two waits take a
+context out of the backlog:
 
-Spectrum entries. The engine caches 32 spectra. A job reserves an entry for each of
-its satellites before its first slot, all or nothing. Reservations are served in
-the order in which jobs are accepted: while one job waits for entries, no later job
-reserves. A job releases its entries when its last block has passed the multiply.
-A spectrum that is not cached costs one fill slot, charged to the context that takes
-it.
+* a full record ring, which stops its next descriptor fetch;
+* a job whose next slot is its last block while no detection result buffer can be
+  promised to it.
+
+The job depth, a descriptor fetch in flight, record writes and spectrum entries do
+not. A backlogged context can therefore have no slot to grant at a decision, for
+example while its next descriptor is being read.
+
+Result buffers. The last block of a job is granted only when detection will have a
+result buffer for it: ``res_space`` must exceed the number of last blocks granted
+and not yet reported done by the chain. A granted last block is never held back at
+launch. Detection has enough buffers for the chain with 1 ms spans, even with a last
+block in every slot, so this wait binds only while result writes fall behind.
+
+Weighted deficit round robin. At each decision:
+
+* every backlogged context whose deficit is at most 256 adds its quota to its
+  deficit; a backlogged context above 256 keeps its deficit;
+* a context that is not backlogged has deficit zero;
+* among the backlogged contexts with a slot to grant, the largest deficit wins,
+  ties to the lowest index;
+* the winner's deficit drops by the sum of the quotas added at this decision.
+
+A backlogged context with nothing to grant therefore gains its quota without paying,
+and takes the slots it saved once it can be granted again, up to one frame of
+credit. A decision at which no context has a slot to grant changes no deficit and
+the slot is idle. When every backlogged context has a slot to grant at every
+decision, every window of 256 consecutive slots holds exactly each context's quota,
+which is within one slot of its weighted share ``256 w / W``. A context holds at most
+two jobs from descriptor fetch to record, and a one-block job lasts about five
+slots, so a context of one-block jobs cannot always fill its share.
+
+Spectrum entries. The engine caches 32 spectra. A job reserves the entry of a
+satellite when its first cell of that satellite is loaded, just before the
+satellite's first slot is granted, and the entry is released when the satellite's
+last block has passed the multiply, or when that block will never be launched. A
+spectrum that is not cached costs one fill slot, charged to the context that takes
+it. The entries held stay below 32 (microarchitecture description, sched), so a
+reservation never waits.
 
 Errors
 ------

@@ -271,24 +271,58 @@ sched
 
 * Validation uses the span check of snap, the loaded mask and sign check of code,
   and its own checks of counts, order, region and build.
-* Reservation requests go out in acceptance order and a later job never reserves
-  while an earlier one waits.
+* Each context holds two jobs from descriptor fetch to record, in two slots of the
+  descriptor store. A job number (0 to 7) is given at fetch and carried in the tag,
+  and its low bit picks the slot.
+* The cell loader of a context reserves the entry of a satellite when it loads the
+  first cell of that satellite (one ``res_req`` per satellite, answered within four
+  cycles). The context holds that entry until it grants the satellite's last block
+  (``DHI`` and ``CLAST``), which hands the reference on to the multiply. A held entry
+  whose job is killed or failed, or a satellite end that leaves the launch queue
+  without a launch, goes to a release queue of 16 entries that sends one
+  ``rel_sched`` pulse per cycle. A request waits until that queue is empty, and a
+  kill waits while the queue holds more than 6 releases or the loader may be
+  reserving.
 * Arbitration, grants and launch follow the specification. A grant of a block slot
   sends a fold command; a grant of a fill slot sends ``fill_grant``. Grants wait in a
   launch queue in grant order; the head is launched at the next slot boundary when
   it is a fill, or a block with ``blk_ready``; otherwise an idle slot is launched.
-* A job with a fillable entry that wins a slot takes the fill. Any job that holds
-  the entry can take it. A block is ready when its entry is valid, or when its job
-  holds the entry and the entry is no longer fillable, which means that the fill has
-  been granted. The cache marks the grant one cycle after ``fill_grant_valid``, so
-  sched itself counts the entry as granted in that cycle. The fill's grant is ahead
+* A context whose current satellite's entry is fillable takes the fill when it wins
+  a slot. Any holder of the entry can take it. A block is ready when its entry is
+  valid or no longer fillable, which means that the fill has been granted. The cache
+  marks the grant one cycle after ``fill_grant_valid``, so sched itself counts the
+  entry as granted in that cycle. The fill's grant is ahead
   of the block's in the launch queue, so the block is launched at the earliest in
   the slot after the fill.
-* Kill: an abort pulses ``kill_valid`` with the context and the job bits of its
-  accepted jobs, removes their block grants from the launch queue, and waits until
-  ``blk_done`` has been seen for every launched slot of those jobs before it writes
-  the aborted records and releases cells and entries. Fill grants stay in the queue
-  and are launched, so the entry is filled for every other job that holds it.
+* Kill: an abort pulses ``kill_valid`` with the context and the mask of its accepted
+  job numbers, removes the context's block grants from the launch queue, and waits
+  until ``blk_done`` has been seen for every launched slot of those jobs and the
+  release queue is empty before it writes the aborted records. Fill grants stay in
+  the queue and are launched, so the entry is filled for every other holder.
+* The last block of a job is granted only while ``res_space`` exceeds the last
+  blocks granted and not yet done (less those dropped from the launch queue), so
+  the launch never waits for a result buffer.
+
+Spectrum entry bound. Every referenced entry is held for one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - holder
+     - entries at most
+   * - current satellite of each context
+     - 8
+   * - satellite end granted and waiting in the launch queue (depth 2)
+     - 2
+   * - satellite end launched and not past the multiply
+     - 3
+
+A block's last spectrum read comes about 1,055 cycles after its launch (the source
+latency, 540 cycles to the first read and 512 reads), so at most three launched
+blocks are short of the multiply. Releases in the release queue still count, but a
+reservation is only requested with that queue empty, so the bound of 13 holds at
+every reservation and only falls between them. 13 is well below the 32 entries, and
+the bound checker asserts the eight plus two that sched owns.
 
 axim
 ~~~~
@@ -348,9 +382,10 @@ contexts and for slow host memory. Eight buffers also make 16 areas, which fills
 4-bit area number.
 
 Jobs with more blocks or more satellites launch fewer last blocks per slot, so
-one-block jobs of one satellite are the worst case for the buffers. Such jobs are
-limited by the two jobs that a context holds instead (Arbitration in the interface
-specification).
+one-block jobs of one satellite are the worst case for the buffers. Sched promises a
+buffer at the grant of a last block, which comes at most two slots before its launch
+(the launch queue depth), so the wait binds about two slots earlier than a check at
+launch. With eight buffers it still binds only when hand-offs fall behind.
 
 Memories
 --------
