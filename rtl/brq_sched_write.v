@@ -65,7 +65,6 @@ module brq_sched_write (
     localparam [3:0] W_RADDR_HI = 4'd2;
     localparam [3:0] W_RREQ = 4'd3;
     localparam [3:0] W_RDATA = 4'd4;
-    localparam [3:0] W_RWAIT = 4'd5;
     localparam [3:0] W_BLEN = 4'd6;
     localparam [3:0] W_BREQ = 4'd7;
     localparam [3:0] W_BDATA = 4'd8;
@@ -85,6 +84,7 @@ module brq_sched_write (
     reg     [   4:0] beat_reg;
     reg              err_reg;
     reg              last_seen_reg;
+    reg              rec_pending_reg;  // record sent, response not yet seen
 
     // RECORD PICK
     reg     [CW-1:0] pick;
@@ -115,7 +115,10 @@ module brq_sched_write (
     // commit point always follows the abort. The kill then drops the result in detection.
     wire kill_here = (kill_next & (kill_next_ctx == res_ctx)) | (kill_valid & (kill_ctx == res_ctx));
     wire abort_here = ctx_abort[res_ctx] | kill_mask[res_jid];
-    wire take_summary = (state_reg == W_IDLE) & ~pick_any & res_valid & ~kill_here & ~abort_here;
+    // One record at a time waits for its response. A result burst may be issued meanwhile,
+    // because responses return in request order and the record's comes first.
+    wire pick_go = pick_any & ~rec_pending_reg;
+    wire take_summary = (state_reg == W_IDLE) & ~pick_go & res_valid & ~kill_here & ~abort_here;
 
     // BURST LENGTH
     wire [9:0] to_page = 10'd512 - {1'b0, addr_lo_reg[11:3]};
@@ -133,23 +136,30 @@ module brq_sched_write (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg     <= W_IDLE;
-            ctx_reg       <= {CW{1'b0}};
-            jid_reg       <= {JW{1'b0}};
-            last_ctx_reg  <= {CW{1'b1}};
-            addr_lo_reg   <= 16'd0;
-            addr_hi_reg   <= 16'd0;
-            carry_reg     <= 1'b0;
-            left_reg      <= 8'd0;
-            len_reg       <= 5'd0;
-            beat_reg      <= 5'd0;
-            err_reg       <= 1'b0;
-            last_seen_reg <= 1'b0;
-            result_valid  <= 1'b0;
-            result_jid    <= {JW{1'b0}};
-            result_err    <= 1'b0;
+            state_reg       <= W_IDLE;
+            ctx_reg         <= {CW{1'b0}};
+            jid_reg         <= {JW{1'b0}};
+            last_ctx_reg    <= {CW{1'b1}};
+            addr_lo_reg     <= 16'd0;
+            addr_hi_reg     <= 16'd0;
+            carry_reg       <= 1'b0;
+            left_reg        <= 8'd0;
+            len_reg         <= 5'd0;
+            beat_reg        <= 5'd0;
+            err_reg         <= 1'b0;
+            last_seen_reg   <= 1'b0;
+            rec_pending_reg <= 1'b0;
+            result_valid    <= 1'b0;
+            result_jid      <= {JW{1'b0}};
+            result_err      <= 1'b0;
         end else begin
             result_valid <= 1'b0;
+
+            if (state_reg == W_RDATA && wr_data_ready && beat_reg == 5'd1) begin
+                rec_pending_reg <= 1'b1;
+            end else if (wr_done_valid) begin
+                rec_pending_reg <= 1'b0;
+            end
 
             if (res_take && res_last) begin
                 last_seen_reg <= 1'b1;
@@ -157,7 +167,7 @@ module brq_sched_write (
 
             case (state_reg)
                 W_IDLE: begin
-                    if (pick_any) begin
+                    if (pick_go) begin
                         ctx_reg      <= pick;
                         last_ctx_reg <= pick;
                         state_reg    <= W_RADDR;
@@ -192,13 +202,8 @@ module brq_sched_write (
                     if (wr_data_ready) begin
                         beat_reg <= beat_reg + 5'd1;
                         if (beat_reg == 5'd1) begin
-                            state_reg <= W_RWAIT;
+                            state_reg <= W_IDLE;
                         end
-                    end
-                end
-                W_RWAIT: begin
-                    if (wr_done_valid) begin
-                        state_reg <= W_IDLE;
                     end
                 end
 
@@ -221,7 +226,7 @@ module brq_sched_write (
                     end
                 end
                 W_BWAIT: begin
-                    if (wr_done_valid) begin
+                    if (wr_done_valid && !rec_pending_reg) begin
                         err_reg     <= err_reg | wr_done_err;
                         left_reg    <= left_reg - {3'd0, len_reg};
                         addr_lo_reg <= step_lo[15:0];
@@ -267,7 +272,7 @@ module brq_sched_write (
 
     // The record event is seen by the context in the cycle of the response, so the next pick
     // already sees the ring advanced
-    assign record_valid = (state_reg == W_RWAIT) & wr_done_valid;
+    assign record_valid = rec_pending_reg & wr_done_valid;
     assign record_ctx = ctx_reg;
     assign record_err = wr_done_err;
 

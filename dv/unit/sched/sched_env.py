@@ -168,6 +168,7 @@ class SchedEnv:
         self.ev_error = [0] * NCTX
         self.writes = []
         self.discards = 0
+        self.writes_behind = 0  # write requests taken while an earlier response was due
         self.last_launches = []
         self.last_grants = []  # (cycle, ctx, (res_space, last blocks out) at the decision)
         self.in_use_checks = 0
@@ -237,7 +238,7 @@ class SchedEnv:
             d.desc_rd_err.value = 0
 
         # Writes
-        d.wr_req_ready.value = int(self.write_req is None and not self.write_done and ready())
+        d.wr_req_ready.value = int(self.write_req is None and len(self.write_done) < 4 and ready())
         d.wr_data_ready.value = int(self.write_req is not None and ready())
         if self.write_done and self.write_done[0][0] <= self.cycle:
             d.wr_done_valid.value = 1
@@ -334,6 +335,7 @@ class SchedEnv:
 
         # Writes
         if sig("wr_req_valid") and sig("wr_req_ready"):
+            self.writes_behind += bool(self.write_done)
             self.write_req = [sig("wr_req_addr"), sig("wr_req_len") + 1, 0, False]
             addr, length = self.write_req[0], self.write_req[1]
             if (addr & 0xFFF) + 8 * length > 4096 or addr & 7:

@@ -211,9 +211,12 @@ async def test_drain_eight_contexts(dut):
 
     problems = list(env.errors[:3])
     pairs = env.back_to_back()
-    dut._log.info("%d summaries offered right after the previous job's last word", len(pairs))
+    dut._log.info("%d summaries offered right after the previous job's last word, %d writes "
+                  "issued while an earlier response was due", len(pairs), env.writes_behind)
     if not pairs:
         problems.append("no summary followed a last word in the next cycle")
+    if not env.writes_behind:
+        problems.append("no write was issued while a record awaited its response")
     for c in range(NCTX):
         if env.ev_record[c] != 2:
             problems.append(f"{env.ev_record[c]} records of context {c}")
