@@ -299,6 +299,11 @@ sched
   until ``blk_done`` has been seen for every launched slot of those jobs and the
   release queue is empty before it writes the aborted records. Fill grants stay in
   the queue and are launched, so the entry is filled for every other holder.
+* Writes: one record write at a time waits for its response while the next job's
+  result bursts are issued. Responses return in request order, so the record's comes
+  first. A result burst still waits for its own response before the next burst, and
+  a job's record is written only after every response of its result block.
+  Descriptor fetches are one at a time.
 * The last block of a job is granted only while ``res_space`` exceeds the last
   blocks granted and not yet done (less those dropped from the launch queue), so
   the launch never waits for a result buffer.
