@@ -76,23 +76,42 @@ def quotas(weights):
 
 
 class Deficits:
-    """Weighted deficit round robin over backlogged contexts, one decision per slot."""
+    """Weighted deficit round robin, one decision per slot.
+
+    A backlogged context can have no slot to grant at a decision. It still adds its quota
+    there and pays nothing, so it wins the slots it saved once it can be granted again.
+    """
 
     def __init__(self, quota):
         self.quota = dict(quota)
         self.deficit = {c: 0 for c in range(8)}
 
-    def step(self, backlogged):
+    def step(self, backlogged, grantable=None):
         backlogged = [c for c in sorted(backlogged) if c in self.quota]
+        if grantable is None:
+            grantable = backlogged
+        else:
+            grantable = [c for c in backlogged if c in set(grantable)]
+
+        # Nothing to grant leaves every deficit as it was, including those of contexts that
+        # have left the backlog, and the slot goes idle.
+        if not grantable:
+            return None
+
         for c in range(8):
             if c not in backlogged:
                 self.deficit[c] = 0
-        if not backlogged:
-            return None
+
+        # credit the backlog
+        added = 0
         for c in backlogged:
-            self.deficit[c] += self.quota[c]
-        winner = max(backlogged, key=lambda c: (self.deficit[c], -c))
-        self.deficit[winner] -= sum(self.quota[c] for c in backlogged)
+            if self.deficit[c] <= FRAME:
+                self.deficit[c] += self.quota[c]
+                added += self.quota[c]
+
+        # winner pays what was added
+        winner = max(grantable, key=lambda c: (self.deficit[c], -c))
+        self.deficit[winner] -= added
         return winner
 
 
@@ -113,7 +132,7 @@ def shares(weights):
 
 def grant_span(quota, ctx, grants):
     """Most slots that the deficit rule takes for a number of grants of one context, with every
-    member backlogged, over every phase of the repeating 256-slot sequence."""
+    member backlogged with a slot to grant, over every phase of the repeating 256-slot sequence."""
     model = Deficits(quota)
     members = list(quota)
     sequence = [model.step(members) for _ in range(FRAME)]
@@ -177,18 +196,21 @@ class WindowReport:
         return max(self.deviation.values(), default=0.0)
 
 
-def launch_windows(owners, backlog, weights, length=FRAME):
+def launch_windows(owners, backlog, weights, length=FRAME, grantable=None):
     """Check every window of consecutive slots against the quotas and shares.
 
     owners[i] is the context charged with slot i (block or fill), or None for an idle slot.
-    backlog[i] is the set of contexts backlogged at slot i. A window counts only when every
-    context of weights is backlogged in each of its slots, and is excluded otherwise.
+    backlog[i] is the set of contexts backlogged at slot i, and grantable[i], when given, the
+    set of those with a slot to grant. A window counts only when every context of weights is
+    backlogged with a slot to grant in each of its slots, and is excluded otherwise.
     """
     quota = quotas(weights)
     share = shares(weights)
     members = set(weights)
     report = WindowReport(deviation={c: 0.0 for c in members})
-    full = [members <= set(b) for b in backlog]
+    if grantable is None:
+        grantable = backlog
+    full = [members <= set(b) & set(g) for b, g in zip(backlog, grantable)]
     for start in range(len(owners) - length + 1):
         if not all(full[start:start + length]):
             report.excluded += 1

@@ -114,3 +114,116 @@ def test_grant_span_matches_the_quota():
     assert grant_span(quota, 1, 65) > FRAME
     assert grant_span(quota, 1, 1) <= 4
     assert grant_span(quotas({0: 1, 1: 1}), 0, 10) in (19, 20)
+
+
+# GRANTABLE SET
+
+def stalled_run(weights, stalled, first, length, slots):
+    """Grants and deficits with one context backlogged but with nothing to grant for a stretch."""
+    model = Deficits(quotas(weights))
+    members = list(weights)
+    owners, deficits = [], []
+    for slot in range(slots):
+        stall = first <= slot < first + length
+        grantable = [c for c in members if not (stall and c == stalled)]
+        owners.append(model.step(members, grantable))
+        deficits.append(dict(model.deficit))
+    return owners, deficits
+
+
+@pytest.mark.parametrize("seed", range(20))
+def test_every_context_grantable_keeps_the_quota_in_every_window(seed):
+    weights = random_weights(random.Random(seed))
+    implicit = Deficits(quotas(weights))
+    explicit = Deficits(quotas(weights))
+    owners = []
+    for _ in range(3 * FRAME):
+        winner = implicit.step(list(weights))
+        assert explicit.step(list(weights), list(weights)) == winner
+        assert all(d <= FRAME for d in implicit.deficit.values())
+        owners.append(winner)
+
+    # the frame cap never binds here, so the sequence is the uncapped one
+    report = launch_windows(owners, [set(weights)] * len(owners), weights,
+                            grantable=[set(weights)] * len(owners))
+    assert report.counted == len(owners) - FRAME + 1
+    assert report.off_quota == 0
+    assert report.worst < 1
+
+
+@pytest.mark.parametrize("seed", range(20))
+def test_short_stall_gains_quota_unpaid_and_catches_up(seed):
+    rng = random.Random(seed)
+    weights = random_weights(rng)
+    quota = quotas(weights)
+    stalled = rng.randrange(8)
+    length = rng.randint(1, FRAME // quota[stalled])
+    first = rng.randint(FRAME, 2 * FRAME)
+    owners, deficits = stalled_run(weights, stalled, first, length, 4 * FRAME)
+    reference = rule_sequence(weights, 4 * FRAME)
+    assert owners[:first] == reference[:first]
+
+    # credit without payment while stalled
+    for slot in range(first, first + length):
+        assert owners[slot] != stalled
+        assert deficits[slot][stalled] == deficits[slot - 1][stalled] + quota[stalled]
+
+    # every grant the stall cost comes back
+    behind = [reference[:n].count(stalled) - owners[:n].count(stalled)
+              for n in range(len(owners) + 1)]
+    assert max(behind) <= length * quota[stalled] // FRAME + 1
+    assert min(behind) >= -1
+    assert behind[first + length + FRAME] in (-1, 0, 1)
+    settled = first + length + FRAME
+    report = launch_windows(owners[settled:], [set(weights)] * (len(owners) - settled), weights)
+    assert report.counted > 0
+    assert not report.outside
+
+
+@pytest.mark.parametrize("seed", range(10))
+def test_long_stall_credit_stops_at_one_frame(seed):
+    rng = random.Random(seed)
+    weights = random_weights(rng)
+    quota = quotas(weights)
+    stalled = rng.randrange(8)
+    first, length = FRAME, 3 * FRAME
+    owners, deficits = stalled_run(weights, stalled, first, length, first + length + 2 * FRAME)
+
+    # credit stops growing once above one frame
+    during = [deficits[slot][stalled] for slot in range(first, first + length)]
+    assert stalled not in owners[first:first + length]
+    assert max(during) <= FRAME + quota[stalled]
+    assert during[-1] == max(during) > FRAME
+
+    # the saved credit buys at most two extra slots over the next frame
+    after = owners[first + length:first + length + FRAME]
+    assert quota[stalled] <= after.count(stalled) <= quota[stalled] + 2
+    assert all(abs(d) <= FRAME + max(quota.values()) for d in deficits[-1].values())
+
+
+def test_decision_with_nothing_to_grant_changes_no_deficit():
+    weights = {0: 5, 1: 3, 2: 1}
+    model = Deficits(quotas(weights))
+    for _ in range(7):
+        model.step(list(weights))
+    held = dict(model.deficit)
+    assert any(held.values())
+
+    # backlogged but nothing to grant, then a context gone from the backlog too
+    assert model.step(list(weights), []) is None
+    assert model.deficit == held
+    assert model.step([0, 1], []) is None
+    assert model.deficit == held
+    assert model.step([]) is None
+    assert model.deficit == held
+
+    # the idle decisions leave the later grants as they were
+    reference = rule_sequence(weights, 40)
+    assert [model.step(list(weights)) for _ in range(33)] == reference[7:]
+
+
+def test_grantable_context_outside_the_backlog_is_ignored():
+    model = Deficits(quotas({0: 1, 1: 1}))
+    assert model.step([0], [1]) is None
+    assert model.deficit == {c: 0 for c in range(8)}
+    assert model.step([0], [0, 1]) == 0
