@@ -37,18 +37,16 @@ module brq_sched_ctx #(
     input wire [`BRQ_NCODE-1:0] val_codes,
     input wire [           3:0] val_nclog,
 
-    // RESERVATION
-    input wire                rsv_ok_valid,
-    input wire [`BRQ_CTX_W:0] rsv_ok_jid,
-    input wire                rsv_busy_valid,
-    input wire [`BRQ_CTX_W:0] rsv_busy_jid,
+    // SPECTRUM HOLDS
+    input wire [1:0] hold_slots,
+    input wire       release_empty,
 
     // GRANT, KILL AND LAUNCH
     input wire                  gnt_last_valid,
     input wire [  `BRQ_CTX_W:0] gnt_last_jid,
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
-    input wire [           1:0] kill_jobs,
+    input wire [           1:0] kill_slots,
     input wire                  launch_blk_valid,
     input wire [  `BRQ_CTX_W:0] launch_blk_jid,
     input wire                  fail_valid,
@@ -68,7 +66,6 @@ module brq_sched_ctx #(
     input wire                  record_valid,
     input wire [`BRQ_CTX_W-1:0] record_ctx,
     input wire                  record_err,
-    input wire                  rel_ack,
 
     // JOB FIELDS
     output wire [2*`BRQ_EPOCH_W-1:0] job_epoch,
@@ -81,14 +78,13 @@ module brq_sched_ctx #(
     output wire [               7:0] job_nclog,
     output wire [              63:0] job_resaddr,
     output wire [               1:0] job_dead,
+    output wire [  2*`BRQ_JOB_W-1:0] job_num,
 
     // GRANT STATE
     output reg        gnt_job,
     output wire       gnt_active,
     output wire       kill_req,
     output wire [1:0] kill_mask,
-    output wire       rel_req,
-    output wire       rel_job,
 
     // RECORD REQUEST
     output wire                   rec_req,
@@ -98,6 +94,7 @@ module brq_sched_ctx #(
     // STATUS
     output wire [`BRQ_NCODE-1:0] codes_used,
     output wire                  busy,
+    output wire                  backlog,
     output reg                   error,
     output wire                  aborting,
     output wire [           3:0] jobs,
@@ -109,6 +106,7 @@ module brq_sched_ctx #(
 );
 
     localparam [`BRQ_CTX_W-1:0] ME = CTX;
+    localparam JBW = `BRQ_JOB_W;
 
     // EVENT DECODE
     wire here_alloc = alloc_valid & (alloc_ctx == ME);
@@ -123,15 +121,12 @@ module brq_sched_ctx #(
     reg [1:0] occ_reg;  // fetched and not yet recorded
     reg [1:0] acc_reg;  // accepted
     reg [1:0] rej_reg;
-    reg [1:0] rsv_reg;  // entries reserved
-    reg [1:0] held_reg;  // entries referenced in the code unit
     reg [1:0] gdone_reg;  // every slot granted
     reg [1:0] cmt_reg;  // past the commit point
     reg [1:0] abt_reg;  // abort target
     reg [1:0] ftg_reg;  // failed by a refused span
     reg [1:0] etg_reg;  // ends without record
     reg [1:0] kd_reg;  // kill issued
-    reg [1:0] reld_reg;  // release issued
     reg [1:0] fin_reg;  // record fields final
     reg [1:0] norec_reg;
     reg [9:0] bout_reg;  // launched blocks not yet done, 5 bits per job
@@ -154,7 +149,8 @@ module brq_sched_ctx #(
     reg [31:0] index_reg;
     reg [2*`BRQ_NCODE-1:0] codes_reg;
 
-    reg alloc_ptr_reg;
+    reg [`BRQ_JOB_W-1:0] alloc_num_reg;  // number of the next job, its low bit picks the slot
+    reg [2*`BRQ_JOB_W-1:0] num_reg;
     reg rec_ptr_reg;
     reg fetch_job_reg;
     reg enable_last_reg;
@@ -162,25 +158,22 @@ module brq_sched_ctx #(
     reg [16:0] used_reg;
     reg head_step_reg;  // rring_head advanced, used_reg not yet updated
 
+    wire alloc_slot = alloc_num_reg[0];
+
     // PER-JOB CONDITIONS
     wire [1:0] killed = abt_reg | ftg_reg | etg_reg;
-    wire [1:0] inflight;
     wire [1:0] ended;
     wire [1:0] job_bout_zero;
-    wire [1:0] rel_need;
 
     genvar j;
     generate
         for (j = 0; j < 2; j = j + 1) begin : g_job
-            wire [`BRQ_CTX_W:0] jid = {ME, j[0]};
-            assign inflight[j] = rsv_busy_valid & (rsv_busy_jid == jid);
             assign job_bout_zero[j] = (bout_reg[5*j+:5] == 5'd0);
 
             // Ready to leave once every unit has let go of the job
             assign ended[j] = occ_reg[j] & killed[j] & (acc_reg[j] | rej_reg[j])
                 & (kd_reg[j] | ~acc_reg[j] | cmt_reg[j])
-                & job_bout_zero[j] & ~job_queued[j] & ~inflight[j];
-            assign rel_need[j] = ended[j] & rsv_reg[j] & ~reld_reg[j] & ~cmt_reg[j];
+                & job_bout_zero[j] & ~job_queued[j] & ~hold_slots[j] & release_empty;
         end
     endgenerate
 
@@ -193,22 +186,18 @@ module brq_sched_ctx #(
     assign kill_mask = hard_target | (fail_target & {2{hard_any | ~ctx_queued}});
     assign kill_req  = |kill_mask;
 
-    // RELEASE REQUEST
-    assign rel_req   = |rel_need;
-    assign rel_job   = ~rel_need[0];
-
     // GRANT POINTER
     wire gp_free_or_done = ~occ_reg[gnt_job] | gdone_reg[gnt_job];
     wire gp_other_live = occ_reg[~gnt_job] & ~gdone_reg[~gnt_job];
-    assign gnt_active = occ_reg[gnt_job] & acc_reg[gnt_job] & rsv_reg[gnt_job] & ~gdone_reg[gnt_job]
+    assign gnt_active = occ_reg[gnt_job] & acc_reg[gnt_job] & ~gdone_reg[gnt_job]
         & ~killed[gnt_job] & ~(|fail_target);
 
     // RECORD REQUEST
     wire rp = rec_ptr_reg;
     wire rp_norec = occ_reg[rp] & norec_reg[rp];
     // A slot leaves only once its entries are released, so its codes stay in use until then
-    wire rp_abend = ended[rp] & ~etg_reg[rp] & ~held_reg[rp];
-    wire rp_silent = ended[rp] & etg_reg[rp] & ~held_reg[rp];
+    wire rp_abend = ended[rp] & ~etg_reg[rp];
+    wire rp_silent = ended[rp] & etg_reg[rp];
     assign rec_req   = occ_reg[rp] & fin_reg[rp] & ~norec_reg[rp];
     assign rec_index = index_reg[16*rp+:16];
 
@@ -243,14 +232,14 @@ module brq_sched_ctx #(
         end else begin
             used_reg <= {1'b0, rring_head - rring_tail};
             head_step_reg <= here_rec & ~record_err;
-            want_reg      <= (dring_head != dring_tail) & ~occ_reg[alloc_ptr_reg] & record_free
+            want_reg      <= (dring_head != dring_tail) & ~occ_reg[alloc_slot] & record_free
                 & ~here_alloc;
         end
     end
 
     // Enable, drain and error act in the cycle they change, so no fetch starts once they stop it
     assign fetch_want = want_reg & enable & ~drain & ~error;
-    assign alloc_job  = alloc_ptr_reg;
+    assign alloc_job  = alloc_slot;
 
     // JOB STATE
     integer k;
@@ -259,20 +248,18 @@ module brq_sched_ctx #(
             occ_reg         <= 2'b00;
             acc_reg         <= 2'b00;
             rej_reg         <= 2'b00;
-            rsv_reg         <= 2'b00;
-            held_reg        <= 2'b00;
             gdone_reg       <= 2'b00;
             cmt_reg         <= 2'b00;
             abt_reg         <= 2'b00;
             ftg_reg         <= 2'b00;
             etg_reg         <= 2'b00;
             kd_reg          <= 2'b00;
-            reld_reg        <= 2'b00;
             fin_reg         <= 2'b00;
             norec_reg       <= 2'b00;
             bout_reg        <= 10'd0;
             codes_reg       <= {2 * `BRQ_NCODE{1'b0}};
-            alloc_ptr_reg   <= 1'b0;
+            alloc_num_reg   <= {JBW{1'b0}};
+            num_reg         <= {2 * JBW{1'b0}};
             rec_ptr_reg     <= 1'b0;
             gnt_job         <= 1'b0;
             fetch_job_reg   <= 1'b0;
@@ -315,23 +302,21 @@ module brq_sched_ctx #(
 
             // ALLOCATION
             if (here_alloc) begin
-                occ_reg[alloc_ptr_reg]          <= 1'b1;
-                acc_reg[alloc_ptr_reg]          <= 1'b0;
-                rej_reg[alloc_ptr_reg]          <= 1'b0;
-                rsv_reg[alloc_ptr_reg]          <= 1'b0;
-                held_reg[alloc_ptr_reg]         <= 1'b0;
-                gdone_reg[alloc_ptr_reg]        <= 1'b0;
-                cmt_reg[alloc_ptr_reg]          <= 1'b0;
-                abt_reg[alloc_ptr_reg]          <= 1'b0;
-                ftg_reg[alloc_ptr_reg]          <= 1'b0;
-                etg_reg[alloc_ptr_reg]          <= 1'b0;
-                kd_reg[alloc_ptr_reg]           <= 1'b0;
-                reld_reg[alloc_ptr_reg]         <= 1'b0;
-                fin_reg[alloc_ptr_reg]          <= 1'b0;
-                norec_reg[alloc_ptr_reg]        <= 1'b0;
-                fetch_job_reg                   <= alloc_ptr_reg;
-                alloc_ptr_reg                   <= ~alloc_ptr_reg;
-                index_reg[16*alloc_ptr_reg+:16] <= dring_tail;
+                occ_reg[alloc_slot]          <= 1'b1;
+                acc_reg[alloc_slot]          <= 1'b0;
+                rej_reg[alloc_slot]          <= 1'b0;
+                gdone_reg[alloc_slot]        <= 1'b0;
+                cmt_reg[alloc_slot]          <= 1'b0;
+                abt_reg[alloc_slot]          <= 1'b0;
+                ftg_reg[alloc_slot]          <= 1'b0;
+                etg_reg[alloc_slot]          <= 1'b0;
+                kd_reg[alloc_slot]           <= 1'b0;
+                fin_reg[alloc_slot]          <= 1'b0;
+                norec_reg[alloc_slot]        <= 1'b0;
+                fetch_job_reg                <= alloc_slot;
+                alloc_num_reg                <= alloc_num_reg + {{(JBW - 1) {1'b0}}, 1'b1};
+                num_reg[JBW*alloc_slot+:JBW] <= alloc_num_reg;
+                index_reg[16*alloc_slot+:16] <= dring_tail;
             end
 
             // DESCRIPTOR WORDS 0 AND 1
@@ -356,7 +341,7 @@ module brq_sched_ctx #(
             end
             if (here_ferr) begin
                 occ_reg[fetch_job_reg] <= 1'b0;
-                alloc_ptr_reg          <= fetch_job_reg;
+                alloc_num_reg          <= num_reg[JBW*fetch_job_reg+:JBW];
                 error                  <= 1'b1;
                 err_info               <= {1'b0, index_reg[16*fetch_job_reg+:16]};
                 ev_error               <= 1'b1;
@@ -381,12 +366,6 @@ module brq_sched_ctx #(
             end
 
             for (k = 0; k < 2; k = k + 1) begin
-                // RESERVATION
-                if (rsv_ok_valid && rsv_ok_jid == {ME, k[0]}) begin
-                    rsv_reg[k]  <= 1'b1;
-                    held_reg[k] <= 1'b1;
-                end
-
                 // LAST GRANT
                 if (gnt_last_valid && gnt_last_jid == {ME, k[0]}) begin
                     gdone_reg[k] <= 1'b1;
@@ -423,15 +402,13 @@ module brq_sched_ctx #(
                 end
 
                 // KILL ISSUED
-                if (here_kill && kill_jobs[k]) begin
+                if (here_kill && kill_slots[k]) begin
                     kd_reg[k] <= 1'b1;
                 end
 
                 // COMMIT
-                // The multiply released the entries before the result could commit
                 if (commit_valid && commit_jid == {ME, k[0]}) begin
                     cmt_reg[k]        <= 1'b1;
-                    held_reg[k]       <= 1'b0;
                     abt_reg[k]        <= 1'b0;
                     sat_reg[k]        <= commit_fields[0];
                     aexp_reg[8*k+:8]  <= commit_fields[8:1];
@@ -447,16 +424,6 @@ module brq_sched_ctx #(
                     if (result_err) begin
                         aexp_reg[8*k+:8] <= 8'd0;
                     end
-                end
-
-                // RELEASE ISSUED
-                if (rel_ack && rel_job == k[0]) begin
-                    reld_reg[k] <= 1'b1;
-                end
-
-                // Held through the cycle of the release pulse, which the code unit takes at its end
-                if (reld_reg[k]) begin
-                    held_reg[k] <= 1'b0;
                 end
             end
 
@@ -508,10 +475,16 @@ module brq_sched_ctx #(
     assign job_nclog = nclog_reg;
     assign job_resaddr = resaddr_reg;
     assign job_dead = killed;
+    assign job_num = num_reg;
 
     assign codes_used = (codes_reg[0+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[0] & acc_reg[0]}})
         | (codes_reg[`BRQ_NCODE+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[1] & acc_reg[1]}});
     assign busy = |occ_reg;
+
+    // Backlogged as the host sees it. A full record ring is the one wait that does not count.
+    wire job_left = |(occ_reg & acc_reg & ~gdone_reg & ~killed);
+    assign backlog = job_left
+        | (enable & ~drain & ~error & (dring_head != dring_tail) & record_free);
     assign aborting = |(abt_reg & occ_reg);
     assign jobs = {3'd0, occ_reg[0] & acc_reg[0]} + {3'd0, occ_reg[1] & acc_reg[1]};
 

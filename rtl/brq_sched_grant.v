@@ -6,28 +6,50 @@ module brq_sched_grant (
     input wire rst_n,
 
     // CONTEXT STATE
-    input wire [                         `BRQ_NCTX-1:0] gnt_active,
-    input wire [                         `BRQ_NCTX-1:0] gnt_job,
-    input wire [                         `BRQ_NCTX-1:0] kill_req,
-    input wire [                       2*`BRQ_NCTX-1:0] kill_mask,
-    input wire [          2*`BRQ_NCTX*`BRQ_EPOCH_W-1:0] job_epoch,
-    input wire [           2*`BRQ_NCTX*`BRQ_SPAN_W-1:0] job_span,
-    input wire [             2*`BRQ_NCTX*`BRQ_NC_W-1:0] job_nc,
-    input wire [                     2*`BRQ_NCTX*6-1:0] job_ncell,
-    input wire [                     2*`BRQ_NCTX*5-1:0] job_nsat,
-    input wire [                       2*`BRQ_NCTX-1:0] job_sign,
-    input wire [            2*`BRQ_NCTX*`BRQ_THR_W-1:0] job_thr,
-    input wire [                     2*`BRQ_NCTX*4-1:0] job_nclog,
-    input wire [2*`BRQ_NCTX*`BRQ_NSAT*`BRQ_ENTRY_W-1:0] job_entries,
-    input wire [           2*`BRQ_NCTX*`BRQ_NENTRY-1:0] job_entry_mask,
+    input wire [               `BRQ_NCTX-1:0] gnt_active,
+    input wire [               `BRQ_NCTX-1:0] gnt_job,
+    input wire [               `BRQ_NCTX-1:0] kill_req,
+    input wire [             2*`BRQ_NCTX-1:0] kill_mask,
+    input wire [2*`BRQ_NCTX*`BRQ_EPOCH_W-1:0] job_epoch,
+    input wire [ 2*`BRQ_NCTX*`BRQ_SPAN_W-1:0] job_span,
+    input wire [   2*`BRQ_NCTX*`BRQ_NC_W-1:0] job_nc,
+    input wire [           2*`BRQ_NCTX*6-1:0] job_ncell,
+    input wire [           2*`BRQ_NCTX*5-1:0] job_nsat,
+    input wire [             2*`BRQ_NCTX-1:0] job_sign,
+    input wire [  2*`BRQ_NCTX*`BRQ_JOB_W-1:0] job_num,
+    input wire [  2*`BRQ_NCTX*`BRQ_THR_W-1:0] job_thr,
+    input wire [           2*`BRQ_NCTX*4-1:0] job_nclog,
 
     // ARBITRATION INPUTS
     input wire [`BRQ_NCTX*9-1:0] quota,
     input wire [  `BRQ_NCTX-1:0] quota_members,
+    input wire [  `BRQ_NCTX-1:0] host_backlog,
     input wire [`BRQ_NENTRY-1:0] entry_valid,
     input wire [`BRQ_NENTRY-1:0] entry_fillable,
     input wire                   queue_space,
     input wire                   kill_block,
+    input wire                   release_room,
+    input wire                   release_empty,
+
+    // RESULT BUFFERS
+    input wire [`BRQ_RESBUF_W-1:0] res_space,
+    input wire                     done_last,
+    input wire [              2:0] drop_last,
+
+    // SPECTRUM RESERVATION
+    output wire                    res_req_valid,
+    input  wire                    res_req_ready,
+    output wire [  `BRQ_CTX_W-1:0] res_req_ctx,
+    output wire [  `BRQ_JOB_W-1:0] res_req_job,
+    output wire [ `BRQ_CODE_W-1:0] res_req_code,
+    output wire [ `BRQ_RATE_W-1:0] res_req_rate,
+    input  wire                    res_rsp_valid,
+    input  wire [`BRQ_ENTRY_W-1:0] res_rsp_entry,
+    output wire                    hold_kill_valid,
+    output wire                    hold_drop_valid,
+    output wire [`BRQ_ENTRY_W-1:0] hold_kill_entry,
+    output wire [`BRQ_ENTRY_W-1:0] hold_drop_entry,
+    output wire [ 2*`BRQ_NCTX-1:0] hold_slots,
 
     // DESCRIPTOR STORE
     output wire                   st_valid,
@@ -60,7 +82,8 @@ module brq_sched_grant (
     output wire [  `BRQ_CTX_W-1:0] kill_next_ctx,
     output wire                    kill_valid,
     output wire [  `BRQ_CTX_W-1:0] kill_ctx,
-    output wire [             1:0] kill_jobs
+    output wire [             1:0] kill_slots,
+    output reg  [   `BRQ_NJOB-1:0] kill_jobs
 );
 
     localparam NCTX = `BRQ_NCTX;
@@ -68,6 +91,8 @@ module brq_sched_grant (
     localparam JW = CW + 1;
     localparam EW = `BRQ_ENTRY_W;
     localparam NENTRY = `BRQ_NENTRY;
+    localparam JBW = `BRQ_JOB_W;
+    localparam NJOB = `BRQ_NJOB;
     localparam AW = 23;  // slide accumulator, modulo 2^23
 
     localparam [3:0] G_IDLE = 4'd0;
@@ -90,6 +115,10 @@ module brq_sched_grant (
     localparam [3:0] L_SAT_DATA = 4'd6;
     localparam [3:0] L_MUL = 4'd7;
     localparam [3:0] L_DONE = 4'd8;
+    localparam [3:0] L_REQ = 4'd9;
+    localparam [3:0] L_RSP = 4'd10;
+
+    reg     [        3:0] g_state_reg;
 
     // CELL CURSORS
     reg     [   NCTX-1:0] cur_valid_reg;
@@ -107,14 +136,22 @@ module brq_sched_grant (
     reg     [NCTX*AW-1:0] cur_acc_reg;
     reg     [NCTX*16-1:0] cur_epoch_reg;
 
+    // RESULT BUFFERS
+    // Last blocks granted and not yet done, each with a buffer promised. Dropped blocks that
+    // were launched are reported done by ncacc, so only queue drops are taken off here.
+    reg     [        4:0] last_out_reg;
+    wire                  last_room = ({1'b0, res_space} > last_out_reg);
+
     // PER-CONTEXT JOB VIEW
     reg     [   NCTX-1:0] need_load;
     reg     [   NCTX-1:0] fill_avail;
     reg     [   NCTX-1:0] blk_avail;
+    reg     [   NCTX-1:0] at_last;
+    reg     [   NCTX-1:0] last_wait;
+    reg     [     JW-1:0] view_jid;
     reg     [   NCTX-1:0] stale_own;
     reg     [ NENTRY-1:0] granting;
     reg     [ NENTRY-1:0] fillable;
-    reg     [ NENTRY-1:0] held;
     reg     [ NENTRY-1:0] readable;
     integer               c;
     always @(*) begin
@@ -124,34 +161,60 @@ module brq_sched_grant (
         granting[fill_grant_entry] = fill_grant_valid;
         fillable                   = entry_fillable & ~granting;
 
-        // A running job's entries are pending, granted or valid, so a held entry that is not
-        // fillable has had its fill granted. Blocks on it queue behind that fill and read each
-        // bin at least one slot after the fill wrote it, because reads and writes share a phase.
+        // A held entry is pending, granted or valid, so one that is not fillable has had its
+        // fill granted. Blocks on it queue behind that fill and read each bin at least one slot
+        // after the fill wrote it, because reads and writes share a phase.
+        readable                   = entry_valid | ~fillable;
         for (c = 0; c < NCTX; c = c + 1) begin
-            held = job_entry_mask[(2*c+gnt_job[c])*NENTRY+:NENTRY];
-            readable = entry_valid | (held & ~fillable);
             stale_own[c] = gnt_active[c] & (cur_own_reg[c] != gnt_job[c]);
             need_load[c] = gnt_active[c] & ~stale_own[c] & ~cur_valid_reg[c];
-            fill_avail[c] = gnt_active[c] & ~stale_own[c] & |(held & fillable);
+            fill_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
+                & fillable[cur_entry_reg[c*EW+:EW]];
+            view_jid = {c[CW-1:0], gnt_job[c]};
+            at_last[c] = (cur_blk_reg[c*8+:8] == job_nc[view_jid*`BRQ_NC_W+:`BRQ_NC_W] - 8'd1)
+                & ({1'b0, cur_ord_reg[c*5+:5]} == job_ncell[view_jid*6+:6] - 6'd1);
             blk_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
-                & readable[cur_entry_reg[c*EW+:EW]];
+                & readable[cur_entry_reg[c*EW+:EW]] & (~at_last[c] | last_room);
+            last_wait[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c] & at_last[c]
+                & ~last_room & ~fill_avail[c];
         end
     end
 
+    // SATELLITE HOLDS
+    // Each context holds the entry of its current satellite from the reservation until the
+    // grant of that satellite's last block, which hands the reference on to the multiply.
+    reg [NCTX-1:0] hold_valid_reg;
+    reg [NCTX*EW-1:0] hold_entry_reg;
+    reg [CW-1:0] drop_pick;
+    reg drop_any;
+    always @(*) begin
+        drop_pick = {CW{1'b0}};
+        drop_any  = 1'b0;
+        for (c = NCTX - 1; c >= 0; c = c - 1) begin
+            if (stale_own[c] && hold_valid_reg[c]) begin
+                drop_pick = c[CW-1:0];
+                drop_any  = 1'b1;
+            end
+        end
+    end
+
+
     // GRANT STATE
-    reg  [             3:0] g_state_reg;
     reg  [        NCTX-1:0] snap_fill_reg;
     reg  [          CW-1:0] win_reg;
     reg  [          EW-1:0] fill_entry_reg;
     reg  [             3:0] fill_sat_reg;
     reg                     upd_carry_reg;
     reg  [          CW-1:0] kill_ctx_reg;
-    reg  [             1:0] kill_jobs_reg;
+    reg  [             1:0] kill_slots_reg;
     reg                     arb_start;
     wire                    arb_done;
     wire [          CW-1:0] arb_winner;
     reg  [        NCTX-1:0] backlog_reg;
-    reg  [      2*NCTX-1:0] gen_reg;  // kill generation per context and job bit
+    reg  [        NCTX-1:0] live_reg;
+    reg  [   NCTX*NJOB-1:0] gen_reg;  // kill generation per context and job number
+
+    wire                    drop_go = drop_any & release_room & (g_state_reg != G_KILL);
 
     // FOLD COMMAND HOLD
     reg                     cmd_valid_reg;
@@ -176,6 +239,7 @@ module brq_sched_grant (
     reg  [            31:0] l_fcw_reg;
     reg                     l_dhi_reg;
     reg  [             4:0] l_code_reg;
+    reg  [ `BRQ_RATE_W-1:0] l_rate_reg;
     reg                     l_mul_done_reg;
 
     // CANDIDATE PICKS
@@ -199,6 +263,8 @@ module brq_sched_grant (
 
     // WINNER VIEW
     wire [JW-1:0] w_jid = {win_reg, gnt_job[win_reg]};
+    wire [JBW-1:0] w_num = job_num[w_jid*JBW+:JBW];
+    wire [CW+JBW-1:0] w_gen_index = {win_reg, w_num};
     wire [4:0] w_ord = cur_ord_reg[win_reg*5+:5];
     wire [7:0] w_blk = cur_blk_reg[win_reg*8+:8];
     wire [3:0] w_sat = cur_sat_reg[win_reg*4+:4];
@@ -211,26 +277,7 @@ module brq_sched_grant (
     wire w_cfirst = (w_blk == 8'd0);
     wire w_clast = (w_blk == w_nc - 8'd1);
     wire w_jlast = w_clast & ({1'b0, w_ord} == w_ncell - 6'd1);
-    wire [`BRQ_NSAT*EW-1:0] w_entries = job_entries[w_jid*`BRQ_NSAT*EW+:`BRQ_NSAT*EW];
-    wire [`BRQ_NENTRY-1:0] w_fillable = job_entry_mask[w_jid*`BRQ_NENTRY+:`BRQ_NENTRY] & fillable;
-
-    reg [EW-1:0] fill_pick;
-    reg [3:0] sat_pick;
-    integer e;
-    always @(*) begin
-        fill_pick = {EW{1'b0}};
-        for (e = `BRQ_NENTRY - 1; e >= 0; e = e - 1) begin
-            if (w_fillable[e]) begin
-                fill_pick = e[EW-1:0];
-            end
-        end
-        sat_pick = 4'd0;
-        for (e = `BRQ_NSAT - 1; e >= 0; e = e - 1) begin
-            if ((e < w_nsat) && (w_entries[e*EW+:EW] == fill_entry_reg)) begin
-                sat_pick = e[3:0];
-            end
-        end
-    end
+    wire w_dhi = cur_dhi_reg[win_reg];
 
     // BLOCK TAG
     reg [`BRQ_TAG_W-1:0] block_tag;
@@ -238,7 +285,7 @@ module brq_sched_grant (
         block_tag                   = {`BRQ_TAG_W{1'b0}};
         block_tag[`BRQ_TAG_KIND]    = `BRQ_KIND_BLOCK;
         block_tag[`BRQ_TAG_CTX]     = win_reg;
-        block_tag[`BRQ_TAG_JOB]     = gnt_job[win_reg];
+        block_tag[`BRQ_TAG_JOB]     = w_num;
         block_tag[`BRQ_TAG_CELL]    = cur_cell_reg[win_reg*5+:5];
         block_tag[`BRQ_TAG_ORD]     = w_ord;
         block_tag[`BRQ_TAG_SAT]     = w_sat;
@@ -253,7 +300,7 @@ module brq_sched_grant (
         block_tag[`BRQ_TAG_NCLOG]   = job_nclog[w_jid*4+:4];
         block_tag[`BRQ_TAG_THR]     = job_thr[w_jid*`BRQ_THR_W+:`BRQ_THR_W];
         block_tag[`BRQ_TAG_SATLAST] = ({1'b0, w_sat} == w_nsat - 5'd1);
-        block_tag[`BRQ_TAG_GEN]     = gen_reg[w_jid];
+        block_tag[`BRQ_TAG_GEN]     = gen_reg[w_gen_index];
     end
 
     reg [`BRQ_TAG_W-1:0] fill_tag;
@@ -261,15 +308,18 @@ module brq_sched_grant (
         fill_tag                 = {`BRQ_TAG_W{1'b0}};
         fill_tag[`BRQ_TAG_KIND]  = `BRQ_KIND_FILL;
         fill_tag[`BRQ_TAG_CTX]   = win_reg;
-        fill_tag[`BRQ_TAG_JOB]   = gnt_job[win_reg];
+        fill_tag[`BRQ_TAG_JOB]   = w_num;
         fill_tag[`BRQ_TAG_ENTRY] = fill_entry_reg;
-        fill_tag[`BRQ_TAG_GEN]   = gen_reg[w_jid];
+        fill_tag[`BRQ_TAG_GEN]   = gen_reg[w_gen_index];
     end
 
     // GRANT SEQUENCE
     wire loader_idle = (l_state_reg == L_IDLE) & ~load_any;
     wire can_decide = queue_space & ~cmd_valid_reg & loader_idle & ~|stale_own;
-    wire kill_go = (g_state_reg == G_IDLE) & (|kill_req) & ~kill_block;
+    // A kill waits while the loader may be reserving, so no answer arrives for a killed job
+    wire l_reserving = (l_state_reg == L_SAT_DATA) | (l_state_reg == L_REQ) | (l_state_reg == L_RSP);
+    wire kill_go = (g_state_reg == G_IDLE) & (|kill_req) & ~kill_block & release_room
+        & ~l_reserving;
     wire w_kill_cursor = (g_state_reg == G_KILL);
 
     // Slide step operands are taken out of the cursor array first to keep the mux off the adder
@@ -278,14 +328,35 @@ module brq_sched_grant (
     wire [11:0] upd_lo = {1'b0, upd_acc_reg[10:0]} + {1'b0, upd_sd_reg[10:0]};
     wire [11:0] upd_hi = upd_acc_reg[AW-1:11] + upd_sd_reg[AW-1:11] + {11'd0, upd_carry_reg};
 
-    // KILL GENERATIONS
-    // Grants and kills share one state machine, so no tag is built in the cycle of a kill.
+    wire grant_last = (g_state_reg == G_PICK) & ~snap_fill_reg[win_reg] & w_jlast;
+    wire [1:0] drop_count = {1'b0, drop_last[0]} + {1'b0, drop_last[1]} + {1'b0, drop_last[2]};
+    wire [4:0] last_less = {3'd0, drop_count} + {4'd0, done_last};
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            gen_reg <= {2 * NCTX{1'b0}};
+            last_out_reg <= 5'd0;
+        end else begin
+            last_out_reg <= last_out_reg + {4'd0, grant_last} - last_less;
+        end
+    end
+
+    // KILL GENERATIONS
+    // Grants and kills share one state machine, so no tag is built in the cycle of a kill.
+    always @(*) begin
+        kill_jobs = {NJOB{1'b0}};
+        if (kill_slots_reg[0]) begin
+            kill_jobs[job_num[{kill_ctx_reg, 1'b0}*JBW+:JBW]] = 1'b1;
+        end
+        if (kill_slots_reg[1]) begin
+            kill_jobs[job_num[{kill_ctx_reg, 1'b1}*JBW+:JBW]] = 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            gen_reg <= {NCTX * NJOB{1'b0}};
         end else if (kill_valid) begin
-            gen_reg[{kill_ctx_reg, 1'b0}] <= gen_reg[{kill_ctx_reg, 1'b0}] ^ kill_jobs_reg[0];
-            gen_reg[{kill_ctx_reg, 1'b1}] <= gen_reg[{kill_ctx_reg, 1'b1}] ^ kill_jobs_reg[1];
+            gen_reg[kill_ctx_reg*NJOB+:NJOB] <= gen_reg[kill_ctx_reg*NJOB+:NJOB] ^ kill_jobs;
         end
     end
 
@@ -304,12 +375,13 @@ module brq_sched_grant (
             g_state_reg      <= G_IDLE;
             snap_fill_reg    <= {NCTX{1'b0}};
             backlog_reg      <= {NCTX{1'b0}};
+            live_reg         <= {NCTX{1'b0}};
             win_reg          <= {CW{1'b0}};
             fill_entry_reg   <= {EW{1'b0}};
             fill_sat_reg     <= 4'd0;
             upd_carry_reg    <= 1'b0;
             kill_ctx_reg     <= {CW{1'b0}};
-            kill_jobs_reg    <= 2'b00;
+            kill_slots_reg   <= 2'b00;
             arb_start        <= 1'b0;
             push_valid       <= 1'b0;
             push_tag         <= {`BRQ_TAG_W{1'b0}};
@@ -343,16 +415,18 @@ module brq_sched_grant (
             case (g_state_reg)
                 G_IDLE: begin
                     if (kill_go) begin
-                        kill_ctx_reg  <= kill_pick;
-                        kill_jobs_reg <= kill_mask[kill_pick*2+:2];
-                        g_state_reg   <= G_KILL;
+                        kill_ctx_reg <= kill_pick;
+                        kill_slots_reg <= kill_mask[kill_pick*2+:2];
+                        g_state_reg <= G_KILL;
                     end else if (can_decide) begin
                         g_state_reg <= G_SNAP;
                     end
                 end
 
                 G_SNAP: begin
-                    backlog_reg   <= (fill_avail | blk_avail) & quota_members;
+                    backlog_reg <= (host_backlog | fill_avail | blk_avail) & ~last_wait
+                        & quota_members;
+                    live_reg <= (fill_avail | blk_avail) & quota_members;
                     snap_fill_reg <= fill_avail;
                     if (|((fill_avail | blk_avail) & quota_members)) begin
                         arb_start   <= 1'b1;
@@ -371,7 +445,7 @@ module brq_sched_grant (
 
                 G_PICK: begin
                     if (snap_fill_reg[win_reg]) begin
-                        fill_entry_reg <= fill_pick;
+                        fill_entry_reg <= cur_entry_reg[win_reg*EW+:EW];
                         g_state_reg    <= G_FSAT;
                     end else begin
                         push_valid    <= 1'b1;
@@ -395,7 +469,7 @@ module brq_sched_grant (
                 end
 
                 G_FSAT: begin
-                    fill_sat_reg <= sat_pick;
+                    fill_sat_reg <= w_sat;
                     g_state_reg  <= G_FREAD;
                 end
 
@@ -433,7 +507,6 @@ module brq_sched_grant (
     end
 
     // CURSOR UPDATE
-    wire [  `BRQ_NSAT*EW-1:0] l_entries = job_entries[{l_ctx_reg, gnt_job[l_ctx_reg]}*`BRQ_NSAT*EW+:`BRQ_NSAT*EW];
     wire [JW-1:0] l_jid = {l_ctx_reg, gnt_job[l_ctx_reg]};
     wire [4:0] l_ord = cur_ord_reg[l_ctx_reg*5+:5];
     wire [5:0] l_ncell = job_ncell[l_jid*6+:6];
@@ -458,9 +531,9 @@ module brq_sched_grant (
             cur_acc_reg   <= {NCTX * AW{1'b0}};
             cur_epoch_reg <= {NCTX * 16{1'b0}};
         end else begin
-            // New job at the grant pointer
+            // New job at the grant pointer, once the old job's hold is dropped
             for (c = 0; c < NCTX; c = c + 1) begin
-                if (stale_own[c]) begin
+                if (stale_own[c] && (!hold_valid_reg[c] || (drop_go && drop_pick == c[CW-1:0]))) begin
                     cur_own_reg[c]      <= gnt_job[c];
                     cur_valid_reg[c]    <= 1'b0;
                     cur_ord_reg[c*5+:5] <= 5'd0;
@@ -491,7 +564,7 @@ module brq_sched_grant (
                 cur_cell_reg[l_ctx_reg*5+:5] <= l_cell_reg;
                 cur_sat_reg[l_ctx_reg*4+:4] <= l_sat_reg;
                 cur_code_reg[l_ctx_reg*5+:5] <= l_code_reg;
-                cur_entry_reg[l_ctx_reg*EW+:EW] <= l_entries[l_sat_reg*EW+:EW];
+                cur_entry_reg[l_ctx_reg*EW+:EW] <= hold_entry_reg[l_ctx_reg*EW+:EW];
                 cur_dlo_reg[l_ctx_reg]            <= (l_ord == 5'd0) | (l_sat_reg != cur_sat_reg[l_ctx_reg*4+:4]);
                 cur_dhi_reg[l_ctx_reg] <= l_dhi_reg;
                 cur_fcw_reg[l_ctx_reg*32+:32] <= l_fcw_reg;
@@ -501,7 +574,7 @@ module brq_sched_grant (
             end
 
             // KILLED JOB
-            if (w_kill_cursor && kill_jobs_reg[cur_own_reg[kill_ctx_reg]]) begin
+            if (w_kill_cursor && kill_slots_reg[cur_own_reg[kill_ctx_reg]]) begin
                 cur_valid_reg[kill_ctx_reg]    <= 1'b0;
                 cur_ord_reg[kill_ctx_reg*5+:5] <= 5'd0;
             end
@@ -531,6 +604,7 @@ module brq_sched_grant (
             l_fcw_reg      <= 32'd0;
             l_dhi_reg      <= 1'b0;
             l_code_reg     <= 5'd0;
+            l_rate_reg     <= {`BRQ_RATE_W{1'b0}};
             l_mul_done_reg <= 1'b0;
         end else begin
             case (l_state_reg)
@@ -561,8 +635,23 @@ module brq_sched_grant (
                 end
                 L_SAT:   l_state_reg <= L_SAT_DATA;
                 L_SAT_DATA: begin
-                    l_code_reg  <= st_rdata[`BRQ_DS_CODE];
-                    l_state_reg <= l_mul_done_reg ? L_DONE : L_MUL;
+                    l_code_reg <= st_rdata[`BRQ_DS_CODE];
+                    l_rate_reg <= st_rdata[`BRQ_DS_RATE];
+                    if (!hold_valid_reg[l_ctx_reg]) begin
+                        l_state_reg <= L_REQ;
+                    end else begin
+                        l_state_reg <= l_mul_done_reg ? L_DONE : L_MUL;
+                    end
+                end
+                L_REQ: begin
+                    if (res_req_valid && res_req_ready) begin
+                        l_state_reg <= L_RSP;
+                    end
+                end
+                L_RSP: begin
+                    if (res_rsp_valid) begin
+                        l_state_reg <= l_mul_done_reg ? L_DONE : L_MUL;
+                    end
                 end
                 L_MUL: begin
                     if (l_mul_done_reg) begin
@@ -601,6 +690,40 @@ module brq_sched_grant (
         end
     end
 
+    // HOLD UPDATE
+    wire hold_kill = w_kill_cursor & hold_valid_reg[kill_ctx_reg]
+        & kill_slots_reg[cur_own_reg[kill_ctx_reg]];
+    wire hold_pass = (g_state_reg == G_PICK) & ~snap_fill_reg[win_reg] & w_clast & w_dhi;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            hold_valid_reg <= {NCTX{1'b0}};
+            hold_entry_reg <= {NCTX * EW{1'b0}};
+        end else begin
+            if (l_state_reg == L_RSP && res_rsp_valid) begin
+                hold_valid_reg[l_ctx_reg]        <= 1'b1;
+                hold_entry_reg[l_ctx_reg*EW+:EW] <= res_rsp_entry;
+            end
+            if (hold_pass) begin
+                hold_valid_reg[win_reg] <= 1'b0;
+            end
+            if (hold_kill) begin
+                hold_valid_reg[kill_ctx_reg] <= 1'b0;
+            end
+            if (drop_go) begin
+                hold_valid_reg[drop_pick] <= 1'b0;
+            end
+        end
+    end
+
+    genvar h;
+    generate
+        for (h = 0; h < NCTX; h = h + 1) begin : g_hold
+            assign hold_slots[2*h]   = hold_valid_reg[h] & ~cur_own_reg[h];
+            assign hold_slots[2*h+1] = hold_valid_reg[h] & cur_own_reg[h];
+        end
+    endgenerate
+
     // STORE READS
     wire l_read_cell = (l_state_reg == L_CELL);
     wire l_read_next = (l_state_reg == L_NEXT);
@@ -618,12 +741,24 @@ module brq_sched_grant (
         .rst_n  (rst_n),
         .start  (arb_start),
         .backlog(backlog_reg),
+        .live   (live_reg),
         .quota  (quota),
         .done   (arb_done),
         .winner (arb_winner)
     );
 
     // OUTPUTS
+    // A request waits for earlier releases to reach the cache, which keeps the entry bound
+    assign res_req_valid = (l_state_reg == L_REQ) & release_empty;
+    assign res_req_ctx = l_ctx_reg;
+    assign res_req_job = job_num[l_jid*JBW+:JBW];
+    assign res_req_code = l_code_reg;
+    assign res_req_rate = l_rate_reg;
+    assign hold_kill_valid = hold_kill;
+    assign hold_kill_entry = hold_entry_reg[kill_ctx_reg*EW+:EW];
+    assign hold_drop_valid = drop_go;
+    assign hold_drop_entry = hold_entry_reg[drop_pick*EW+:EW];
+
     assign fold_cmd_valid = cmd_valid_reg & ~(kill_valid & (cmd_tag_reg[`BRQ_TAG_CTX] == kill_ctx));
     assign fold_cmd_tag = cmd_tag_reg;
     assign fold_cmd_epoch = cmd_epoch_reg;
@@ -636,6 +771,6 @@ module brq_sched_grant (
     assign kill_next_ctx = kill_pick;
     assign kill_valid = (g_state_reg == G_KILL);
     assign kill_ctx = kill_ctx_reg;
-    assign kill_jobs = kill_jobs_reg;
+    assign kill_slots = kill_slots_reg;
 
 endmodule

@@ -24,8 +24,6 @@ module brq_sched_launch #(
 
     // JOB STATE
     input wire [2*`BRQ_NCTX-1:0] job_dead,
-    input wire                   done_last,
-    input wire [            3:0] res_space,
 
     // FOLD
     input  wire fold_blk_ready,
@@ -44,7 +42,13 @@ module brq_sched_launch #(
     output wire                   fail_valid,
     output wire [   `BRQ_CTX_W:0] fail_jid,
     output reg  [2*`BRQ_NCTX-1:0] job_queued,
-    output reg  [  `BRQ_NCTX-1:0] ctx_queued
+    output reg  [  `BRQ_NCTX-1:0] ctx_queued,
+
+    // Satellites whose last block leaves the queue without a launch
+    output reg [                   DEPTH:0] drop_valid,
+    output reg [(DEPTH+1)*`BRQ_ENTRY_W-1:0] drop_entries,
+    // Last blocks that leave the queue without a launch
+    output reg [                   DEPTH:0] drop_last
 );
 
     localparam NJOB = 2 * `BRQ_NCTX;
@@ -65,22 +69,20 @@ module brq_sched_launch #(
     reg [DEPTH-1:0] q_valid_reg;
     reg [DEPTH*EW-1:0] q_data_reg;
     reg [QW-1:0] q_count_reg;
-    reg [4:0] last_out_reg;  // last blocks launched and not yet done
 
     wire [EW-1:0] head = q_data_reg[0+:EW];
     wire [TW-1:0] head_tag = head[0+:TW];
     wire head_block = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
     wire head_fill = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
-    wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_tag[`BRQ_TAG_JOB]};
+    wire [`BRQ_JOB_W-1:0] head_num = head_tag[`BRQ_TAG_JOB];
+    wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_num[0]};
     wire head_dead = job_dead[head_jid];
     wire head_last = head_tag[`BRQ_TAG_JLAST];
 
     // Fold still shows its old head in the cycle after a launch or a discard
     wire fold_settled = ~launch_valid & ~fold_blk_discard;
-    wire room_for_last = ({1'b0, res_space} > last_out_reg);
     wire launch_fill = decide & head_fill;
-    wire launch_block = decide & head_block & ~head_dead & fold_settled & fold_blk_ready
-        & (~head_last | room_for_last);
+    wire launch_block = decide & head_block & ~head_dead & fold_settled & fold_blk_ready;
     wire discard_ok = ~decide & fold_settled & ~kill_valid & ~kill_next;
     // Only a failed job's ready block is discarded, because its kill waits for the queue to
     // empty. An aborted job's block is left to its kill, which drops it from fold as well.
@@ -88,6 +90,24 @@ module brq_sched_launch #(
     wire discard = discard_ok & head_block
         & (fold_blk_err | (head_dead & ~head_kill_req & fold_blk_ready));
     wire pop = launch_fill | launch_block | discard;
+
+    // DROPPED SATELLITE ENDS
+    reg [TW-1:0] drop_tag;
+    integer d;
+    always @(*) begin
+        for (d = 0; d < DEPTH; d = d + 1) begin
+            drop_tag = q_data_reg[d*EW+:TW];
+            drop_valid[d] = q_valid_reg[d] & kill_valid
+                & (drop_tag[`BRQ_TAG_CTX] == kill_ctx)
+                & (drop_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK)
+                & drop_tag[`BRQ_TAG_DHI] & drop_tag[`BRQ_TAG_CLAST];
+            drop_entries[d*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = drop_tag[`BRQ_TAG_ENTRY];
+            drop_last[d] = drop_valid[d] & drop_tag[`BRQ_TAG_JLAST];
+        end
+        drop_last[DEPTH] = discard & head_last;
+        drop_valid[DEPTH] = discard & head_tag[`BRQ_TAG_DHI] & head_tag[`BRQ_TAG_CLAST];
+        drop_entries[DEPTH*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = head_tag[`BRQ_TAG_ENTRY];
+    end
 
     // QUEUE UPDATE
     reg [DEPTH-1:0] next_valid;
@@ -123,7 +143,6 @@ module brq_sched_launch #(
             q_valid_reg      <= {DEPTH{1'b0}};
             q_data_reg       <= {DEPTH * EW{1'b0}};
             q_count_reg      <= {QW{1'b0}};
-            last_out_reg     <= 5'd0;
             launch_valid     <= 1'b0;
             launch_tag       <= {TW{1'b0}};
             launch_code      <= {`BRQ_CODE_W{1'b0}};
@@ -136,17 +155,7 @@ module brq_sched_launch #(
             q_count_reg      <= fill_at[QW-1:0] + {{(QW - 1) {1'b0}}, push_valid};
             fold_blk_discard <= discard;
 
-            // LAST BLOCKS IN FLIGHT
-            // A kill leaves the count alone, because ncacc reports dropped blocks as done too.
-            case ({
-                launch_block & head_last, done_last
-            })
-                2'b10:   last_out_reg <= last_out_reg + 5'd1;
-                2'b01:   last_out_reg <= last_out_reg - 5'd1;
-                default: last_out_reg <= last_out_reg;
-            endcase
-
-            launch_valid <= decide;
+            launch_valid     <= decide;
             if (decide) begin
                 launch_tag <= (launch_fill | launch_block) ? head_tag : {TW{1'b0}};
                 launch_code <= launch_fill ? head[TW+:`BRQ_CODE_W] : {`BRQ_CODE_W{1'b0}};
@@ -156,13 +165,17 @@ module brq_sched_launch #(
     end
 
     // JOB OCCUPANCY
+    reg [TW-1:0] entry_tag;
+    reg [`BRQ_JOB_W-1:0] entry_num;
     reg [JW-1:0] entry_jid;
     integer j;
     always @(*) begin
         job_queued = {NJOB{1'b0}};
         ctx_queued = {`BRQ_NCTX{1'b0}};
         for (j = 0; j < DEPTH; j = j + 1) begin
-            entry_jid = {q_data_reg[j*EW+2+:`BRQ_CTX_W], q_data_reg[j*EW+`BRQ_TAG_JOB]};
+            entry_tag = q_data_reg[j*EW+:TW];
+            entry_num = entry_tag[`BRQ_TAG_JOB];
+            entry_jid = {entry_tag[`BRQ_TAG_CTX], entry_num[0]};
             if (q_valid_reg[j]) begin
                 job_queued[entry_jid] = 1'b1;
                 if (q_data_reg[j*EW+:2] == `BRQ_KIND_BLOCK) begin
