@@ -1196,7 +1196,8 @@ Known issues
 ------------
 
 The model test of the implementation loss passes since the accumulation shift rounds
-to nearest. ``dv/known_failures.txt`` lists no test. ``weights_one_block_jobs`` failed
+to nearest. ``dv/known_failures.txt`` lists the tests of the ``cd`` build (see
+`Collective detection at the top`_) and two fairness tests. ``weights_one_block_jobs`` failed
 with 12:11 records for weights 3:1 while a context held two jobs from descriptor fetch
 to record, and it has not yet been run with eight.
 
