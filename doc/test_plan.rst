@@ -582,7 +582,11 @@ of the ordinary result blocks.
 
 The CD build does not yet connect ``brq_cd`` and runs a CD job as an ordinary search,
 so every test of the ``cd`` build fails there and is listed in
-``dv/known_failures.txt``.
+``dv/known_failures.txt``. Run against that build, each test stops at its first CD job
+with a clear cause: no collective words behind the peaks, no geometry read, a record
+before the first scan slot, a completed record where GEOMETRY was due, or a completed
+record for a refused descriptor. The records and peaks of the CD jobs that completed
+matched the model in every test. ``cd_job_rejected_by_base_build`` passes.
 
 Launch port
 -----------
