@@ -14,7 +14,7 @@ import regmap as rm
 from axi_memory import SLVERR
 from brq_model import Cell, Descriptor, Satellite, cd, words
 from brq_model.sched_model import FRAME, grant_span, launch_windows, quotas, shares
-from env import (HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, POSTED_AHEAD, RESULT_FILL,
+from env import (HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, RESULT_FILL,
                  SLOT, WARM_SLOTS, WINDOW_EXTRA, Env, HostRings, job_blocks, job_cycles,
                  marks_every_ms)
 from launches import KIND_BLOCK, KIND_FILL, KIND_IDLE, KIND_SCAN
@@ -41,7 +41,6 @@ RATE_TARGET = 3.0
 # cover the chain behind it and the record write.
 ABORT_BOUND = 1024 + 8 * SLOT
 CHAIN_TO_RECORD_SLOTS = 8
-SCAN_WAIT_SLOTS = 24
 HELD_FOREVER = 1 << 40
 
 
