@@ -1,4 +1,6 @@
 // Protocol and invariant checks on the scheduler
+`include "brq_defs.vh"
+
 module brq_sched_sva #(
     parameter SLOT_CYCLES = 512
 ) (
@@ -7,14 +9,14 @@ module brq_sched_sva #(
 
     // SLOT LAUNCH
     input logic        launch_valid,
-    input logic [63:0] launch_tag,
+    input logic [`BRQ_TAG_W-1:0] launch_tag,
     input logic        kill_valid,
     input logic [ 2:0] kill_ctx,
-    input logic [ 1:0] kill_jobs,
+    input logic [`BRQ_NJOB-1:0] kill_jobs,
     input logic        fold_blk_discard,
     input logic        blk_done_valid,
-    input logic [63:0] blk_done_tag,
-    input logic [ 3:0] res_space,
+    input logic [`BRQ_TAG_W-1:0] blk_done_tag,
+    input logic [`BRQ_RESBUF_W-1:0] res_space,
 
     // HANDSHAKES
     input logic        chk_req_valid,
@@ -23,11 +25,16 @@ module brq_sched_sva #(
     input logic [15:0] chk_req_epoch,
     input logic [ 7:0] chk_req_len,
     input logic        res_req_valid,
+    input logic        res_rsp_valid,
+    input logic        rel_sched_valid,
+    input logic        grant_valid,
+    input logic [`BRQ_TAG_W-1:0] grant_tag,
+    input logic [2:0] drop_last,
     input logic        res_req_ready,
-    input logic [ 3:0] res_req_jid,
+    input logic [`BRQ_CTX_W+`BRQ_JOB_W+`BRQ_CODE_W+`BRQ_RATE_W-1:0] res_req_fields,
     input logic        fold_cmd_valid,
     input logic        fold_cmd_ready,
-    input logic [63:0] fold_cmd_tag,
+    input logic [`BRQ_TAG_W-1:0] fold_cmd_tag,
     input logic        desc_rd_req_valid,
     input logic        desc_rd_req_ready,
     input logic [31:0] desc_rd_req_addr,
@@ -46,9 +53,7 @@ module brq_sched_sva #(
     input logic [ 7:0] quota_members
 );
 
-    localparam logic [1:0] KIND_BLOCK = 2'd1;
-    localparam int TAG_JLAST = 23;
-    localparam int TAG_GEN = 62;
+    localparam int NJOB = `BRQ_NJOB;
 
     // SLOT CLOCK
     int unsigned since_reset;
@@ -81,42 +86,71 @@ module brq_sched_sva #(
 
     // KILL GENERATIONS
     // Own copy of the generations, flipped by the kill pulses at the ports
-    logic [15:0] gen;
+    logic [`BRQ_NCTX*NJOB-1:0] gen;
     always_ff @(posedge clk) begin
         if (!rst_n) begin
             gen <= '0;
         end else if (kill_valid) begin
-            for (int job = 0; job < 2; job++) begin
-                if (kill_jobs[job]) gen[{kill_ctx, job[0]}] <= ~gen[{kill_ctx, job[0]}];
-            end
+            gen[kill_ctx*NJOB+:NJOB] <= gen[kill_ctx*NJOB+:NJOB] ^ kill_jobs;
         end
     end
 
     a_fold_cmd_gen :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         fold_cmd_valid && fold_cmd_ready
-        |-> fold_cmd_tag[TAG_GEN] == gen[{fold_cmd_tag[4:2], fold_cmd_tag[5]}]);
+        |-> fold_cmd_tag[`BRQ_TAG_GEN]
+            == gen[{fold_cmd_tag[`BRQ_TAG_CTX], fold_cmd_tag[`BRQ_TAG_JOB]}]);
     a_launch_gen :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        launch_valid && launch_tag[1:0] == KIND_BLOCK
-        |-> launch_tag[TAG_GEN] == gen[{launch_tag[4:2], launch_tag[5]}]);
+        launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
+        |-> launch_tag[`BRQ_TAG_GEN] == gen[{launch_tag[`BRQ_TAG_CTX], launch_tag[`BRQ_TAG_JOB]}]);
 
     // RESULT SPACE
-    // A last block is launched only while det has more free buffers than there are last blocks
-    // launched and not yet reported done. The decision falls in the cycle before the pulse.
+    // A last block is granted only after a decision, a few cycles earlier, that saw det with
+    // more free buffers than last blocks granted and not yet done or dropped from the queue.
     logic [4:0] last_out;
-    logic launch_last;
+    logic grant_last;
     logic done_last;
-    assign launch_last = launch_valid && launch_tag[1:0] == KIND_BLOCK && launch_tag[TAG_JLAST];
-    assign done_last = blk_done_valid && blk_done_tag[1:0] == KIND_BLOCK && blk_done_tag[TAG_JLAST];
+    logic [11:0] room_seen;
+    assign grant_last = grant_valid && grant_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
+        && grant_tag[`BRQ_TAG_JLAST];
+    assign done_last = blk_done_valid && blk_done_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
+        && blk_done_tag[`BRQ_TAG_JLAST];
     always_ff @(posedge clk) begin
-        if (!rst_n) last_out <= '0;
-        else last_out <= last_out + 5'(launch_last) - 5'(done_last);
+        if (!rst_n) begin
+            last_out  <= '0;
+            room_seen <= '0;
+        end else begin
+            last_out  <= last_out + 5'(grant_last) - 5'(done_last) - 5'($countones(drop_last));
+            room_seen <= {room_seen[10:0], 5'(res_space) > last_out};
+        end
     end
 
     a_last_block_room :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) grant_last |-> |room_seen);
+
+    // SPECTRUM ENTRIES
+    // References the scheduler owns: reserved, less its releases and the satellite ends it has
+    // launched, which the multiply releases. They cover one current satellite per context and
+    // the satellite ends in the launch queue. Up to three launched ends add to them before the
+    // multiply, so the cache never holds more than 13 referenced entries.
+    localparam int QUEUE_DEPTH = 2;
+    localparam int LAUNCHED_MAX = 3;
+    int owned;
+    logic launch_end;
+    assign launch_end = launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
+        && launch_tag[`BRQ_TAG_DHI] && launch_tag[`BRQ_TAG_CLAST];
+    always_ff @(posedge clk) begin
+        if (!rst_n) owned <= 0;
+        else owned <= owned + int'(res_rsp_valid) - int'(rel_sched_valid) - int'(launch_end);
+    end
+
+    a_entries_owned :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        launch_last |-> $past(res_space) > $past(last_out));
+        owned >= 0 && owned <= `BRQ_NCTX + QUEUE_DEPTH);
+    a_entry_bound_below_cache :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        `BRQ_NCTX + QUEUE_DEPTH + LAUNCHED_MAX < `BRQ_NENTRY);
 
     // HANDSHAKE STABILITY
     a_chk_stable :
@@ -124,7 +158,7 @@ module brq_sched_sva #(
         chk_req_valid && !chk_req_ready |=> chk_req_valid && $stable({chk_req_ctx, chk_req_epoch, chk_req_len}));
     a_res_stable :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        res_req_valid && !res_req_ready |=> res_req_valid && $stable(res_req_jid));
+        res_req_valid && !res_req_ready |=> res_req_valid && $stable(res_req_fields));
     a_desc_stable :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         desc_rd_req_valid && !desc_rd_req_ready
@@ -141,7 +175,7 @@ module brq_sched_sva #(
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         fold_cmd_valid && !fold_cmd_ready
         |=> (fold_cmd_valid && $stable(fold_cmd_tag))
-            || (kill_valid && kill_ctx == $past(fold_cmd_tag[4:2])));
+            || (kill_valid && kill_ctx == $past(fold_cmd_tag[`BRQ_TAG_CTX])));
 
     // BURSTS
     a_wr_page :
@@ -176,10 +210,10 @@ module brq_sched_ctx_sva (
     input logic [ 1:0] fin,
     input logic [ 1:0] norec,
     input logic        rec_ptr,
+    input logic [ 1:0] hold,
     input logic        rec_done,
     input logic        fetch_err,
     input logic        fetch_job,
-    input logic [ 1:0] held,
     input logic        enable,
     input logic        drain,
     input logic        error,
@@ -204,9 +238,9 @@ module brq_sched_ctx_sva (
             |-> $past(rec_done && rec_ptr == j) || $past(norec[j] && rec_ptr == j)
                 || $past(fetch_err && fetch_job == j));
 
-        // A job slot holding spectrum entries is never freed, so its codes stay in use
-        a_held_occupied :
-        assert property (@(posedge clk) disable iff (rst_n !== 1'b1) held[j] |-> occ[j]);
+        // A satellite entry is held only for an occupied slot, so its codes stay in use
+        a_hold_occupied :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hold[j] |-> occ[j]);
 
         // A job slot is taken only by a fetch that starts while fetching is allowed
         a_fetch_allowed :
@@ -263,8 +297,13 @@ bind brq_sched brq_sched_sva #(
     .chk_req_epoch(chk_req_epoch),
     .chk_req_len(chk_req_len),
     .res_req_valid(res_req_valid),
+    .res_rsp_valid(res_rsp_valid),
+    .rel_sched_valid(rel_sched_valid),
+    .grant_valid(u_grant.push_valid),
+    .grant_tag(u_grant.push_tag),
+    .drop_last(drop_last),
     .res_req_ready(res_req_ready),
-    .res_req_jid({res_req_ctx, res_req_job}),
+    .res_req_fields({res_req_ctx, res_req_job, res_req_code, res_req_rate}),
     .fold_cmd_valid(fold_cmd_valid),
     .fold_cmd_ready(fold_cmd_ready),
     .fold_cmd_tag(fold_cmd_tag),
@@ -291,10 +330,10 @@ bind brq_sched_ctx brq_sched_ctx_sva u_sva (
     .fin(fin_reg),
     .norec(norec_reg),
     .rec_ptr(rec_ptr_reg),
+    .hold(hold_slots),
     .rec_done(here_rec),
     .fetch_err(here_ferr),
     .fetch_job(fetch_job_reg),
-    .held(held_reg),
     .enable(enable),
     .drain(drain),
     .error(error),

@@ -9,9 +9,10 @@ from brq_model.sched_model import KIND_BLOCK, KIND_FILL, tag_decode
 from brq_model.words import decode_record
 
 NCTX = 8
+NJOB = 8
 NENTRY = 32
 MASK64 = (1 << 64) - 1
-EXP_MASK = ((1 << 7) - 1) << 42
+EXP_MASK = ((1 << 7) - 1) << 44
 
 
 def pack(values, width):
@@ -43,55 +44,55 @@ class Context:
 
 
 class SpectrumCacheModel:
-    """Entries with a tag, a state and the jobs that reference them."""
+    """Entries with a tag, a state and a count of references."""
 
     FREE, PEND, GRANT, VALID = range(4)
 
     def __init__(self, entries=NENTRY):
         self.state = [self.FREE] * NENTRY
         self.tag = [None] * NENTRY
-        self.refs = [set() for _ in range(NENTRY)]
+        self.refs = [0] * NENTRY
         self.launched = [False] * NENTRY  # fill slot of the current tag launched
         self.usable = entries
         self.order = list(range(NENTRY))
 
-    def reserve(self, holder, tags):
-        chosen, taken = [], set()
-        for tag in tags:
-            hit = [e for e in range(self.usable)
-                   if self.tag[e] == tag and self.state[e] != self.FREE]
-            if hit:
-                chosen.append(hit[0])
-                continue
-            free = [e for e in self.order if e < self.usable and e not in taken
-                    and not self.refs[e] and self.state[e] in (self.FREE, self.VALID)]
-            if not free:
-                return None
-            taken.add(free[0])
-            chosen.append(free[0])
-        for tag, e in zip(tags, chosen):
-            if e in taken:
-                self.tag[e] = tag
-                self.state[e] = self.PEND
-                self.launched[e] = False
-            self.refs[e].add(holder)
-        return chosen
+    def reserve(self, tag):
+        """One reference on the entry of a code and rate, None when no entry is free."""
+        hit = [e for e in range(self.usable) if self.tag[e] == tag and self.state[e] != self.FREE]
+        if hit:
+            self.refs[hit[0]] += 1
+            return hit[0]
+        free = [e for e in self.order if e < self.usable and not self.refs[e]
+                and self.state[e] in (self.FREE, self.VALID)]
+        if not free:
+            return None
+        e = free[0]
+        self.tag[e] = tag
+        self.state[e] = self.PEND
+        self.launched[e] = False
+        self.refs[e] = 1
+        return e
 
-    def release(self, holder):
-        for e in range(NENTRY):
-            if holder in self.refs[e]:
-                self.refs[e].discard(holder)
-                if not self.refs[e]:
-                    self.order.remove(e)
-                    self.order.append(e)
-                    if self.state[e] == self.PEND:
-                        self.state[e] = self.FREE
+    def release(self, e):
+        """Drop one reference; False if the entry had none."""
+        if not self.refs[e]:
+            return False
+        self.refs[e] -= 1
+        if not self.refs[e]:
+            self.order.remove(e)
+            self.order.append(e)
+            if self.state[e] == self.PEND:
+                self.state[e] = self.FREE
+        return True
 
-    def readable(self, e, holder):
-        """A block may read an entry it holds once the entry is valid or its fill has gone
-        into the chain in an earlier slot, because fills write in the phase of block reads."""
+    def readable(self, e):
+        """A block may read a referenced entry once it is valid or its fill has gone into the
+        chain in an earlier slot, because fills write in the phase of block reads."""
         ready = self.state[e] == self.VALID or (self.state[e] == self.GRANT and self.launched[e])
-        return ready and holder in self.refs[e]
+        return ready and self.refs[e] > 0
+
+    def held(self):
+        return sum(1 for e in range(NENTRY) if self.refs[e])
 
     def valid_mask(self):
         return sum(1 << e for e in range(NENTRY) if self.state[e] == self.VALID)
@@ -141,14 +142,15 @@ class SchedEnv:
         self.chk_wait = 0
         self.sgn_pending = []
         self.res_wait = 0
-        self.res_rsp = None
+        self.res_rsp = []
         self.fold_queue = []
         self.timers = []
         self.det_results = []
         self.det_busy = 0
         self.det_head = None
-        self.gen = {(c, j): 0 for c in range(NCTX) for j in range(2)}
-        self.last_out = 0  # last blocks launched and not yet done
+        self.gen = {(c, j): 0 for c in range(NCTX) for j in range(NJOB)}
+        self.last_out = 0  # last blocks granted and not yet done
+        self.last_queued = []  # tags of last blocks granted and not yet launched
         self.space_seen = {}  # res_space and last blocks in flight, by cycle
 
         # Observations
@@ -157,13 +159,16 @@ class SchedEnv:
         self.fill_grants = []
         self.kills = []
         self.releases = []
-        self.reservations = []
-        self.res_order = []
+        self.reservations = []  # (cycle, holder, entry, code, rate)
+        self.held_max = 0
+        self.entry_bound = NCTX + 2 + 3  # current satellites, launch queue, launched before the multiply
+        self.nsat_count = {}
         self.ev_record = [0] * NCTX
         self.ev_error = [0] * NCTX
         self.writes = []
         self.discards = 0
         self.last_launches = []
+        self.last_grants = []  # (cycle, ctx, (res_space, last blocks out) at the decision)
         self.in_use_checks = 0
         self.errors = []
 
@@ -252,11 +257,11 @@ class SchedEnv:
         d.sgn_chk_rsp_valid.value = int(bool(sgn))
         d.sgn_chk_ok.value = sgn[0][1] if sgn else 0
 
-        # Reservation
-        d.res_req_ready.value = int(self.res_wait >= 2)
-        d.res_rsp_valid.value = int(self.res_rsp is not None)
-        d.res_rsp_ok.value = int(self.res_rsp is not None and self.res_rsp[0])
-        d.res_rsp_entries.value = pack(self.res_rsp[1], 5) if self.res_rsp and self.res_rsp[0] else 0
+        # Reservation, answered a few cycles after acceptance
+        d.res_req_ready.value = int(self.res_wait >= 2 and not self.res_rsp)
+        rsp = [r for r in self.res_rsp if r[0] == self.cycle]
+        d.res_rsp_valid.value = int(bool(rsp))
+        d.res_rsp_entry.value = rsp[0][1] if rsp else 0
         d.entry_valid.value = self.cache.valid_mask()
         d.entry_fillable.value = self.cache.fillable_mask()
 
@@ -297,6 +302,7 @@ class SchedEnv:
             d.res_job.value = 0
         d.res_space.value = 2 - self.det_busy
         self.space_seen[self.cycle] = (2 - self.det_busy, self.last_out)
+        self.space_seen.pop(self.cycle - 64, None)
 
     # OBSERVE
 
@@ -312,7 +318,7 @@ class SchedEnv:
                 self.in_use_checks += 1
                 if not in_use >> code & 1:
                     self.errors.append(f"code {code} not in use at cycle {self.cycle} while entry {e} "
-                                       f"is held by {sorted(self.cache.refs[e])}")
+                                       f"has {self.cache.refs[e]} references")
 
         # Descriptor read requests and beats
         if sig("desc_rd_req_valid") and sig("desc_rd_req_ready"):
@@ -369,23 +375,24 @@ class SchedEnv:
         self.sgn_pending = [p for p in self.sgn_pending if p[0] > self.cycle]
 
         # Reservation
-        self.res_rsp = None
+        self.res_rsp = [r for r in self.res_rsp if r[0] > self.cycle]
         if sig("res_req_valid"):
             if sig("res_req_ready"):
                 holder = (sig("res_req_ctx"), sig("res_req_job"))
-                nsat = sig("res_req_nsat")
-                codes = unpack(sig("res_req_codes"), 5, 16)[:nsat]
-                rates = unpack(sig("res_req_rates"), 32, 16)[:nsat]
-                chosen = self.cache.reserve(holder, list(zip(codes, rates)))
-                self.res_order.append((self.cycle, holder, chosen is not None))
-                if chosen is not None:
-                    self.reservations.append((self.cycle, holder, chosen))
-                    self.res_rsp = (True, chosen + [0] * (16 - len(chosen)))
-                else:
-                    self.res_rsp = (False, [0] * 16)
+                code, rate = sig("res_req_code"), sig("res_req_rate")
+                e = self.cache.reserve((code, rate))
+                if e is None:
+                    self.errors.append(f"no free entry for {holder} at cycle {self.cycle}")
+                    e = 0
+                self.reservations.append((self.cycle, holder, e, code, rate))
+                self.nsat_count[holder] = self.nsat_count.get(holder, 0) + 1
+                self.res_rsp.append((self.cycle + self.rng.randint(1, 4), e))
                 self.res_wait = 0
             else:
                 self.res_wait += 1
+        self.held_max = max(self.held_max, self.cache.held())
+        if self.cache.held() > self.entry_bound:
+            self.errors.append(f"{self.cache.held()} entries held at cycle {self.cycle}")
         if sig("fill_grant_valid"):
             e = sig("fill_grant_entry")
             if self.cache.state[e] != self.cache.PEND:
@@ -393,9 +400,24 @@ class SchedEnv:
             self.cache.state[e] = self.cache.GRANT
             self.fill_grants.append((self.cycle, e))
         if sig("rel_sched_valid"):
-            holder = (sig("rel_sched_ctx"), sig("rel_sched_job"))
-            self.releases.append((self.cycle, holder, in_use))
-            self.cache.release(holder)
+            e = sig("rel_sched_entry")
+            self.releases.append((self.cycle, e, in_use))
+            if not self.cache.release(e):
+                self.errors.append(f"release of entry {e} with no reference at cycle {self.cycle}")
+
+        # Grants of last blocks, each decided a few cycles earlier with a result buffer free
+        if int(d.u_grant.push_valid.value):
+            tag = int(d.u_grant.push_tag.value)
+            fields = tag_decode(tag)
+            if fields["kind"] == KIND_BLOCK and fields["jlast"]:
+                window = [self.space_seen[c] for c in range(self.cycle - 12, self.cycle)
+                          if c in self.space_seen]
+                self.last_grants.append((self.cycle, fields["ctx"], window[-1]))
+                if not any(space > out for space, out in window):
+                    self.errors.append(f"last block granted at cycle {self.cycle} with result "
+                                       f"space and last blocks out {window[-4:]}")
+                self.last_out += 1
+                self.last_queued.append(tag & ~EXP_MASK)
 
         # Fold commands
         if sig("fold_cmd_valid") and sig("fold_cmd_ready"):
@@ -414,9 +436,13 @@ class SchedEnv:
             c, jobs = sig("kill_ctx"), sig("kill_jobs")
             self.kills.append((self.cycle, c, jobs))
             self.fold_queue = [q for q in self.fold_queue if tag_decode(q["tag"])["ctx"] != c]
-            for j in range(2):
+            dropped = [t for t in self.last_queued if tag_decode(t)["ctx"] == c]
+            self.last_queued = [t for t in self.last_queued if tag_decode(t)["ctx"] != c]
+            self.last_out -= len(dropped)
+            for j in range(NJOB):
                 if jobs >> j & 1:
                     self.gen[(c, j)] ^= 1
+                    self.nsat_count.pop((c, j), None)
                     self.det_results = [r for r in self.det_results
                                         if not ((r["ctx"], r["job"]) == (c, j) and r["next"] == 0)]
             self.det_busy = len(self.det_results)
@@ -426,7 +452,10 @@ class SchedEnv:
             if not self.fold_queue:
                 self.errors.append("discard with an empty fold queue")
             else:
-                self.fold_queue.pop(0)
+                head = self.fold_queue.pop(0)
+                if head["tag"] in self.last_queued:
+                    self.last_queued.remove(head["tag"])
+                    self.last_out -= 1
             self.discards += 1
 
         # Launch
@@ -444,20 +473,16 @@ class SchedEnv:
                 if fields["gen"] != self.gen[holder]:
                     self.errors.append(f"launched block {tag:#x} carries an old generation")
                 e = fields["entry"]
-                if not self.cache.readable(e, holder):
+                if not self.cache.readable(e):
                     self.errors.append(f"launched block {tag:#x} on entry {e} in state "
                                        f"{self.cache.state[e]}, not held or not yet filled")
                 self.timers.append((self.cycle + self.done_latency, "done", tag))
+                if fields["dhi"] and fields["clast"]:
+                    self.timers.append((self.cycle + self.mul_latency, "release", e))
                 if fields["jlast"]:
-                    self.timers.append((self.cycle + self.mul_latency, "release", holder))
-
-                    # The decision was taken in the cycle before the launch pulse
-                    space, out = self.space_seen[self.cycle - 1]
-                    self.last_launches.append((self.cycle, space, out))
-                    if space <= out:
-                        self.errors.append(f"last block launched at cycle {self.cycle} with result "
-                                           f"space {space} and {out} last blocks in flight")
-                    self.last_out += 1
+                    self.last_launches.append(self.cycle)
+                    if tag & ~EXP_MASK in self.last_queued:
+                        self.last_queued.remove(tag & ~EXP_MASK)
             elif fields["kind"] == KIND_FILL:
                 self.cache.launched[fields["entry"]] = True
                 self.timers.append((self.cycle + self.fill_latency, "fill", fields["entry"]))
@@ -470,7 +495,8 @@ class SchedEnv:
                 if self.cache.state[e] == self.cache.GRANT:
                     self.cache.state[e] = self.cache.VALID
             elif timer[1] == "release":
-                self.cache.release(timer[2])
+                if not self.cache.release(timer[2]):
+                    self.errors.append(f"multiply released entry {timer[2]} with no reference")
         if self.done_now is not None:
             self.timers.remove(self.done_now)
             fields = tag_decode(self.done_now[2])
@@ -478,12 +504,14 @@ class SchedEnv:
             self.last_out -= fields["jlast"]
 
             # As ncacc does, a block of an older generation is dropped and gives no result
+            if fields["jlast"]:
+                nsat = self.nsat_count.pop(holder, 1)
             if fields["jlast"] and fields["gen"] == self.gen[holder]:
                 self.det_busy += 1
                 if self.det_busy > 2:
                     self.errors.append("detection had no result space for a last block")
                 self.det_results.append(dict(ctx=holder[0], job=holder[1], at=self.cycle + self.det_latency,
-                                             next=0, words=self.result_words(holder)))
+                                             next=0, words=self.result_words(holder, nsat)))
 
         # Result hand-off
         if self.res_word is not None and sig("res_ready"):
@@ -502,10 +530,9 @@ class SchedEnv:
 
     # RESULTS
 
-    def result_words(self, holder):
+    def result_words(self, holder, nsat=1):
         """Summary and peak words of a job: NSAT from the job, A and saturation from its ctx."""
         c, job = holder
-        nsat = self.nsat_of.get(holder, 1)
         aexp = (7 * c + 3 * job + 1) & 0xFF
         summary = (nsat << 48) | (aexp << 56) | ((c & 1) << 40)
         return [summary] + [((c << 60) | (job << 56) | (k << 8) | 0xA5) for k in range(8 * nsat)]
@@ -514,7 +541,6 @@ class SchedEnv:
 
     async def start(self, clock=True):
         """Start the clock, unless an earlier environment of the same test did, and reset."""
-        self.nsat_of = {}
         if clock:
             self.dut.rst_n.value = 0
             Clock(self.dut.clk, 10, unit="ns").start()
@@ -537,14 +563,8 @@ class SchedEnv:
             await FallingEdge(self.dut.clk)
             self.drive()
             await ReadOnly()
-            self.track_nsat()
             self.observe()
             self.cycle += 1
-
-    def track_nsat(self):
-        # NSAT of each job as the reservation names it, for the result length
-        if self.sig("res_req_valid"):
-            self.nsat_of[(self.sig("res_req_ctx"), self.sig("res_req_job"))] = self.sig("res_req_nsat")
 
     async def run_until(self, condition, limit, what="condition"):
         for _ in range(limit):
@@ -552,6 +572,17 @@ class SchedEnv:
                 return
             await self.step()
         raise AssertionError(f"timed out after {limit} cycles waiting for {what}")
+
+    def entries_of(self, holder):
+        """Entries a job reserved, in satellite order."""
+        return [e for _, h, e, _, _ in self.reservations if h == holder]
+
+    def reserved_jobs(self):
+        jobs = []
+        for _, holder, _, _, _ in self.reservations:
+            if holder not in jobs:
+                jobs.append(holder)
+        return jobs
 
     def check_clean(self):
         assert not self.errors, "; ".join(self.errors[:5])

@@ -120,14 +120,18 @@ async def test_one_job(dut):
     env.check_clean()
 
     assert expected_cause(env, 2, desc) == NONE
-    assert len(env.reservations) == 1
-    _, holder, entries = env.reservations[0]
-    assert holder == (2, 0)
+    assert env.reserved_jobs() == [(2, 0)]
+    entries = env.entries_of((2, 0))
+    assert len(entries) == 2
 
-    # Fills of both new entries come before any block
+    # Each satellite's fill comes before the first block on its entry
     slots = [tag_decode(t) for _, t, _, _ in env.launches if tag_decode(t)["kind"] != 0]
     kinds = [s["kind"] for s in slots]
-    assert kinds[:2] == [KIND_FILL, KIND_FILL] and all(k == KIND_BLOCK for k in kinds[2:])
+    assert kinds.count(KIND_FILL) == 2
+    for e in entries:
+        fill = [i for i, s in enumerate(slots) if s["kind"] == KIND_FILL and s["entry"] == e]
+        block = [i for i, s in enumerate(slots) if s["kind"] == KIND_BLOCK and s["entry"] == e]
+        assert fill and block and fill[0] < block[0], f"entry {e}: fill {fill} blocks {block}"
     fills = launched(env, kind=KIND_FILL)
     assert sorted(tag_decode(t)["entry"] for _, t, _, _ in fills) == sorted(entries[:2])
     for _, tag, code, rate in fills:
@@ -138,7 +142,7 @@ async def test_one_job(dut):
     assert [t & ~EXP_MASK for _, t, _, _ in blocks] == [c["tag"] for c in job_cmds(env, 2, 0)]
 
     # Result block in bursts that never cross 4 KB
-    words = env.result_words((2, 0))
+    words = env.result_words((2, 0), nsat=2)
     for i, word in enumerate(words[1:]):
         assert env.memory.get(0x10FC0 + 8 * i) == word, f"result word {i}"
     bursts = result_bursts(0x10FC0, 8 * 2)
@@ -170,10 +174,9 @@ async def test_back_to_back(dut):
 
     assert [r["jobid"] for r in records(env, 0, 4)] == [10, 11, 12, 13]
     assert all(r["status"] == DONE and r["index"] == i for i, r in enumerate(records(env, 0, 4)))
-    entries = env.reservations[0][2]
+    assert env.reserved_jobs() == [(0, i) for i in range(4)]
     for i, desc in enumerate(descs):
-        assert env.reservations[i][1] == (0, i % 2)
-        check_job_slots(env, 0, i % 2, desc, entries, job_cmds(env, 0, i % 2)[8 * (i // 2):8 * (i // 2) + 8])
+        check_job_slots(env, 0, i, desc, env.entries_of((0, i)), job_cmds(env, 0, i))
 
     # From the first block on, every slot carries a block until the last one
     cycles = [cycle for cycle, tag, _, _ in env.launches]
@@ -231,7 +234,7 @@ async def test_reject_causes(dut):
             (desc.jobid, status, cause, i), f"descriptor {i}: {record}"
         if cause != NONE:
             assert record["nsat"] == desc.nsat & 31 and record["aexp"] == 0
-    assert len(env.reservations) == 1
+    assert len(env.reserved_jobs()) == 1
     assert len(launched(env, kind=KIND_BLOCK)) == 4
 
 
@@ -258,17 +261,19 @@ async def test_failures(dut):
     assert (got[1]["status"], got[1]["cause"]) == (DONE, NONE)
     assert (got[2]["status"], got[2]["cause"], got[2]["aexp"]) == (FAILED, RESULT, 0)
     assert (got[3]["status"], got[3]["cause"]) == (DONE, NONE)
-    assert any(holder == (3, 0) for _, holder, _ in env.releases), "failed job not released"
+    assert any(e in env.entries_of((3, 0)) for _, e, _ in env.releases), "failed job not released"
+    assert env.cache.held() == 0
     assert env.discards == 1
     kill = [k for k in env.kills if k[1] == 3]
     assert kill and kill[0][2] == 1
 
-    # The kill flipped the generation of job bit 0 only
-    def gens(jobbit, after):
-        return {tag_decode(cmd["tag"])["gen"] for cycle, cmd in env.fold_cmds
-                if tag_decode(cmd["tag"])["job"] == jobbit and (cycle > kill[0][0]) == after}
+    # The kill flipped the generation of job 0 only, and the later jobs keep theirs
+    def gens(number):
+        return {tag_decode(cmd["tag"])["gen"] for _, cmd in env.fold_cmds
+                if tag_decode(cmd["tag"])["job"] == number}
 
-    assert gens(0, False) == gens(1, False) == gens(1, True) == {0} and gens(0, True) == {1}
+    assert gens(0) == gens(1) == gens(2) == gens(3) == {0}
+    assert env.gen[(3, 0)] == 1 and all(env.gen[(3, j)] == 0 for j in range(1, 8))
 
 
 @cocotb.test()
@@ -511,7 +516,8 @@ async def test_abort(dut):
     assert [(r["jobid"], r["status"], r["cause"]) for r in got] == [(70, ABORTED, 0), (71, ABORTED, 0)]
     kills = [k for k in env.kills if k[1] == 0]
     assert kills and kills[0][2] == 3 and kills[0][0] - abort_cycle <= 32
-    assert {h for _, h, _ in env.releases} >= {(0, 0), (0, 1)}
+    assert {e for _, e, _ in env.releases} >= set(env.entries_of((0, 0)))
+    assert env.cache.held() == 0
 
     # Records only after every launched block of the aborted jobs is done
     last_done = max(c for c, t, _, _ in launched(env, ctx=0, kind=KIND_BLOCK)) + env.done_latency
@@ -520,16 +526,18 @@ async def test_abort(dut):
 
     # The other context ran its job untouched
     assert env.record_at(1, 0)["status"] == DONE
-    entries = [e for _, h, e in env.reservations if h == (1, 0)][0]
+    entries = env.entries_of((1, 0))
     check_job_slots(env, 1, 0, other, entries, job_cmds(env, 1, 0))
     assert env.sig("ctx_aborting") == 0 and env.sig("ctx_busy") == 0
 
     # The code stayed in use up to the release pulses of the aborted jobs
     assert env.in_use_checks > 0
-    assert all(in_use >> 1 & 1 for _, h, in_use in env.releases if h[0] == 0)
+    aborted = set(env.entries_of((0, 0)) + env.entries_of((0, 1)))
+    assert all(in_use >> 1 & 1 for _, e, in_use in env.releases if e in aborted)
     assert env.sig("code_in_use") == 0
 
-    # Both job bits of context 0 are a generation on, and the next jobs carry it
+    # Jobs 0 and 1 of context 0 are a generation on, and the next jobs run as numbers 2 and 3
+    assert env.gen[(0, 0)] == env.gen[(0, 1)] == 1
     since = env.cycle
     again = [job(72, [(0, 0, 0, 0), (0, 1, 0, 0)], nc=2), job(73, [(0, 2, 0, 0)], nc=3)]
     env.post(0, [d.words() for d in again])
@@ -537,42 +545,39 @@ async def test_abort(dut):
     await env.step(20)
     env.check_clean()
     assert [(r["jobid"], r["status"]) for r in records(env, 0, 4)[2:]] == [(72, DONE), (73, DONE)]
-    for jobbit, desc in enumerate(again):
-        entries = [e for _, h, e in env.reservations if h == (0, jobbit)][-1]
-        check_job_slots(env, 0, jobbit, desc, entries, job_cmds(env, 0, jobbit, since=since), gen=1)
+    for number, desc in enumerate(again, start=2):
+        entries = env.entries_of((0, number))
+        check_job_slots(env, 0, number, desc, entries, job_cmds(env, 0, number, since=since))
 
 
 @cocotb.test()
-async def test_reservation_order(dut):
-    """A big job waiting for entries is not overtaken by later small jobs."""
+async def test_reservation_bound(dut):
+    """Many satellites of distinct spectra in eight contexts, with a cache cut to the bound:
+    every reservation finds an entry, a big job runs beside small ones, nothing stays held."""
     env = SchedEnv(dut, SEED + 7)
     standard(env)
-    env.cache.usable = 16
-    configure(env, 0, first=0, count=10)
-    configure(env, 1, first=10, count=12)
-    configure(env, 2, first=22, count=10)
-    holder_job = job(90, [(s, s, 0, 0) for s in range(10)],
-                     sats=[Satellite(code=s, rate=RATE + s) for s in range(10)], nc=3)
-    big = job(91, [(s, 10 + s, 0, 0) for s in range(12)],
-              sats=[Satellite(code=s, rate=RATE + 100 + s) for s in range(12)], nc=1)
-    small = [job(92 + i, [(0, 22 + i, 0, 0)], sats=[Satellite(code=15, rate=RATE + 200 + i)], nc=1)
-             for i in range(4)]
+    env.cache.usable = env.entry_bound
+    for c in range(8):
+        configure(env, c, first=4 * c, count=4)
+    jobid = 200
+    for c in range(8):
+        descs = []
+        for j in range(3):
+            nsat = 1 + (c + j) % 4
+            sats = [Satellite(code=(c + s) % 16, rate=RATE + 8 * c + s + 64 * j) for s in range(nsat)]
+            cells = [(s, 4 * c + s, 0, 0) for s in range(nsat)]
+            descs.append(job(jobid, cells, sats=sats, nc=1 + (j % 2), epoch=8 + j))
+            jobid += 1
+        env.post(c, [d.words() for d in descs])
     await env.start()
-    env.post(0, [holder_job.words()])
-    await env.run_until(lambda: len(env.reservations) == 1, 20000, "first reservation")
-    env.post(1, [big.words()])
-    await env.run_until(lambda: any(h == (1, 0) for _, h, _ in env.res_order), 20000, "big attempt")
-    env.post(2, [s.words() for s in small])
-    await wait_records(env, 1, 1, 200000)
-    await wait_records(env, 2, 4, 200000)
+    for c in range(8):
+        await wait_records(env, c, 3, 200000)
+    await env.step(3000)
     env.check_clean()
-
-    order = [(h, ok) for _, h, ok in env.res_order]
-    first_big = order.index(((1, 0), False))
-    big_ok = order.index(((1, 0), True))
-    between = [h for h, ok in order[first_big:big_ok] if ok]
-    assert not between, f"reserved while the big job waited: {between}"
-    assert [r["status"] for r in records(env, 2, 4)] == [DONE] * 4
+    dut._log.info("entries held at most %d, bound %d", env.held_max, env.entry_bound)
+    assert all(r["status"] == DONE for c in range(8) for r in records(env, c, 3))
+    assert env.held_max <= env.entry_bound
+    assert env.cache.held() == 0 and env.sig("code_in_use") == 0
 
 
 @cocotb.test()
@@ -628,32 +633,20 @@ async def test_rate_bounds(dut):
         assert (record["jobid"], record["status"], record["cause"]) == (desc.jobid, status, cause), \
             f"rate {desc.sats[-1].rate:#010x}: {record}"
     accepted = [d for d, cause in zip(descs, causes) if cause == NONE]
-    assert len(env.reservations) == len(accepted)
+    assert len(env.reserved_jobs()) == len(accepted)
     assert sorted(rate for _, _, _, rate in launched(env, kind=KIND_FILL)) == \
         sorted(d.sats[0].rate for d in accepted)
 
 
-def last_block_launch(env, c):
-    hits = [cycle for cycle, tag, _, _ in launched(env, ctx=c, kind=KIND_BLOCK)
-            if tag_decode(tag)["jlast"]]
+def last_grant(env, c):
+    hits = [(cycle, seen) for cycle, ctx, seen in env.last_grants if ctx == c]
     return hits[0] if hits else None
-
-
-def waited_decisions(env, c):
-    """(res_space, last blocks in flight) at each slot decision while the context's last block
-    was ready at fold's head, up to and including the one that launched it."""
-    head = [cmd for _, cmd in env.fold_cmds if tag_decode(cmd["tag"])["ctx"] == c
-            and tag_decode(cmd["tag"])["jlast"]][0]
-    before = [cycle for cycle, _, _, _ in launched(env, ctx=c, kind=KIND_BLOCK)
-              if cycle < last_block_launch(env, c)]
-    start = max([head["ready"]] + [cycle + 1 for cycle in before])
-    return [env.space_seen[cycle - 1] for cycle, _, _, _ in env.launches
-            if start < cycle <= last_block_launch(env, c)]
 
 
 @cocotb.test()
 async def test_result_space(dut):
-    """Det holding results: a last block waits while res_space is at most the last blocks in flight."""
+    """Det holding results: a last block is not granted while res_space is at most the last
+    blocks granted and not yet done, and no launch ever waits for a result buffer."""
     env = SchedEnv(dut, SEED + 10)
     standard(env)
     for c in range(4):
@@ -670,27 +663,21 @@ async def test_result_space(dut):
     env.post(3, [descs[3].words()])
     await env.run_until(lambda: len(launched(env, ctx=2, kind=KIND_BLOCK)) == 1, 20000, "first block")
     await env.step(4 * env.slot_cycles)
-    assert last_block_launch(env, 2) is None, "last block launched with res_space 0"
+    assert last_grant(env, 2) is None, "last block granted with res_space 0"
     assert env.sig("res_space") == 0
 
-    # One result leaves: the last block goes at the next slot
-    opened = env.cycle
+    # One result leaves: the last block is granted with the buffer free
     env.results_allowed = 1
-    await env.run_until(lambda: last_block_launch(env, 2) is not None, 4000, "last block of context 2")
-    waits = waited_decisions(env, 2)
-    assert (0, 0) in waits[:-1] and waits[-1] == (1, 0), waits
-    assert all(space <= out for space, out in waits[:-1]), waits
-    assert [cycle for cycle, _, _ in env.last_launches if cycle > opened] == [last_block_launch(env, 2)]
+    await env.run_until(lambda: last_grant(env, 2) is not None, 4000, "last block of context 2")
+    assert last_grant(env, 2)[1] == (1, 0), last_grant(env, 2)
 
-    # Context 3's last block waits with space 1 behind one launched last block, then with none
+    # Context 3's last block waits with space 1 behind one granted last block, then with none
     await env.run_until(lambda: env.det_busy == 2 and env.last_out == 0, 10000, "result of context 2")
     await env.step(2 * env.slot_cycles)
-    assert last_block_launch(env, 3) is None, "last block launched without result space"
+    assert last_grant(env, 3) is None, "last block granted without result space"
     env.results_allowed = 1
-    await env.run_until(lambda: last_block_launch(env, 3) is not None, 4000, "last block of context 3")
-    waits = waited_decisions(env, 3)
-    assert (1, 1) in waits[:-1] and (0, 0) in waits[:-1] and waits[-1] == (1, 0), waits
-    assert all(space <= out for space, out in waits[:-1]), waits
+    await env.run_until(lambda: last_grant(env, 3) is not None, 4000, "last block of context 3")
+    assert last_grant(env, 3)[1] == (1, 0), last_grant(env, 3)
 
     # Every result then leaves and each job completes
     env.results_allowed = None
@@ -698,4 +685,4 @@ async def test_result_space(dut):
         await wait_records(env, c, 1, 20000)
     env.check_clean()
     assert [env.record_at(c, 0)["status"] for c in range(4)] == [DONE] * 4
-    assert len(env.last_launches) == 4
+    assert len(env.last_launches) == len(env.last_grants) == 4
