@@ -2,7 +2,8 @@ import os
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import First, RisingEdge, ValueChange
 
 OKAY = 0
 SLVERR = 2
@@ -10,6 +11,9 @@ MASK64 = (1 << 64) - 1
 
 # Read and write bursts that the master may keep outstanding (AXI master section)
 SPEC_OUTSTANDING = 4
+
+# Idle cycles before the model sleeps, because a sleep costs more than a few cycles awake
+QUIET_CYCLES = 16
 
 
 @dataclass
@@ -46,6 +50,11 @@ class AxiMemory:
     in order, each after its own latency counted from the acceptance of its address, so
     bursts in flight overlap. A write response also waits for the burst's last beat.
     BRQ_MEM_LATENCY="lo,hi" in the environment replaces the latency of every instance.
+
+    While no burst is open and every valid is low, the coroutine sleeps until a valid, a
+    ready or the reset changes. On waking it replays the skipped idle cycles, draws
+    included, so the stalls and the cycle count are those of a model that woke every cycle.
+    The ready outputs hold their last value while it sleeps.
     """
 
     def __init__(self, dut, rng, stall=0.0, latency=(1, 4), outstanding=SPEC_OUTSTANDING):
@@ -63,7 +72,6 @@ class AxiMemory:
         self.reset_violations = []
         self.read_log = []
         self.write_log = []
-        self.cycle = 0
         self.generation = 0
         self.reads_open = 0
         self.writes_open = 0
@@ -78,8 +86,19 @@ class AxiMemory:
         self.b_queue = []
         self.b_beat = None
         self.previous = {}
+        self.driven = {}
         self.task = None
+        self.asleep = False
+        self.edge_time = None
+        self.period = None
+        self.edges = 0
         self._drive()
+
+    @property
+    def cycle(self):
+        if not self.asleep:
+            return self.edges
+        return self.edges + self._edges_since(self.edge_time)
 
     # MEMORY ACCESS
 
@@ -144,18 +163,25 @@ class AxiMemory:
     def _sample(self):
         dut = self.dut
         value = lambda handle: int(handle.value) if handle.value.is_resolvable else None
-        return dict(
+        now = dict(
             rst_n=value(dut.rst_n),
-            arvalid=value(dut.m_axi_arvalid), araddr=value(dut.m_axi_araddr),
-            arlen=value(dut.m_axi_arlen), arsize=value(dut.m_axi_arsize),
-            arburst=value(dut.m_axi_arburst), arid=value(dut.m_axi_arid),
-            rready=value(dut.m_axi_rready),
-            awvalid=value(dut.m_axi_awvalid), awaddr=value(dut.m_axi_awaddr),
-            awlen=value(dut.m_axi_awlen), awsize=value(dut.m_axi_awsize),
-            awburst=value(dut.m_axi_awburst), awid=value(dut.m_axi_awid),
-            wvalid=value(dut.m_axi_wvalid), wdata=value(dut.m_axi_wdata),
-            wstrb=value(dut.m_axi_wstrb), wlast=value(dut.m_axi_wlast),
-            bready=value(dut.m_axi_bready))
+            arvalid=value(dut.m_axi_arvalid), awvalid=value(dut.m_axi_awvalid),
+            wvalid=value(dut.m_axi_wvalid),
+            rready=value(dut.m_axi_rready), bready=value(dut.m_axi_bready))
+
+        # Payloads are read only under their valid
+        if now["arvalid"] == 1:
+            now.update(araddr=value(dut.m_axi_araddr), arlen=value(dut.m_axi_arlen),
+                       arsize=value(dut.m_axi_arsize), arburst=value(dut.m_axi_arburst),
+                       arid=value(dut.m_axi_arid))
+        if now["awvalid"] == 1:
+            now.update(awaddr=value(dut.m_axi_awaddr), awlen=value(dut.m_axi_awlen),
+                       awsize=value(dut.m_axi_awsize), awburst=value(dut.m_axi_awburst),
+                       awid=value(dut.m_axi_awid))
+        if now["wvalid"] == 1:
+            now.update(wdata=value(dut.m_axi_wdata), wstrb=value(dut.m_axi_wstrb),
+                       wlast=value(dut.m_axi_wlast))
+        return now
 
     def _check_stable(self, now, valid, fields, handshake):
         before = self.previous
@@ -170,14 +196,71 @@ class AxiMemory:
     # CYCLE
 
     async def _run(self):
+        clk = self.dut.clk
+        edge = RisingEdge(clk)
+        quiet = 0
         while True:
-            await RisingEdge(self.dut.clk)
-            self.cycle += 1
-            now = self._sample()
-            self._handshakes(now)
-            self.previous = now
-            self._advance()
-            self._drive()
+            await edge
+            self._step()
+            quiet = quiet + 1 if self._idle() else 0
+            if quiet >= QUIET_CYCLES:
+                quiet = 0
+                await self._sleep()
+
+    def _step(self):
+        now_time = get_sim_time()
+        if self.edge_time is not None:
+            self.period = now_time - self.edge_time
+        self.edge_time = now_time
+        self.edges += 1
+        now = self._sample()
+        self._handshakes(now)
+        self.previous = now
+        self._advance()
+        self._drive()
+
+    def _idle(self):
+        now = self.previous
+        return (self.period is not None
+                and now["rst_n"] == 1 and now["rready"] == 1 and now["bready"] == 1
+                and now["arvalid"] == 0 and now["awvalid"] == 0 and now["wvalid"] == 0
+                and not (self.r_bursts or self.r_beat or self.aw_bursts or self.w_beats
+                         or self.w_bursts or self.b_queue or self.b_beat))
+
+    def _edges_since(self, time):
+        """Rising clock edges after the given time up to now."""
+        elapsed = get_sim_time() - time
+        count = elapsed // self.period
+        if count and elapsed % self.period == 0 and self.dut.clk.value != 1:
+            count -= 1
+        return count
+
+    def steps_before_edge(self, count):
+        """Simulator steps from now to a quarter period before the count-th rising edge
+        from now, or None when there is no room for a timer."""
+        if self.period is None:
+            return None
+        passed = self._edges_since(self.edge_time)
+        target = self.edge_time + (passed + count) * self.period
+        steps = target - self.period // 4 - get_sim_time()
+        return steps if steps > 0 else None
+
+    async def _sleep(self):
+        dut = self.dut
+        self.asleep = True
+        await First(ValueChange(dut.m_axi_arvalid), ValueChange(dut.m_axi_awvalid),
+                    ValueChange(dut.m_axi_wvalid), ValueChange(dut.m_axi_rready),
+                    ValueChange(dut.m_axi_bready), ValueChange(dut.rst_n))
+        skipped = self._edges_since(self.edge_time)
+        self.asleep = False
+
+        # Replay the idle cycles, whose samples are those of the cycle that ended
+        if skipped:
+            self.edge_time += skipped * self.period
+            self.edges += skipped
+            for _ in range(skipped):
+                self._draw_ready()
+            self._drive(draw=False)
 
     def _handshakes(self, now):
         in_reset = now["rst_n"] != 1
@@ -279,34 +362,42 @@ class AxiMemory:
             if burst.wait > 0:
                 burst.wait -= 1
 
-    def _drive(self):
-        dut = self.dut
+    def _draw_ready(self):
         self.ar_ready = int(self.reads_open < self.outstanding and self._chance())
         self.aw_ready = int(self.writes_open < self.outstanding and self._chance())
         self.w_ready = int(self._chance())
+
+    def _put(self, name, value):
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            getattr(self.dut, name).value = value
+
+    def _drive(self, draw=True):
+        if draw:
+            self._draw_ready()
 
         if self.r_beat is None and self.r_bursts and self.r_bursts[0].wait == 0 and self._chance():
             burst = self.r_bursts[0]
             self.r_beat = (burst, 0)
         if self.r_beat is not None:
             data, resp, last = self.r_beat[0].beats[0]
-            dut.m_axi_rvalid.value = 1
-            dut.m_axi_rdata.value = data
-            dut.m_axi_rresp.value = resp
-            dut.m_axi_rlast.value = int(last)
+            self._put("m_axi_rvalid", 1)
+            self._put("m_axi_rdata", data)
+            self._put("m_axi_rresp", resp)
+            self._put("m_axi_rlast", int(last))
         else:
-            dut.m_axi_rvalid.value = 0
-            dut.m_axi_rlast.value = 0
-        dut.m_axi_rid.value = 0
+            self._put("m_axi_rvalid", 0)
+            self._put("m_axi_rlast", 0)
+        self._put("m_axi_rid", 0)
 
         if self.b_beat is None and self.b_queue and self.b_queue[0].wait == 0 and self._chance():
             self.b_beat = self.b_queue.pop(0)
-        dut.m_axi_bvalid.value = int(self.b_beat is not None)
-        dut.m_axi_bresp.value = self.b_beat.resp if self.b_beat is not None else 0
-        dut.m_axi_bid.value = 0
+        self._put("m_axi_bvalid", int(self.b_beat is not None))
+        self._put("m_axi_bresp", self.b_beat.resp if self.b_beat is not None else 0)
+        self._put("m_axi_bid", 0)
 
-        dut.m_axi_arready.value = self.ar_ready
-        dut.m_axi_awready.value = self.aw_ready
-        dut.m_axi_wready.value = self.w_ready
+        self._put("m_axi_arready", self.ar_ready)
+        self._put("m_axi_awready", self.aw_ready)
+        self._put("m_axi_wready", self.w_ready)
 
     _ar_took = _aw_took = _w_took = False
