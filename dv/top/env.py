@@ -8,7 +8,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 import regmap as rm
 from axi_memory import AxiMemory
@@ -150,7 +150,13 @@ class Env:
         self.mem.stall = stall
 
     async def cycles(self, count):
-        await ClockCycles(self.dut.clk, count)
+        # One timer and one edge instead of a wakeup on every edge
+        steps = self.mem.steps_before_edge(count) if count > 1 else None
+        if steps is None:
+            await ClockCycles(self.dut.clk, count)
+            return
+        await Timer(steps, "step")
+        await RisingEdge(self.dut.clk)
 
     def slot_phase(self, cycle=None):
         """Cycles since the last slot boundary, with boundaries every SLOT cycles from reset."""
