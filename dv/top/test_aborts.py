@@ -5,9 +5,11 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import cocotb
-from cocotb.triggers import Lock, ReadOnly, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import First, Lock, ReadOnly, RisingEdge, Timer, ValueChange
 
 import regmap as rm
+from axi_memory import QUIET_CYCLES
 from brq_model import Cell, Descriptor, Satellite, words
 from env import SLOT, Env, job_cycles
 from scenes import SatelliteSpec, doppler_cells, fcw_of, make_scene
@@ -30,11 +32,18 @@ def known(handle):
 
 
 class PortLog:
-    """Handshakes at the memory master and register writes, counted in cycles of its own."""
+    """Handshakes at the memory master and register writes, counted in cycles of its own.
+
+    The log sleeps while every valid it watches is low and no write response is owed, and
+    counts the skipped cycles from the simulation time when a valid or the reset changes.
+    """
 
     def __init__(self, dut):
         self.dut = dut
-        self.cycle = 0
+        self.counted = 0
+        self.sampled_at = None      # simulation time of the last sampled cycle
+        self.period = None
+        self.asleep = False
         self.release = None
         self.bursts = []        # [cycle, address, beats, response cycle, response]
         self.aw_start = []      # (cycle, address), first cycle of each awvalid
@@ -42,54 +51,123 @@ class PortLog:
         self.register_writes = []   # (cycle, address, data), cycle of the later handshake
         self.task = cocotb.start_soon(self._run())
 
+    @property
+    def cycle(self):
+        if not self.asleep:
+            return self.counted
+        elapsed = get_sim_time() - self.sampled_at
+        return self.counted + max(0, (elapsed - 1) // self.period)
+
+    def _edges_after_sample(self):
+        """Rising edges since the last sampled cycle, and whether one of them is now."""
+        elapsed = get_sim_time() - self.sampled_at
+        count, exact = divmod(elapsed, self.period)
+        if count and exact == 0 and self.dut.clk.value != 1:
+            return count - 1, False
+        return count, bool(count) and exact == 0
+
     async def _run(self):
         dut = self.dut
-        aw_waiting = False
-        reg_address = reg_data = None
-        in_reset = True
+        edge = RisingEdge(dut.clk)
+        read_only = ReadOnly()
+        self.aw_waiting = False
+        self.reg_address = self.reg_data = None
+        self.in_reset = True
+        quiet = 0
         while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            self.cycle += 1
-            if known(dut.rst_n) != 1:
-                in_reset = True
-                aw_waiting = False
-                reg_address = reg_data = None
-                for burst in self.bursts:
-                    if burst[3] is None:
-                        burst[3], burst[4] = self.cycle, None
+            await edge
+            await read_only
+            self._sample()
+            quiet = quiet + 1 if self._idle() else 0
+            if quiet < QUIET_CYCLES:
                 continue
-            if in_reset:
-                in_reset = False
-                self.release = self.cycle
+            quiet = 0
 
-            if known(dut.m_axi_awvalid) == 1:
-                address = known(dut.m_axi_awaddr)
-                if not aw_waiting:
-                    self.aw_start.append((self.cycle, address))
-                aw_waiting = True
-                if known(dut.m_axi_awready) == 1:
-                    self.bursts.append([self.cycle, address, known(dut.m_axi_awlen) + 1, None,
-                                        None])
-                    aw_waiting = False
-            if known(dut.m_axi_bvalid) == 1 and known(dut.m_axi_bready) == 1:
-                open_bursts = [burst for burst in self.bursts if burst[3] is None]
-                if open_bursts:
-                    open_bursts[0][3:] = [self.cycle, known(dut.m_axi_bresp)]
-            if known(dut.m_axi_arvalid) == 1 and known(dut.m_axi_arready) == 1:
-                self.ar.append((self.cycle, known(dut.m_axi_araddr), known(dut.m_axi_arlen) + 1))
+            self.asleep = True
+            await First(ValueChange(dut.rst_n), ValueChange(dut.m_axi_awvalid),
+                        ValueChange(dut.m_axi_arvalid), ValueChange(dut.m_axi_bvalid),
+                        ValueChange(dut.s_axil_awvalid), ValueChange(dut.s_axil_wvalid))
+            skipped, at_edge = self._edges_after_sample()
+            self.counted += skipped - at_edge
+            self.sampled_at += (skipped - at_edge) * self.period
+            self.asleep = False
 
-            if known(dut.s_axil_awvalid) == 1 and known(dut.s_axil_awready) == 1:
-                reg_address = known(dut.s_axil_awaddr)
-            if known(dut.s_axil_wvalid) == 1 and known(dut.s_axil_wready) == 1:
-                reg_data = known(dut.s_axil_wdata)
-            if reg_address is not None and reg_data is not None:
-                self.register_writes.append((self.cycle, reg_address, reg_data))
-                reg_address = reg_data = None
+            # A change just after an edge belongs to the cycle that edge starts
+            if at_edge:
+                await read_only
+                self._sample()
+
+    def _idle(self):
+        dut = self.dut
+        return (self.period is not None and not self.in_reset
+                and known(dut.m_axi_awvalid) == 0 and known(dut.m_axi_arvalid) == 0
+                and known(dut.m_axi_bvalid) == 0 and known(dut.s_axil_awvalid) == 0
+                and known(dut.s_axil_wvalid) == 0
+                and all(burst[3] is not None for burst in self.bursts[-8:]))
+
+    def _sample(self):
+        dut = self.dut
+        now = get_sim_time()
+        if self.sampled_at is not None and now > self.sampled_at:
+            self.period = now - self.sampled_at if self.period is None else self.period
+        self.sampled_at = now
+        self.counted += 1
+
+        if known(dut.rst_n) != 1:
+            self.in_reset = True
+            self.aw_waiting = False
+            self.reg_address = self.reg_data = None
+            for burst in self.bursts:
+                if burst[3] is None:
+                    burst[3], burst[4] = self.counted, None
+            return
+        if self.in_reset:
+            self.in_reset = False
+            self.release = self.counted
+
+        if known(dut.m_axi_awvalid) == 1:
+            address = known(dut.m_axi_awaddr)
+            if not self.aw_waiting:
+                self.aw_start.append((self.counted, address))
+            self.aw_waiting = True
+            if known(dut.m_axi_awready) == 1:
+                self.bursts.append([self.counted, address, known(dut.m_axi_awlen) + 1, None,
+                                    None])
+                self.aw_waiting = False
+        if known(dut.m_axi_bvalid) == 1 and known(dut.m_axi_bready) == 1:
+            open_bursts = [burst for burst in self.bursts if burst[3] is None]
+            if open_bursts:
+                open_bursts[0][3:] = [self.counted, known(dut.m_axi_bresp)]
+        if known(dut.m_axi_arvalid) == 1 and known(dut.m_axi_arready) == 1:
+            self.ar.append((self.counted, known(dut.m_axi_araddr), known(dut.m_axi_arlen) + 1))
+
+        if known(dut.s_axil_awvalid) == 1 and known(dut.s_axil_awready) == 1:
+            self.reg_address = known(dut.s_axil_awaddr)
+        if known(dut.s_axil_wvalid) == 1 and known(dut.s_axil_wready) == 1:
+            self.reg_data = known(dut.s_axil_wdata)
+        if self.reg_address is not None and self.reg_data is not None:
+            self.register_writes.append((self.counted, self.reg_address, self.reg_data))
+            self.reg_address = self.reg_data = None
 
     async def until(self, cycle):
         while self.cycle < cycle:
+            steps = self._steps_before_edge(cycle - self.cycle)
+            if steps is not None:
+                await Timer(steps, "step")
             await RisingEdge(self.dut.clk)
+
+    def _steps_before_edge(self, count):
+        """Steps to a quarter period before the count-th rising edge after now."""
+        if count < 2 or self.period is None:
+            return None
+        now = get_sim_time()
+        elapsed = now - self.sampled_at
+        following = elapsed // self.period + 1
+        if elapsed % self.period == 0 and self.dut.clk.value != 1:
+            following -= 1
+        target = self.sampled_at + (following + count - 1) * self.period
+        steps = target - self.period // 4 - now
+        return steps if steps > 0 else None
 
     def writes(self, low, high, after=0):
         """Write bursts into [low, high) taken after a cycle."""
@@ -307,12 +385,15 @@ def descriptor_reads(env, log, c, index):
 async def wait_for_burst(env, log, low, high, which, limit):
     """Cycle of the first or the last burst into [low, high), counting beats to the end."""
     start = log.cycle
+    logged = None
     while log.cycle - start < limit:
-        bursts = log.writes(low, high, after=start)
-        if which == "first" and bursts:
-            return bursts[0]
-        if which == "last" and bursts and bursts[-1][1] + 8 * bursts[-1][2] >= high:
-            return bursts[-1]
+        if len(log.bursts) != logged:
+            logged = len(log.bursts)
+            bursts = log.writes(low, high, after=start)
+            if which == "first" and bursts:
+                return bursts[0]
+            if which == "last" and bursts and bursts[-1][1] + 8 * bursts[-1][2] >= high:
+                return bursts[-1]
         await RisingEdge(env.dut.clk)
     env.fail(f"no {which} burst into {low:#x} to {high:#x} within {limit} cycles")
     return None
