@@ -248,16 +248,18 @@ def check_result_order(env, log, c, index, desc, after):
 
 SWEEP_CONTEXT = 2
 SWEEP_EPOCH = 50
-SWEEP_RING_AT = 4 * SLOT + 32      # cycles after reset release
+SWEEP_RING_AT = 3 * SLOT + 32      # cycles after reset release
 SWEEP_RESULTS = 0x0080_0000
 SWEEP_OFFSETS = range(-20, 21)
 
 
+# Both jobs are single blocks on the one captured millisecond, so that a run from reset stays
+# short. The second job only shows that the context takes work again after the abort.
 def sweep_jobs(iteration):
     first = Descriptor(epoch=SWEEP_EPOCH, span=1, nc=1, sats=[Satellite(5)],
-                       cells=doppler_cells(0, 8, 500.0, 2, 500.0), threshold=40)
-    second = Descriptor(epoch=SWEEP_EPOCH + 1, span=1, nc=1, sats=[Satellite(5)],
-                        cells=doppler_cells(0, 8, 500.0, 2, 250.0), threshold=40)
+                       cells=doppler_cells(0, 8, 500.0, 1, 500.0), threshold=40)
+    second = Descriptor(epoch=SWEEP_EPOCH, span=1, nc=1, sats=[Satellite(5)],
+                        cells=doppler_cells(0, 9, 250.0, 1, 500.0), threshold=40)
     for k, desc in enumerate((first, second)):
         desc.jobid = 0x5E000000 | iteration << 4 | k
         desc.resaddr = SWEEP_RESULTS + 0x800 * iteration + 0x400 * k
@@ -270,9 +272,9 @@ async def sweep_iteration(env, log, scene, iteration, abort_at=None, lead=0):
     c = SWEEP_CONTEXT
     await env.reset()
     start = log.cycle
-    await env.capture(SWEEP_EPOCH, scene.beats, count=2)
+    await env.capture(SWEEP_EPOCH, scene.beats, count=1)
     await env.load_code(5, scene.chips[5])
-    await env.setup_context(c, region=(8, 4), window=(SWEEP_EPOCH, 2))
+    await env.setup_context(c, region=(8, 4), window=(SWEEP_EPOCH, 1))
     first, second = sweep_jobs(iteration)
     index = env.post(c, first)
 
@@ -323,7 +325,7 @@ async def abort_around_commit_point(dut):
     await env.start()
     log = PortLog(dut)
     specs = [SatelliteSpec(code=5, delay=880.0, doppler=500.0, amplitude=0.4)]
-    scene = make_scene("aborts/commit sweep scene", 2, specs)
+    scene = make_scene("aborts/commit sweep scene", 1, specs)
 
     outcome, reference, _, _ = await sweep_iteration(env, log, scene, 0)
     if outcome != "completed" or reference is None:
