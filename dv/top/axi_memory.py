@@ -16,6 +16,16 @@ SPEC_OUTSTANDING = 4
 QUIET_CYCLES = 16
 
 
+def known(handle):
+    """Integer value of a signal, None when any bit is X or Z."""
+    # The conversion fails on an unknown bit, and costs far less than is_resolvable
+    # on a wide vector.
+    try:
+        return int(handle.value)
+    except ValueError:
+        return None
+
+
 @dataclass
 class ErrorRule:
     kind: str           # "read" or "write"
@@ -162,25 +172,24 @@ class AxiMemory:
 
     def _sample(self):
         dut = self.dut
-        value = lambda handle: int(handle.value) if handle.value.is_resolvable else None
         now = dict(
-            rst_n=value(dut.rst_n),
-            arvalid=value(dut.m_axi_arvalid), awvalid=value(dut.m_axi_awvalid),
-            wvalid=value(dut.m_axi_wvalid),
-            rready=value(dut.m_axi_rready), bready=value(dut.m_axi_bready))
+            rst_n=known(dut.rst_n),
+            arvalid=known(dut.m_axi_arvalid), awvalid=known(dut.m_axi_awvalid),
+            wvalid=known(dut.m_axi_wvalid),
+            rready=known(dut.m_axi_rready), bready=known(dut.m_axi_bready))
 
         # Payloads are read only under their valid
         if now["arvalid"] == 1:
-            now.update(araddr=value(dut.m_axi_araddr), arlen=value(dut.m_axi_arlen),
-                       arsize=value(dut.m_axi_arsize), arburst=value(dut.m_axi_arburst),
-                       arid=value(dut.m_axi_arid))
+            now.update(araddr=known(dut.m_axi_araddr), arlen=known(dut.m_axi_arlen),
+                       arsize=known(dut.m_axi_arsize), arburst=known(dut.m_axi_arburst),
+                       arid=known(dut.m_axi_arid))
         if now["awvalid"] == 1:
-            now.update(awaddr=value(dut.m_axi_awaddr), awlen=value(dut.m_axi_awlen),
-                       awsize=value(dut.m_axi_awsize), awburst=value(dut.m_axi_awburst),
-                       awid=value(dut.m_axi_awid))
+            now.update(awaddr=known(dut.m_axi_awaddr), awlen=known(dut.m_axi_awlen),
+                       awsize=known(dut.m_axi_awsize), awburst=known(dut.m_axi_awburst),
+                       awid=known(dut.m_axi_awid))
         if now["wvalid"] == 1:
-            now.update(wdata=value(dut.m_axi_wdata), wstrb=value(dut.m_axi_wstrb),
-                       wlast=value(dut.m_axi_wlast))
+            now.update(wdata=known(dut.m_axi_wdata), wstrb=known(dut.m_axi_wstrb),
+                       wlast=known(dut.m_axi_wlast))
         return now
 
     def _check_stable(self, now, valid, fields, handshake):

@@ -5,7 +5,10 @@ OKAY = 0
 
 def known(value):
     """Integer of a sampled value, None when any bit is X or Z."""
-    return int(value) if value.is_resolvable else None
+    try:
+        return int(value)
+    except ValueError:
+        return None
 
 
 class AxiLiteMaster:

@@ -27,8 +27,10 @@ GRID_SLACK = 16
 
 
 def known(handle):
-    value = handle.value
-    return int(value) if value.is_resolvable else None
+    try:
+        return int(handle.value)
+    except ValueError:
+        return None
 
 
 class PortLog:
