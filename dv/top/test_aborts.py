@@ -250,76 +250,68 @@ def check_result_order(env, log, c, index, desc, after):
 
 SWEEP_CONTEXT = 2
 SWEEP_EPOCH = 50
-SWEEP_RING_AT = 3 * SLOT + 32      # cycles after reset release
+SWEEP_PHASE = 32            # doorbell cycle within the slot grid
+SWEEP_GAP = 64              # cycles at least from one run's checks to the next doorbell
 SWEEP_RESULTS = 0x0080_0000
 SWEEP_OFFSETS = range(-20, 21)
 
 
-# Both jobs are single blocks on the one captured millisecond, so that a run from reset stays
-# short. The second job only shows that the context takes work again after the abort.
-def sweep_jobs(iteration):
-    first = Descriptor(epoch=SWEEP_EPOCH, span=1, nc=1, sats=[Satellite(5)],
-                       cells=doppler_cells(0, 8, 500.0, 1, 500.0), threshold=40)
-    second = Descriptor(epoch=SWEEP_EPOCH, span=1, nc=1, sats=[Satellite(5)],
-                        cells=doppler_cells(0, 9, 250.0, 1, 500.0), threshold=40)
-    for k, desc in enumerate((first, second)):
-        desc.jobid = 0x5E000000 | iteration << 4 | k
-        desc.resaddr = SWEEP_RESULTS + 0x800 * iteration + 0x400 * k
-    return first, second
+def sweep_job(iteration):
+    desc = Descriptor(epoch=SWEEP_EPOCH, span=1, nc=1, sats=[Satellite(5)],
+                      cells=doppler_cells(0, 8, 500.0, 1, 500.0), threshold=40)
+    desc.jobid = 0x5E000000 | iteration << 4
+    desc.resaddr = SWEEP_RESULTS + 0x400 * iteration
+    return desc
 
 
-async def sweep_iteration(env, log, scene, iteration, abort_at=None, lead=0):
-    """One run of the swept job from reset; returns its outcome and the cycles of its first
-    result burst, the abort and the record, counted from reset."""
+async def sweep_iteration(env, log, iteration, abort_at=None, lead=0):
+    """One run of the swept job; returns its outcome and the cycles of its first result
+    burst, the abort and the record, counted from its doorbell."""
     c = SWEEP_CONTEXT
-    await env.reset()
     start = log.cycle
-    await env.capture(SWEEP_EPOCH, scene.beats, count=1)
-    await env.load_code(5, scene.chips[5])
-    await env.setup_context(c, region=(8, 4), window=(SWEEP_EPOCH, 1))
-    first, second = sweep_jobs(iteration)
-    index = env.post(c, first)
+    desc = sweep_job(iteration)
+    index = env.post(c, desc)
 
-    ring_at = log.release + SWEEP_RING_AT
-    if log.cycle >= ring_at:
-        env.fail(f"set-up ran to cycle {log.cycle - log.release}, past the doorbell at "
-                 f"{SWEEP_RING_AT}")
+    # Every doorbell is rung at the same phase of the slot grid
+    ring_at = log.release + SWEEP_PHASE
+    while ring_at < start + SWEEP_GAP:
+        ring_at += SLOT
     await log.until(ring_at)
     await env.ring(c)
     accepted = None
     if abort_at is not None:
-        await log.until(log.release + abort_at - lead)
+        await log.until(ring_at + abort_at - lead)
         await env.abort(c)
         aborts = log.aborts(c, after=start)
-        accepted = aborts[0] - log.release if aborts else None
+        accepted = aborts[0] - ring_at if aborts else None
 
-    await env.wait_records(c, 1, job_cycles(first))
+    await env.wait_records(c, 1, job_cycles(desc))
     await env.cycles(SLOT)
     record = await env.take_record(c)
     outcome = classify(env, c, index, record)
     env.check_record(c, record)
-    results = log.writes(*result_range(first), after=start)
+    results = log.writes(*result_range(desc), after=start)
     records = log.writes(*record_range(env, c), after=start)
     if len(records) != 1:
         env.fail(f"iteration {iteration}: {len(records)} record bursts, expected one")
     if outcome == "completed":
-        check_result_order(env, log, c, index, first, start)
+        check_result_order(env, log, c, index, desc, start)
     elif results:
         env.fail(f"iteration {iteration}: aborted record with result bursts at "
-                 f"{[burst[0] - log.release for burst in results]}")
-    result_start = log.first_write_start(*result_range(first), after=start)
-    result_start = None if result_start is None else result_start - log.release
-
-    await env.run_jobs(c, [second])
-    await env.expect_read(rm.ctx(c, rm.RRING_HEAD), 2, 0xFFFF, f"iteration {iteration}")
-    return outcome, result_start, accepted, records[0][0] - log.release if records else None
+                 f"{[burst[0] - ring_at for burst in results]}")
+    result_start = log.first_write_start(*result_range(desc), after=start)
+    result_start = None if result_start is None else result_start - ring_at
+    return outcome, result_start, accepted, records[0][0] - ring_at if records else None
 
 
-# The first run finds the cycle at which the result bursts start. The commit point, the
-# hand-off of the result inside the engine, comes a few cycles earlier. Every later run
-# repeats the first from reset with the abort write taken at one offset from that cycle, so
-# the outcomes must be aborted up to some offset and completed from there on, and completed
-# from the first result burst at the latest.
+# The runs share one capture, code load and context, because an aborted job releases its
+# cells and spectra and leaves nothing behind for the next job of its context. The first run
+# fills the spectrum cache, and the second, which hits it like every later run, finds the
+# cycle at which the result bursts start. The commit point, the hand-off of the result inside
+# the engine, comes a few cycles earlier. Every later run repeats the second with the abort
+# write taken at one offset from that cycle, so the outcomes must be aborted up to some
+# offset and completed from there on, and completed from the first result burst at the
+# latest. A last run shows that the context still completes a job.
 @cocotb.test()
 async def abort_around_commit_point(dut):
     started = time.monotonic()
@@ -328,18 +320,25 @@ async def abort_around_commit_point(dut):
     log = PortLog(dut)
     specs = [SatelliteSpec(code=5, delay=880.0, doppler=500.0, amplitude=0.4)]
     scene = make_scene("aborts/commit sweep scene", 1, specs)
+    c = SWEEP_CONTEXT
+    await env.capture(SWEEP_EPOCH, scene.beats, count=1)
+    await env.load_code(5, scene.chips[5])
+    await env.setup_context(c, region=(8, 4), window=(SWEEP_EPOCH, 1))
 
-    outcome, reference, _, _ = await sweep_iteration(env, log, scene, 0)
+    outcome, _, _, _ = await sweep_iteration(env, log, 0)
+    if outcome != "completed":
+        env.fail(f"first run {outcome}")
+    outcome, reference, _, _ = await sweep_iteration(env, log, 1)
     if outcome != "completed" or reference is None:
         env.fail(f"reference run {outcome}, result bursts from {reference}")
         env.finish()
-    dut._log.info(f"first result burst {reference} cycles after reset")
+    dut._log.info(f"first result burst {reference} cycles after the doorbell")
 
     lead = 1
     seen = {}
-    for iteration, offset in enumerate(SWEEP_OFFSETS, 1):
+    for iteration, offset in enumerate(SWEEP_OFFSETS, 2):
         outcome, result_start, accepted, record_at = await sweep_iteration(
-            env, log, scene, iteration, abort_at=reference + offset, lead=lead)
+            env, log, iteration, abort_at=reference + offset, lead=lead)
         if accepted is None:
             env.fail(f"offset {offset}: no abort write seen")
             continue
@@ -347,11 +346,17 @@ async def abort_around_commit_point(dut):
         actual = accepted - reference
         if outcome == "completed" and result_start != reference:
             env.fail(f"offset {actual}: result bursts from {result_start}, reference {reference}, "
-                     "so the run did not repeat the first one")
+                     "so the run did not repeat the reference")
         seen[actual] = outcome
         if record_at is not None:
             dut._log.info(f"abort at {actual:+d}: {outcome}, record {record_at - accepted} "
                           "cycles after the abort")
+
+    last = len(SWEEP_OFFSETS) + 2
+    outcome, result_start, _, _ = await sweep_iteration(env, log, last)
+    if outcome != "completed" or result_start != reference:
+        env.fail(f"run after the sweep {outcome}, result bursts from {result_start}")
+    await env.expect_read(rm.ctx(c, rm.RRING_HEAD), env.host_tail[c], 0xFFFF, "after the sweep")
 
     offsets = sorted(seen)
     missing = [k for k in SWEEP_OFFSETS if k not in seen]
