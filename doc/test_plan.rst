@@ -615,8 +615,9 @@ Corner cases
    * - a capture stop on the 512th beat, and a start right after a stop
      - ``stop_at_the_next_beat``, ``start_right_after_stop`` in ``test_capture.py``
    * - an abort at every cycle from 20 before to 20 after the first result write
-     - ``abort_around_commit_point`` in ``test_aborts.py`` (41 runs from reset, the
-       outcome switches once from aborted to completed, and the next job matches);
+     - ``abort_around_commit_point`` in ``test_aborts.py`` (41 runs of one context in
+       one simulation, each rung at the same slot phase with its spectrum cached, the
+       outcome switches once from aborted to completed, and every next job matches);
        ``test_abort_around_commit`` (sched unit)
    * - an abort while result writes wait on a slow host
      - ``abort_with_results_outstanding`` in ``test_aborts.py``, at the first and at
