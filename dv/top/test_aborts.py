@@ -5,9 +5,11 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import cocotb
-from cocotb.triggers import Lock, ReadOnly, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import First, Lock, ReadOnly, RisingEdge, Timer, ValueChange
 
 import regmap as rm
+from axi_memory import QUIET_CYCLES
 from brq_model import Cell, Descriptor, Satellite, words
 from env import SLOT, Env, job_cycles
 from scenes import SatelliteSpec, doppler_cells, fcw_of, make_scene
@@ -25,16 +27,25 @@ GRID_SLACK = 16
 
 
 def known(handle):
-    value = handle.value
-    return int(value) if value.is_resolvable else None
+    try:
+        return int(handle.value)
+    except ValueError:
+        return None
 
 
 class PortLog:
-    """Handshakes at the memory master and register writes, counted in cycles of its own."""
+    """Handshakes at the memory master and register writes, counted in cycles of its own.
+
+    The log sleeps while every valid it watches is low and no write response is owed, and
+    counts the skipped cycles from the simulation time when a valid or the reset changes.
+    """
 
     def __init__(self, dut):
         self.dut = dut
-        self.cycle = 0
+        self.counted = 0
+        self.sampled_at = None      # simulation time of the last sampled cycle
+        self.period = None
+        self.asleep = False
         self.release = None
         self.bursts = []        # [cycle, address, beats, response cycle, response]
         self.aw_start = []      # (cycle, address), first cycle of each awvalid
@@ -42,54 +53,123 @@ class PortLog:
         self.register_writes = []   # (cycle, address, data), cycle of the later handshake
         self.task = cocotb.start_soon(self._run())
 
+    @property
+    def cycle(self):
+        if not self.asleep:
+            return self.counted
+        elapsed = get_sim_time() - self.sampled_at
+        return self.counted + max(0, (elapsed - 1) // self.period)
+
+    def _edges_after_sample(self):
+        """Rising edges since the last sampled cycle, and whether one of them is now."""
+        elapsed = get_sim_time() - self.sampled_at
+        count, exact = divmod(elapsed, self.period)
+        if count and exact == 0 and self.dut.clk.value != 1:
+            return count - 1, False
+        return count, bool(count) and exact == 0
+
     async def _run(self):
         dut = self.dut
-        aw_waiting = False
-        reg_address = reg_data = None
-        in_reset = True
+        edge = RisingEdge(dut.clk)
+        read_only = ReadOnly()
+        self.aw_waiting = False
+        self.reg_address = self.reg_data = None
+        self.in_reset = True
+        quiet = 0
         while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            self.cycle += 1
-            if known(dut.rst_n) != 1:
-                in_reset = True
-                aw_waiting = False
-                reg_address = reg_data = None
-                for burst in self.bursts:
-                    if burst[3] is None:
-                        burst[3], burst[4] = self.cycle, None
+            await edge
+            await read_only
+            self._sample()
+            quiet = quiet + 1 if self._idle() else 0
+            if quiet < QUIET_CYCLES:
                 continue
-            if in_reset:
-                in_reset = False
-                self.release = self.cycle
+            quiet = 0
 
-            if known(dut.m_axi_awvalid) == 1:
-                address = known(dut.m_axi_awaddr)
-                if not aw_waiting:
-                    self.aw_start.append((self.cycle, address))
-                aw_waiting = True
-                if known(dut.m_axi_awready) == 1:
-                    self.bursts.append([self.cycle, address, known(dut.m_axi_awlen) + 1, None,
-                                        None])
-                    aw_waiting = False
-            if known(dut.m_axi_bvalid) == 1 and known(dut.m_axi_bready) == 1:
-                open_bursts = [burst for burst in self.bursts if burst[3] is None]
-                if open_bursts:
-                    open_bursts[0][3:] = [self.cycle, known(dut.m_axi_bresp)]
-            if known(dut.m_axi_arvalid) == 1 and known(dut.m_axi_arready) == 1:
-                self.ar.append((self.cycle, known(dut.m_axi_araddr), known(dut.m_axi_arlen) + 1))
+            self.asleep = True
+            await First(ValueChange(dut.rst_n), ValueChange(dut.m_axi_awvalid),
+                        ValueChange(dut.m_axi_arvalid), ValueChange(dut.m_axi_bvalid),
+                        ValueChange(dut.s_axil_awvalid), ValueChange(dut.s_axil_wvalid))
+            skipped, at_edge = self._edges_after_sample()
+            self.counted += skipped - at_edge
+            self.sampled_at += (skipped - at_edge) * self.period
+            self.asleep = False
 
-            if known(dut.s_axil_awvalid) == 1 and known(dut.s_axil_awready) == 1:
-                reg_address = known(dut.s_axil_awaddr)
-            if known(dut.s_axil_wvalid) == 1 and known(dut.s_axil_wready) == 1:
-                reg_data = known(dut.s_axil_wdata)
-            if reg_address is not None and reg_data is not None:
-                self.register_writes.append((self.cycle, reg_address, reg_data))
-                reg_address = reg_data = None
+            # A change just after an edge belongs to the cycle that edge starts
+            if at_edge:
+                await read_only
+                self._sample()
+
+    def _idle(self):
+        dut = self.dut
+        return (self.period is not None and not self.in_reset
+                and known(dut.m_axi_awvalid) == 0 and known(dut.m_axi_arvalid) == 0
+                and known(dut.m_axi_bvalid) == 0 and known(dut.s_axil_awvalid) == 0
+                and known(dut.s_axil_wvalid) == 0
+                and all(burst[3] is not None for burst in self.bursts[-8:]))
+
+    def _sample(self):
+        dut = self.dut
+        now = get_sim_time()
+        if self.sampled_at is not None and now > self.sampled_at:
+            self.period = now - self.sampled_at if self.period is None else self.period
+        self.sampled_at = now
+        self.counted += 1
+
+        if known(dut.rst_n) != 1:
+            self.in_reset = True
+            self.aw_waiting = False
+            self.reg_address = self.reg_data = None
+            for burst in self.bursts:
+                if burst[3] is None:
+                    burst[3], burst[4] = self.counted, None
+            return
+        if self.in_reset:
+            self.in_reset = False
+            self.release = self.counted
+
+        if known(dut.m_axi_awvalid) == 1:
+            address = known(dut.m_axi_awaddr)
+            if not self.aw_waiting:
+                self.aw_start.append((self.counted, address))
+            self.aw_waiting = True
+            if known(dut.m_axi_awready) == 1:
+                self.bursts.append([self.counted, address, known(dut.m_axi_awlen) + 1, None,
+                                    None])
+                self.aw_waiting = False
+        if known(dut.m_axi_bvalid) == 1 and known(dut.m_axi_bready) == 1:
+            open_bursts = [burst for burst in self.bursts if burst[3] is None]
+            if open_bursts:
+                open_bursts[0][3:] = [self.counted, known(dut.m_axi_bresp)]
+        if known(dut.m_axi_arvalid) == 1 and known(dut.m_axi_arready) == 1:
+            self.ar.append((self.counted, known(dut.m_axi_araddr), known(dut.m_axi_arlen) + 1))
+
+        if known(dut.s_axil_awvalid) == 1 and known(dut.s_axil_awready) == 1:
+            self.reg_address = known(dut.s_axil_awaddr)
+        if known(dut.s_axil_wvalid) == 1 and known(dut.s_axil_wready) == 1:
+            self.reg_data = known(dut.s_axil_wdata)
+        if self.reg_address is not None and self.reg_data is not None:
+            self.register_writes.append((self.counted, self.reg_address, self.reg_data))
+            self.reg_address = self.reg_data = None
 
     async def until(self, cycle):
         while self.cycle < cycle:
+            steps = self._steps_before_edge(cycle - self.cycle)
+            if steps is not None:
+                await Timer(steps, "step")
             await RisingEdge(self.dut.clk)
+
+    def _steps_before_edge(self, count):
+        """Steps to a quarter period before the count-th rising edge after now."""
+        if count < 2 or self.period is None:
+            return None
+        now = get_sim_time()
+        elapsed = now - self.sampled_at
+        following = elapsed // self.period + 1
+        if elapsed % self.period == 0 and self.dut.clk.value != 1:
+            following -= 1
+        target = self.sampled_at + (following + count - 1) * self.period
+        steps = target - self.period // 4 - now
+        return steps if steps > 0 else None
 
     def writes(self, low, high, after=0):
         """Write bursts into [low, high) taken after a cycle."""
@@ -170,74 +250,68 @@ def check_result_order(env, log, c, index, desc, after):
 
 SWEEP_CONTEXT = 2
 SWEEP_EPOCH = 50
-SWEEP_RING_AT = 4 * SLOT + 32      # cycles after reset release
+SWEEP_PHASE = 32            # doorbell cycle within the slot grid
+SWEEP_GAP = 64              # cycles at least from one run's checks to the next doorbell
 SWEEP_RESULTS = 0x0080_0000
 SWEEP_OFFSETS = range(-20, 21)
 
 
-def sweep_jobs(iteration):
-    first = Descriptor(epoch=SWEEP_EPOCH, span=1, nc=1, sats=[Satellite(5)],
-                       cells=doppler_cells(0, 8, 500.0, 2, 500.0), threshold=40)
-    second = Descriptor(epoch=SWEEP_EPOCH + 1, span=1, nc=1, sats=[Satellite(5)],
-                        cells=doppler_cells(0, 8, 500.0, 2, 250.0), threshold=40)
-    for k, desc in enumerate((first, second)):
-        desc.jobid = 0x5E000000 | iteration << 4 | k
-        desc.resaddr = SWEEP_RESULTS + 0x800 * iteration + 0x400 * k
-    return first, second
+def sweep_job(iteration):
+    desc = Descriptor(epoch=SWEEP_EPOCH, span=1, nc=1, sats=[Satellite(5)],
+                      cells=doppler_cells(0, 8, 500.0, 1, 500.0), threshold=40)
+    desc.jobid = 0x5E000000 | iteration << 4
+    desc.resaddr = SWEEP_RESULTS + 0x400 * iteration
+    return desc
 
 
-async def sweep_iteration(env, log, scene, iteration, abort_at=None, lead=0):
-    """One run of the swept job from reset; returns its outcome and the cycles of its first
-    result burst, the abort and the record, counted from reset."""
+async def sweep_iteration(env, log, iteration, abort_at=None, lead=0):
+    """One run of the swept job; returns its outcome and the cycles of its first result
+    burst, the abort and the record, counted from its doorbell."""
     c = SWEEP_CONTEXT
-    await env.reset()
     start = log.cycle
-    await env.capture(SWEEP_EPOCH, scene.beats, count=2)
-    await env.load_code(5, scene.chips[5])
-    await env.setup_context(c, region=(8, 4), window=(SWEEP_EPOCH, 2))
-    first, second = sweep_jobs(iteration)
-    index = env.post(c, first)
+    desc = sweep_job(iteration)
+    index = env.post(c, desc)
 
-    ring_at = log.release + SWEEP_RING_AT
-    if log.cycle >= ring_at:
-        env.fail(f"set-up ran to cycle {log.cycle - log.release}, past the doorbell at "
-                 f"{SWEEP_RING_AT}")
+    # Every doorbell is rung at the same phase of the slot grid
+    ring_at = log.release + SWEEP_PHASE
+    while ring_at < start + SWEEP_GAP:
+        ring_at += SLOT
     await log.until(ring_at)
     await env.ring(c)
     accepted = None
     if abort_at is not None:
-        await log.until(log.release + abort_at - lead)
+        await log.until(ring_at + abort_at - lead)
         await env.abort(c)
         aborts = log.aborts(c, after=start)
-        accepted = aborts[0] - log.release if aborts else None
+        accepted = aborts[0] - ring_at if aborts else None
 
-    await env.wait_records(c, 1, job_cycles(first))
+    await env.wait_records(c, 1, job_cycles(desc))
     await env.cycles(SLOT)
     record = await env.take_record(c)
     outcome = classify(env, c, index, record)
     env.check_record(c, record)
-    results = log.writes(*result_range(first), after=start)
+    results = log.writes(*result_range(desc), after=start)
     records = log.writes(*record_range(env, c), after=start)
     if len(records) != 1:
         env.fail(f"iteration {iteration}: {len(records)} record bursts, expected one")
     if outcome == "completed":
-        check_result_order(env, log, c, index, first, start)
+        check_result_order(env, log, c, index, desc, start)
     elif results:
         env.fail(f"iteration {iteration}: aborted record with result bursts at "
-                 f"{[burst[0] - log.release for burst in results]}")
-    result_start = log.first_write_start(*result_range(first), after=start)
-    result_start = None if result_start is None else result_start - log.release
-
-    await env.run_jobs(c, [second])
-    await env.expect_read(rm.ctx(c, rm.RRING_HEAD), 2, 0xFFFF, f"iteration {iteration}")
-    return outcome, result_start, accepted, records[0][0] - log.release if records else None
+                 f"{[burst[0] - ring_at for burst in results]}")
+    result_start = log.first_write_start(*result_range(desc), after=start)
+    result_start = None if result_start is None else result_start - ring_at
+    return outcome, result_start, accepted, records[0][0] - ring_at if records else None
 
 
-# The first run finds the cycle at which the result bursts start. The commit point, the
-# hand-off of the result inside the engine, comes a few cycles earlier. Every later run
-# repeats the first from reset with the abort write taken at one offset from that cycle, so
-# the outcomes must be aborted up to some offset and completed from there on, and completed
-# from the first result burst at the latest.
+# The runs share one capture, code load and context, because an aborted job releases its
+# cells and spectra and leaves nothing behind for the next job of its context. The first run
+# fills the spectrum cache, and the second, which hits it like every later run, finds the
+# cycle at which the result bursts start. The commit point, the hand-off of the result inside
+# the engine, comes a few cycles earlier. Every later run repeats the second with the abort
+# write taken at one offset from that cycle, so the outcomes must be aborted up to some
+# offset and completed from there on, and completed from the first result burst at the
+# latest. A last run shows that the context still completes a job.
 @cocotb.test()
 async def abort_around_commit_point(dut):
     started = time.monotonic()
@@ -245,19 +319,26 @@ async def abort_around_commit_point(dut):
     await env.start()
     log = PortLog(dut)
     specs = [SatelliteSpec(code=5, delay=880.0, doppler=500.0, amplitude=0.4)]
-    scene = make_scene("aborts/commit sweep scene", 2, specs)
+    scene = make_scene("aborts/commit sweep scene", 1, specs)
+    c = SWEEP_CONTEXT
+    await env.capture(SWEEP_EPOCH, scene.beats, count=1)
+    await env.load_code(5, scene.chips[5])
+    await env.setup_context(c, region=(8, 4), window=(SWEEP_EPOCH, 1))
 
-    outcome, reference, _, _ = await sweep_iteration(env, log, scene, 0)
+    outcome, _, _, _ = await sweep_iteration(env, log, 0)
+    if outcome != "completed":
+        env.fail(f"first run {outcome}")
+    outcome, reference, _, _ = await sweep_iteration(env, log, 1)
     if outcome != "completed" or reference is None:
         env.fail(f"reference run {outcome}, result bursts from {reference}")
         env.finish()
-    dut._log.info(f"first result burst {reference} cycles after reset")
+    dut._log.info(f"first result burst {reference} cycles after the doorbell")
 
     lead = 1
     seen = {}
-    for iteration, offset in enumerate(SWEEP_OFFSETS, 1):
+    for iteration, offset in enumerate(SWEEP_OFFSETS, 2):
         outcome, result_start, accepted, record_at = await sweep_iteration(
-            env, log, scene, iteration, abort_at=reference + offset, lead=lead)
+            env, log, iteration, abort_at=reference + offset, lead=lead)
         if accepted is None:
             env.fail(f"offset {offset}: no abort write seen")
             continue
@@ -265,11 +346,17 @@ async def abort_around_commit_point(dut):
         actual = accepted - reference
         if outcome == "completed" and result_start != reference:
             env.fail(f"offset {actual}: result bursts from {result_start}, reference {reference}, "
-                     "so the run did not repeat the first one")
+                     "so the run did not repeat the reference")
         seen[actual] = outcome
         if record_at is not None:
             dut._log.info(f"abort at {actual:+d}: {outcome}, record {record_at - accepted} "
                           "cycles after the abort")
+
+    last = len(SWEEP_OFFSETS) + 2
+    outcome, result_start, _, _ = await sweep_iteration(env, log, last)
+    if outcome != "completed" or result_start != reference:
+        env.fail(f"run after the sweep {outcome}, result bursts from {result_start}")
+    await env.expect_read(rm.ctx(c, rm.RRING_HEAD), env.host_tail[c], 0xFFFF, "after the sweep")
 
     offsets = sorted(seen)
     missing = [k for k in SWEEP_OFFSETS if k not in seen]
@@ -307,12 +394,15 @@ def descriptor_reads(env, log, c, index):
 async def wait_for_burst(env, log, low, high, which, limit):
     """Cycle of the first or the last burst into [low, high), counting beats to the end."""
     start = log.cycle
+    logged = None
     while log.cycle - start < limit:
-        bursts = log.writes(low, high, after=start)
-        if which == "first" and bursts:
-            return bursts[0]
-        if which == "last" and bursts and bursts[-1][1] + 8 * bursts[-1][2] >= high:
-            return bursts[-1]
+        if len(log.bursts) != logged:
+            logged = len(log.bursts)
+            bursts = log.writes(low, high, after=start)
+            if which == "first" and bursts:
+                return bursts[0]
+            if which == "last" and bursts and bursts[-1][1] + 8 * bursts[-1][2] >= high:
+                return bursts[-1]
         await RisingEdge(env.dut.clk)
     env.fail(f"no {which} burst into {low:#x} to {high:#x} within {limit} cycles")
     return None
