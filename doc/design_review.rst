@@ -77,10 +77,11 @@ A row marked partly names the part of the failing case that still has no test.
      - serious
      - A job reserves all its entries before its first slot, all or nothing, and
        releases them when its last block has passed the multiply.
-     - partly: ``test_reservation_order`` (sched unit, a job waits all or nothing
-       with the cache model cut to 16 entries), and the reservation checks of
-       ``brq_code_sva.sv`` in every top test, ``job_waits_for_a_free_entry`` (top, all
-       32 entries held when a job needs one more)
+     - ``test_reservation_bound`` (sched unit, eight contexts with the cache model
+       cut to the entry bound), ``more_tags_than_entries`` (top, 34 tags in two
+       contexts, the later job never waits and finishes first) and
+       ``thirty_three_tags_two_contexts`` (top), with the reservation checks of
+       ``brq_code_sva.sv`` in every top test
    * - R7
      - Two contexts sharing a new code and rate could have the second one's block
        granted before the first one's fill, and an abort before the fill left the
@@ -91,9 +92,10 @@ A row marked partly names the part of the failing case that still has no test.
        granted fill always completes.
      - ``blocks_before_shared_fill`` (top, the second context granted first) and
        ``abort_before_shared_fill`` (top, the context that would take the fill
-       aborted before it), with the cache checks of ``brq_code_sva.sv`` (a block reads
-       only bins that its entry's fill has written, or a valid entry) in every top
-       test
+       aborted before it), ``fill_shared_by_two_contexts`` and
+       ``abort_beside_shared_fill`` (top), with the cache checks of
+       ``brq_code_sva.sv`` (a block reads only bins that its entry's fill has
+       written, or a valid entry) in every top test
    * - R8
      - Per-cell exponents let det compare words on different scales. True values
        60, 100, 60 with one cell a step lower read 120, 100, 60 and moved the peak.

@@ -397,8 +397,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
    * - last block held for a detection result buffer (Arbitration)
      - ``test_result_space`` (sched unit); ``last_blocks_held_by_slow_host`` in
        ``test_contexts.py`` for the other contexts' slots
-   * - spectrum reservation in acceptance order, pending entries, fills (Arbitration)
-     - ``test_reservation_order``, ``test_one_job`` (fills before the first block)
+   * - spectrum reservation per satellite, pending entries, fills, replacement (Arbitration)
+     - ``test_reservation_bound``, ``test_one_job`` (fills before the first block)
        and ``test_back_to_back`` (spectra kept across jobs) in the sched unit;
        ``test_mixed_slots`` (fft unit, a fill and then a block on its entry); two
        contexts on shared spectra in ``two_contexts_at_once`` and
@@ -406,7 +406,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        two contexts at four posting offsets (``fill_shared_by_two_contexts``), the
        filling job aborted around its fill (``abort_beside_shared_fill``), spectra
        reused and retagged across jobs (``spectrum_reused_across_jobs``) and 33 tags
-       against 32 entries (``cache_full_across_contexts``) in ``test_spectra.py``.
+       in two contexts, where the third job's fill takes its context's next slot
+       (``thirty_three_tags_two_contexts``) in ``test_spectra.py``.
        Which context takes a fill is not visible at the ports, so the order of the
        grants in these tests follows from the posting times and weights only
    * - bus errors on each transfer kind (Errors)
@@ -764,8 +765,10 @@ Corner cases
    * - a job's first block in the slot right after its own fill
      - ``fill_then_block_on_its_entry``, ``fill_then_block_on_a_cached_entry`` in
        ``test_cache_races.py``
-   * - all 32 spectrum entries held when a job needs one more
-     - ``job_waits_for_a_free_entry`` in ``test_cache_races.py``
+   * - 34 tags through 32 entries, with a job accepted behind two jobs of 16 new tags
+     - ``more_tags_than_entries`` in ``test_cache_races.py``. The newcomer must be
+       granted within six slots of its acceptance and write its results before the
+       running job, and no slot may be idle while a job has slots left.
    * - a code reload placed at every cycle across a job's validation
      - ``load_against_validation`` in ``test_cache_races.py``. Validation is not
        visible at the ports, so the reload is placed relative to the descriptor's

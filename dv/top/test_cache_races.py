@@ -18,6 +18,8 @@ FAST = 0x80200000
 RING_PHASE = 32
 ABORT_BOUND = 1024 + 8 * SLOT
 TURN_HORIZON = 48
+NEWCOMER_SLOTS = 20
+FIRST_SLOT_BOUND = 6
 
 
 async def prepared(env, name, epoch, milliseconds, specs):
@@ -321,7 +323,7 @@ async def fill_then_block_on_a_cached_entry(dut):
     env.finish()
 
 
-# ALL 32 ENTRIES IN USE
+# MORE TAGS THAN ENTRIES
 
 def sixteen(codes, epoch, dopplers):
     sats = [Satellite(code) for code in codes]
@@ -329,66 +331,90 @@ def sixteen(codes, epoch, dopplers):
     return Descriptor(epoch=epoch, span=1, nc=1, sats=sats, cells=cells, threshold=40)
 
 
-# Context 0 holds a running job and its next one with 16 codes each, so all 32 entries are
-# reserved. Context 1 is accepted after both and needs a 33rd tag. It can reserve only when
-# the running job releases its entries after its last block.
+# Context 0 holds a running job and its next one with 16 new tags each, and context 1 is
+# accepted after both with two more, so 34 tags pass through 32 entries. An entry is held
+# only around its own satellite's slots, so the newcomer runs at its share at once and is
+# done long before the running job.
 @cocotb.test()
-async def job_waits_for_a_free_entry(dut):
+async def more_tags_than_entries(dut):
     started = time.monotonic()
-    env = Env(dut, "cache races/32 entries in use")
+    env = Env(dut, "cache races/more tags than entries")
     await env.start()
+    launches = env.watch_launches()
     specs = [SatelliteSpec(code=k, delay=61.5 * k + 9.0, doppler=250.0 * (k % 5 - 2),
                            amplitude=0.3 if k % 4 == 0 else 0.12) for k in range(32)]
-    await prepared(env, "cache races/32 entries in use scene", 100, 2, specs)
+    await prepared(env, "cache races/more tags than entries scene", 100, 2, specs)
     dopplers = {s.code: s.doppler for s in specs}
-    holder, waiter = 0, 1
+    holder, newcomer = 0, 1
     await env.setup_context(holder, region=(0, 16), window=(100, 2))
-    await env.setup_context(waiter, region=(16, 4), window=(100, 2))
+    await env.setup_context(newcomer, region=(16, 4), window=(100, 2))
 
     held = [sixteen(range(16), 100, dopplers), sixteen(range(16, 32), 101, dopplers)]
-    waiting = [Descriptor(epoch=100, span=1, nc=2, sats=[Satellite(3, FAST)],
-                          cells=[Cell(0, 16, fcw_of(dopplers[3]))], threshold=40),
-               Descriptor(epoch=101, span=1, nc=1, sats=[Satellite(20, FAST)],
-                          cells=[Cell(0, 17, fcw_of(dopplers[20]))], threshold=40),
-               Descriptor(epoch=100, span=1, nc=1, sats=[Satellite(3, FAST)],
-                          cells=[Cell(0, 18, fcw_of(dopplers[3]))], threshold=40)]
-    tags = {(s.code, s.rate) for d in held for s in d.sats}
-    if len(tags) != 32 or (3, FAST) in tags:
-        env.fail(f"{len(tags)} held tags, expected 32 without the waiting job's tag")
+    later = [Descriptor(epoch=100, span=1, nc=2, sats=[Satellite(3, FAST)],
+                        cells=[Cell(0, 16, fcw_of(dopplers[3]))], threshold=40),
+             Descriptor(epoch=101, span=1, nc=1, sats=[Satellite(20, FAST)],
+                        cells=[Cell(0, 17, fcw_of(dopplers[20]))], threshold=40),
+             Descriptor(epoch=100, span=1, nc=1, sats=[Satellite(3, FAST)],
+                        cells=[Cell(0, 18, fcw_of(dopplers[3]))], threshold=40)]
+    tags = {(s.code, s.rate) for d in held + later for s in d.sats}
+    if len(tags) != 34:
+        env.fail(f"{len(tags)} distinct tags, expected 34")
 
     held_indices = [env.post(holder, d) for d in held]
     await env.ring(holder)
     await accepted(env, holder, 2, 2 * SLOT)
-    waiting_indices = [env.post(waiter, d) for d in waiting]
-    await env.ring(waiter)
-    seen = await accepted(env, waiter, 1, SLOT)
+    later_indices = [env.post(newcomer, d) for d in later]
+    await env.ring(newcomer)
+    seen = await accepted(env, newcomer, 1, SLOT)
 
-    # with a free entry the waiting job would be done long before the running one
-    await env.cycles(16 * SLOT)
-    heads = [await env.read(rm.ctx(c, rm.RRING_HEAD)) for c in (holder, waiter)]
-    dut._log.info(f"16 slots after acceptance: RRING_HEAD {heads}")
-    if heads != [0, 0]:
-        env.fail(f"RRING_HEAD {heads} 16 slots after the 33rd tag was accepted, expected none "
-                 "while all 32 entries are held")
+    # newcomer granted within a few slots
+    await env.cycles(NEWCOMER_SLOTS * SLOT)
+    first = next((launch for launch in launches.launches if launch.owner == newcomer), None)
+    delay = None if first is None else first.cycle - seen
+    dut._log.info(f"newcomer's first slot {delay} cycles after its acceptance was seen")
+    if delay is None or delay > FIRST_SLOT_BOUND * SLOT:
+        env.fail(f"newcomer's first slot {delay} cycles after acceptance, expected within "
+                 f"{FIRST_SLOT_BOUND} slots")
 
-    limit = sum(job_cycles(d) for d in held + waiting)
+    # newcomer done while the running job still has slots
+    heads = [await env.read(rm.ctx(c, rm.RRING_HEAD)) for c in (holder, newcomer)]
+    dut._log.info(f"{NEWCOMER_SLOTS} slots after acceptance: RRING_HEAD {heads}")
+    if heads[0] != 0 or heads[1] == 0:
+        env.fail(f"RRING_HEAD {heads} {NEWCOMER_SLOTS} slots after the newcomer was accepted, "
+                 "expected a record of the newcomer and none of the running job")
+
+    limit = sum(job_cycles(d) for d in held + later)
     seen_held = await env.collect(holder, 2, limit)
-    seen_waiting = await env.collect(waiter, 3, limit)
-    if seen_held != held_indices or seen_waiting != waiting_indices:
-        env.fail(f"records for {seen_held} and {seen_waiting}, expected {held_indices} and "
-                 f"{waiting_indices}")
+    seen_later = await env.collect(newcomer, 3, limit)
+    if seen_held != held_indices or seen_later != later_indices:
+        env.fail(f"records for {seen_held} and {seen_later}, expected {held_indices} and "
+                 f"{later_indices}")
     await env.cycles(2 * SLOT)
-    for c, count in ((holder, 2), (waiter, 3)):
+    for c, count in ((holder, 2), (newcomer, 3)):
         if len(env.record_cycles(c)) != count:
             env.fail(f"context {c}: {len(env.record_cycles(c))} record writes, expected {count}")
 
-    released = first_result_write(env, held[0])
-    served = first_result_write(env, waiting[0])
-    dut._log.info(f"accepted at {seen}, running job's results from {released}, waiting job's "
+    running = first_result_write(env, held[0])
+    served = first_result_write(env, later[0])
+    dut._log.info(f"accepted at {seen}, running job's results from {running}, newcomer's "
                   f"from {served}")
-    if released is not None and served is not None and served <= released:
-        env.fail(f"the waiting job wrote results at cycle {served}, before the running job that "
-                 f"held the entries ({released})")
+    if running is None or served is None:
+        env.fail(f"no result write of the running job ({running}) or the newcomer ({served})")
+    elif served >= running:
+        env.fail(f"the newcomer wrote results at cycle {served}, after the running job "
+                 f"({running})")
+
+    # no idle slot while the holder had slots left
+    busy = [launch for launch in launches.launches if launch.owner is not None]
+    if not busy:
+        env.fail("no block or fill slot seen at the launch port")
+    else:
+        span = [launch for launch in launches.launches
+                if busy[0].cycle <= launch.cycle <= busy[-1].cycle]
+        idle = [launch.cycle for launch in span if launch.owner is None]
+        dut._log.info(f"{len(span)} slots from the first grant to the last, {len(idle)} idle")
+        if idle:
+            env.fail(f"idle slots at cycles {idle[:8]} while jobs had slots left")
     report_time(env, started)
     env.finish()
 

@@ -9,6 +9,7 @@ import numpy as np
 
 import regmap as rm
 from brq_model import Cell, Descriptor, Satellite, fixed
+from brq_model.sched_model import KIND_FILL
 from env import SLOT, Env, job_cycles
 from scenes import SatelliteSpec, doppler_cells, fcw_of, make_scene
 
@@ -24,6 +25,7 @@ RING_PHASE = 32
 # and streamed for a whole slot before its spectrum is written, so a job fetched within two
 # slots of the first one finds the entry pending.
 PENDING_WINDOW = 2 * SLOT
+NEXT_SLOT_BOUND = 2
 
 
 async def prepared(env, name, epoch, milliseconds, specs):
@@ -193,7 +195,7 @@ async def spectrum_reused_across_jobs(dut):
     env.finish()
 
 
-# CACHE FULL
+# MORE TAGS THAN ENTRIES
 
 def sixteen_pairs(codes, rates, first_cell, dopplers):
     sats = [Satellite(code, rate) for code, rate in zip(codes, rates)]
@@ -201,15 +203,18 @@ def sixteen_pairs(codes, rates, first_cell, dopplers):
     return Descriptor(epoch=100, span=1, nc=1, sats=sats, cells=cells, threshold=40)
 
 
-# Two running jobs hold all 32 entries, so the third job waits for the first one's release.
+# Two contexts run 16 new tags each and context 0 then takes a 33rd, accepted while its first
+# job runs. An entry is held only around its satellite's slots, so the third job's fill takes
+# context 0's next slot after the first job's last block.
 @cocotb.test()
-async def cache_full_across_contexts(dut):
+async def thirty_three_tags_two_contexts(dut):
     started = time.monotonic()
-    env = Env(dut, "spectra/cache full")
+    env = Env(dut, "spectra/thirty three tags")
     await env.start()
+    launches = env.watch_launches()
     specs = [SatelliteSpec(code=k, delay=83.25 * k + 17.0, doppler=250.0 * (k % 5 - 2),
                            amplitude=0.3 if k % 4 == 0 else 0.12) for k in range(24)]
-    await prepared(env, "spectra/cache full scene", 100, 1, specs)
+    await prepared(env, "spectra/thirty three tags scene", 100, 1, specs)
     dopplers = {s.code: s.doppler for s in specs}
     await env.setup_context(0, region=(0, 16), window=(100, 1))
     await env.setup_context(1, region=(16, 16), window=(100, 1))
@@ -241,14 +246,40 @@ async def cache_full_across_contexts(dut):
     dut._log.info(f"records of context 0 at cycles {env.record_cycles(0)}, "
                   f"of context 1 at {env.record_cycles(1)}")
 
-    # The first job cannot release its entries before its 16 fills and 16 blocks have had
-    # their slots, so a third job fetched earlier than that met a full cache.
+    # third job accepted while the first one ran
     fetched = queued_fetch(env, 0, posted, limit)
     first_fetch = env.fetch_cycles(0)[0]
     if fetched is not None:
         dut._log.info(f"third job fetched {fetched - first_fetch} cycles after the first")
         if fetched - first_fetch >= 32 * SLOT:
-            env.fail(f"third job fetched {fetched - first_fetch} cycles after the first, so the "
-                     "cache may no longer have been full and the case did not run")
+            env.fail(f"third job fetched {fetched - first_fetch} cycles after the first, after "
+                     "the first job's own slots, so the case did not run")
+
+    # context 0 goes on from its first job's last block to the third job's fill
+    own = [launch for launch in launches.launches if launch.owner == 0]
+    last = next((k for k, launch in enumerate(own) if launch.jlast), None)
+    if last is None or last + 1 >= len(own):
+        env.fail("no slot of context 0 after its first job's last block")
+    else:
+        step = own[last + 1].cycle - own[last].cycle
+        dut._log.info(f"third job's first slot {step} cycles after the first job's last block, "
+                      f"kind {own[last + 1].kind}")
+        if own[last + 1].kind != KIND_FILL or own[last + 1].job == own[last].job:
+            env.fail(f"context 0's slot after its first job's last block is kind "
+                     f"{own[last + 1].kind} of job {own[last + 1].job}, expected the third "
+                     "job's fill")
+        if step > NEXT_SLOT_BOUND * SLOT:
+            env.fail(f"third job's fill {step} cycles after the first job's last block, "
+                     f"expected within {NEXT_SLOT_BOUND} slots")
+
+    # no idle slot while a job had slots left
+    busy = [launch for launch in launches.launches if launch.owner is not None]
+    if not busy:
+        env.fail("no block or fill slot seen at the launch port")
+    else:
+        idle = [launch.cycle for launch in launches.launches
+                if busy[0].cycle <= launch.cycle <= busy[-1].cycle and launch.owner is None]
+        if idle:
+            env.fail(f"idle slots at cycles {idle[:8]} while jobs had slots left")
     report_time(env, started)
     env.finish()
