@@ -133,8 +133,10 @@ module brq_sched #(
 
     localparam NCTX = `BRQ_NCTX;
     localparam CW = `BRQ_CTX_W;
-    localparam JW = CW + 1;
-    localparam NJOB = 2 * NCTX;
+    localparam JBW = `BRQ_JOB_W;
+    localparam JW = CW + JBW;
+    localparam NJOB = `BRQ_NJOB;
+    localparam NSLOT = 2 * NCTX;  // descriptor slots
 
     // FETCH EVENTS
     wire [NCTX-1:0] fetch_want;
@@ -161,7 +163,7 @@ module brq_sched #(
     wire [3:0] val_nclog;
 
     // SPECTRUM HOLDS AND RELEASES
-    wire [NJOB-1:0] hold_slots;
+    wire [NSLOT-1:0] hold_slots;
     wire hold_kill_valid;
     wire [`BRQ_ENTRY_W-1:0] hold_kill_entry;
     wire hold_drop_valid;
@@ -187,7 +189,7 @@ module brq_sched #(
     wire [JW-1:0] launch_blk_jid;
     wire fail_valid;
     wire [JW-1:0] fail_jid;
-    wire [NJOB-1:0] job_queued;
+    wire [NCTX*NJOB-1:0] job_queued;
     wire [NCTX-1:0] ctx_queued;
     wire [NCTX*9-1:0] quota;
     wire [NCTX-1:0] quota_members;
@@ -204,22 +206,22 @@ module brq_sched #(
     wire record_err;
 
     // CONTEXT OUTPUTS
-    wire [NJOB*`BRQ_EPOCH_W-1:0] job_epoch;
-    wire [NJOB*`BRQ_SPAN_W-1:0] job_span;
-    wire [NJOB*`BRQ_NC_W-1:0] job_nc;
-    wire [NJOB*6-1:0] job_ncell;
-    wire [NJOB*5-1:0] job_nsat;
-    wire [NJOB-1:0] job_sign;
-    wire [NJOB*`BRQ_THR_W-1:0] job_thr;
-    wire [NJOB*4-1:0] job_nclog;
-    wire [NJOB*32-1:0] job_resaddr;
-    wire [NJOB-1:0] job_dead;
-    wire [NJOB*`BRQ_JOB_W-1:0] job_num;
-    wire [1:0] kill_slots;
+    wire [NSLOT*`BRQ_EPOCH_W-1:0] job_epoch;
+    wire [NSLOT*`BRQ_SPAN_W-1:0] job_span;
+    wire [NSLOT*`BRQ_NC_W-1:0] job_nc;
+    wire [NSLOT*6-1:0] job_ncell;
+    wire [NSLOT*5-1:0] job_nsat;
+    wire [NSLOT-1:0] job_sign;
+    wire [NSLOT*`BRQ_THR_W-1:0] job_thr;
+    wire [NSLOT*4-1:0] job_nclog;
+    wire [NSLOT*JBW-1:0] job_num;
+    wire [NCTX*NJOB*32-1:0] job_resaddr;
+    wire [NCTX*NJOB*5-1:0] job_sats;
+    wire [NCTX*NJOB-1:0] job_dead;
     wire [NCTX-1:0] gnt_job;
     wire [NCTX-1:0] gnt_active;
     wire [NCTX-1:0] kill_req;
-    wire [2*NCTX-1:0] kill_mask;
+    wire [NCTX*NJOB-1:0] kill_mask;
     wire [NCTX-1:0] rec_req;
     wire [NCTX*`BRQ_AXI_DW-1:0] rec_word0;
     wire [NCTX*16-1:0] rec_index;
@@ -237,7 +239,7 @@ module brq_sched #(
     wire blk_done_block = blk_done_valid & (blk_done_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
     wire blk_done_last = blk_done_block & blk_done_tag[`BRQ_TAG_JLAST];
     wire [`BRQ_JOB_W-1:0] blk_done_num = blk_done_tag[`BRQ_TAG_JOB];
-    wire [JW-1:0] blk_done_jid = {blk_done_tag[`BRQ_TAG_CTX], blk_done_num[0]};
+    wire [JW-1:0] blk_done_jid = {blk_done_tag[`BRQ_TAG_CTX], blk_done_num};
 
     // CONTEXT TRACKERS
     genvar c;
@@ -277,12 +279,12 @@ module brq_sched #(
                 .gnt_last_jid(gnt_last_jid),
                 .kill_valid(kill_valid),
                 .kill_ctx(kill_ctx),
-                .kill_slots(kill_slots),
+                .kill_jobs(kill_jobs),
                 .launch_blk_valid(launch_blk_valid),
                 .launch_blk_jid(launch_blk_jid),
                 .fail_valid(fail_valid),
                 .fail_jid(fail_jid),
-                .job_queued(job_queued[2*c+:2]),
+                .job_queued(job_queued[c*NJOB+:NJOB]),
                 .ctx_queued(ctx_queued[c]),
                 .done_valid(blk_done_block),
                 .done_jid(blk_done_jid),
@@ -305,13 +307,14 @@ module brq_sched #(
                 .job_sign(job_sign[c*2+:2]),
                 .job_thr(job_thr[c*2*`BRQ_THR_W+:2*`BRQ_THR_W]),
                 .job_nclog(job_nclog[c*8+:8]),
-                .job_resaddr(job_resaddr[c*64+:64]),
-                .job_dead(job_dead[c*2+:2]),
-                .job_num(job_num[c*2*`BRQ_JOB_W+:2*`BRQ_JOB_W]),
+                .job_num(job_num[c*2*JBW+:2*JBW]),
+                .job_resaddr(job_resaddr[c*NJOB*32+:NJOB*32]),
+                .job_sats(job_sats[c*NJOB*5+:NJOB*5]),
+                .job_dead(job_dead[c*NJOB+:NJOB]),
                 .gnt_job(gnt_job[c]),
                 .gnt_active(gnt_active[c]),
                 .kill_req(kill_req[c]),
-                .kill_mask(kill_mask[c*2+:2]),
+                .kill_mask(kill_mask[c*NJOB+:NJOB]),
                 .rec_req(rec_req[c]),
                 .rec_word0(rec_word0[c*`BRQ_AXI_DW+:`BRQ_AXI_DW]),
                 .rec_index(rec_index[c*16+:16]),
@@ -518,7 +521,6 @@ module brq_sched #(
         .kill_next_ctx   (kill_next_ctx),
         .kill_valid      (kill_valid),
         .kill_ctx        (kill_ctx),
-        .kill_slots      (kill_slots),
         .kill_jobs       (kill_jobs)
     );
 
@@ -574,7 +576,7 @@ module brq_sched #(
         .res_ctx      (res_ctx),
         .res_job      (res_job),
         .job_resaddr  (job_resaddr),
-        .job_nsat     (job_nsat),
+        .job_sats     (job_sats),
         .kill_next    (kill_next),
         .kill_next_ctx(kill_next_ctx),
         .kill_valid   (kill_valid),

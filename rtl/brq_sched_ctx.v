@@ -1,4 +1,4 @@
-// Job tracker of one context: job slots, ring indices, abort, errors and record order
+// Job tracker of one context: job table, descriptor slots, ring indices, abort and record order
 `include "brq_defs.vh"
 
 module brq_sched_ctx #(
@@ -42,32 +42,32 @@ module brq_sched_ctx #(
     input wire       release_empty,
 
     // GRANT, KILL AND LAUNCH
-    input wire                  gnt_last_valid,
-    input wire [  `BRQ_CTX_W:0] gnt_last_jid,
-    input wire                  kill_valid,
-    input wire [`BRQ_CTX_W-1:0] kill_ctx,
-    input wire [           1:0] kill_slots,
-    input wire                  launch_blk_valid,
-    input wire [  `BRQ_CTX_W:0] launch_blk_jid,
-    input wire                  fail_valid,
-    input wire [  `BRQ_CTX_W:0] fail_jid,
-    input wire [           1:0] job_queued,
-    input wire                  ctx_queued,
-    input wire                  done_valid,
-    input wire [  `BRQ_CTX_W:0] done_jid,
+    input wire                             gnt_last_valid,
+    input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] gnt_last_jid,
+    input wire                             kill_valid,
+    input wire [           `BRQ_CTX_W-1:0] kill_ctx,
+    input wire [            `BRQ_NJOB-1:0] kill_jobs,
+    input wire                             launch_blk_valid,
+    input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] launch_blk_jid,
+    input wire                             fail_valid,
+    input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] fail_jid,
+    input wire [            `BRQ_NJOB-1:0] job_queued,
+    input wire                             ctx_queued,
+    input wire                             done_valid,
+    input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] done_jid,
 
     // WRITER
-    input wire                  commit_valid,
-    input wire [  `BRQ_CTX_W:0] commit_jid,
-    input wire [          13:0] commit_fields,  // NSAT, A, saturation
-    input wire                  result_valid,
-    input wire [  `BRQ_CTX_W:0] result_jid,
-    input wire                  result_err,
-    input wire                  record_valid,
-    input wire [`BRQ_CTX_W-1:0] record_ctx,
-    input wire                  record_err,
+    input wire                             commit_valid,
+    input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] commit_jid,
+    input wire [                     13:0] commit_fields,  // NSAT, A, saturation
+    input wire                             result_valid,
+    input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] result_jid,
+    input wire                             result_err,
+    input wire                             record_valid,
+    input wire [           `BRQ_CTX_W-1:0] record_ctx,
+    input wire                             record_err,
 
-    // JOB FIELDS
+    // DESCRIPTOR SLOT FIELDS
     output wire [2*`BRQ_EPOCH_W-1:0] job_epoch,
     output wire [ 2*`BRQ_SPAN_W-1:0] job_span,
     output wire [   2*`BRQ_NC_W-1:0] job_nc,
@@ -76,15 +76,18 @@ module brq_sched_ctx #(
     output wire [               1:0] job_sign,
     output wire [  2*`BRQ_THR_W-1:0] job_thr,
     output wire [               7:0] job_nclog,
-    output wire [              63:0] job_resaddr,
-    output wire [               1:0] job_dead,
     output wire [  2*`BRQ_JOB_W-1:0] job_num,
 
+    // JOB TABLE FIELDS
+    output wire [`BRQ_NJOB*32-1:0] job_resaddr,
+    output wire [ `BRQ_NJOB*5-1:0] job_sats,
+    output wire [   `BRQ_NJOB-1:0] job_dead,
+
     // GRANT STATE
-    output reg        gnt_job,
-    output wire       gnt_active,
-    output wire       kill_req,
-    output wire [1:0] kill_mask,
+    output wire                 gnt_job,
+    output wire                 gnt_active,
+    output wire                 kill_req,
+    output wire [`BRQ_NJOB-1:0] kill_mask,
 
     // RECORD REQUEST
     output wire                   rec_req,
@@ -107,6 +110,9 @@ module brq_sched_ctx #(
 
     localparam [`BRQ_CTX_W-1:0] ME = CTX;
     localparam JBW = `BRQ_JOB_W;
+    localparam NJOB = `BRQ_NJOB;
+    localparam [JBW-1:0] ONE = 1;
+    localparam [JBW-1:0] TWO = 2;
 
     // EVENT DECODE
     wire here_alloc = alloc_valid & (alloc_ctx == ME);
@@ -117,25 +123,31 @@ module brq_sched_ctx #(
     wire here_kill = kill_valid & (kill_ctx == ME);
     wire here_rec = record_valid & (record_ctx == ME);
 
-    // JOB SLOTS
-    reg [1:0] occ_reg;  // fetched and not yet recorded
-    reg [1:0] acc_reg;  // accepted
-    reg [1:0] rej_reg;
-    reg [1:0] gdone_reg;  // every slot granted
-    reg [1:0] cmt_reg;  // past the commit point
-    reg [1:0] abt_reg;  // abort target
-    reg [1:0] ftg_reg;  // failed by a refused span
-    reg [1:0] etg_reg;  // ends without record
-    reg [1:0] kd_reg;  // kill issued
-    reg [1:0] fin_reg;  // record fields final
-    reg [1:0] norec_reg;
-    reg [9:0] bout_reg;  // launched blocks not yet done, 5 bits per job
-    reg [3:0] status_reg;
-    reg [7:0] cause_reg;
-    reg [1:0] sat_reg;
-    reg [15:0] aexp_reg;
-    reg [9:0] rnsat_reg;
+    // JOB TABLE
+    // Indexed by job number. A job holds its entry from fetch to record.
+    reg [NJOB-1:0] occ_reg;  // fetched and not yet recorded
+    reg [NJOB-1:0] acc_reg;  // accepted
+    reg [NJOB-1:0] rej_reg;
+    reg [NJOB-1:0] gdone_reg;  // every slot granted
+    reg [NJOB-1:0] cmt_reg;  // past the commit point
+    reg [NJOB-1:0] abt_reg;  // abort target
+    reg [NJOB-1:0] ftg_reg;  // failed by a refused span
+    reg [NJOB-1:0] etg_reg;  // ends without record
+    reg [NJOB-1:0] kd_reg;  // kill issued
+    reg [NJOB-1:0] fin_reg;  // record fields final
+    reg [NJOB-1:0] norec_reg;
+    reg [NJOB*5-1:0] bout_reg;  // launched blocks not yet done
+    reg [NJOB*2-1:0] status_reg;
+    reg [NJOB*4-1:0] cause_reg;
+    reg [NJOB-1:0] sat_reg;
+    reg [NJOB*8-1:0] aexp_reg;
+    reg [NJOB*5-1:0] rnsat_reg;
+    reg [NJOB*32-1:0] jobid_reg;
+    reg [NJOB*32-1:0] resaddr_reg;
+    reg [NJOB*`BRQ_NCODE-1:0] codes_reg;
 
+    // DESCRIPTOR SLOTS
+    // The job being granted and the next one, picked by the low bit of the job number.
     reg [2*`BRQ_EPOCH_W-1:0] epoch_reg;
     reg [2*`BRQ_SPAN_W-1:0] span_reg;
     reg [2*`BRQ_NC_W-1:0] nc_reg;
@@ -144,15 +156,15 @@ module brq_sched_ctx #(
     reg [1:0] sign_reg;
     reg [2*`BRQ_THR_W-1:0] thr_reg;
     reg [7:0] nclog_reg;
-    reg [63:0] jobid_reg;
-    reg [63:0] resaddr_reg;
-    reg [31:0] index_reg;
-    reg [2*`BRQ_NCODE-1:0] codes_reg;
+    reg [2*JBW-1:0] num_reg;
 
-    reg [`BRQ_JOB_W-1:0] alloc_num_reg;  // number of the next job, its low bit picks the slot
-    reg [2*`BRQ_JOB_W-1:0] num_reg;
-    reg rec_ptr_reg;
+    // POINTERS
+    reg [JBW-1:0] alloc_num_reg;  // number of the next job
+    reg [JBW-1:0] fetch_num_reg;
     reg fetch_job_reg;
+    reg [JBW-1:0] gnt_num_reg;  // oldest job that may still have slots to grant
+    reg [JBW-1:0] rec_ptr_reg;
+    reg [15:0] rec_index_reg;
     reg enable_last_reg;
     reg want_reg;
     reg [16:0] used_reg;
@@ -161,45 +173,51 @@ module brq_sched_ctx #(
     wire alloc_slot = alloc_num_reg[0];
 
     // PER-JOB CONDITIONS
-    wire [1:0] killed = abt_reg | ftg_reg | etg_reg;
-    wire [1:0] ended;
-    wire [1:0] job_bout_zero;
+    wire [NJOB-1:0] killed = abt_reg | ftg_reg | etg_reg;
+    wire [NJOB-1:0] ended;
+    wire [NJOB-1:0] hold_job;
+    wire [NJOB-1:0] bout_zero;
+    wire [NJOB-1:0] hard_target = (abt_reg | etg_reg) & acc_reg & ~cmt_reg & ~kd_reg & occ_reg;
+    wire [NJOB-1:0] fail_target = ftg_reg & ~kd_reg & occ_reg;
 
     genvar j;
     generate
-        for (j = 0; j < 2; j = j + 1) begin : g_job
-            assign job_bout_zero[j] = (bout_reg[5*j+:5] == 5'd0);
+        for (j = 0; j < NJOB; j = j + 1) begin : g_job
+            localparam [JBW-1:0] NUM = j;
+
+            assign bout_zero[j] = (bout_reg[5*j+:5] == 5'd0);
+            // The grant unit holds an entry for the job at its cursor, named by slot
+            assign hold_job[j] = hold_slots[j%2] & (num_reg[JBW*(j%2)+:JBW] == NUM);
 
             // Ready to leave once every unit has let go of the job
             assign ended[j] = occ_reg[j] & killed[j] & (acc_reg[j] | rej_reg[j])
                 & (kd_reg[j] | ~acc_reg[j] | cmt_reg[j])
-                & job_bout_zero[j] & ~job_queued[j] & ~hold_slots[j] & release_empty;
+                & bout_zero[j] & ~job_queued[j] & ~hold_job[j] & release_empty;
         end
     endgenerate
 
     // KILL REQUEST
     // A refused span kills its job only once the context has nothing left in the launch queue,
     // because fold drops every unlaunched block of the context.
-    wire [1:0] hard_target = (abt_reg | etg_reg) & acc_reg & ~cmt_reg & ~kd_reg & occ_reg;
-    wire [1:0] fail_target = ftg_reg & ~kd_reg & occ_reg;
-    wire       hard_any = |hard_target;
-    assign kill_mask = hard_target | (fail_target & {2{hard_any | ~ctx_queued}});
+    wire hard_any = |hard_target;
+    assign kill_mask = hard_target | (fail_target & {NJOB{hard_any | ~ctx_queued}});
     assign kill_req  = |kill_mask;
 
     // GRANT POINTER
-    wire gp_free_or_done = ~occ_reg[gnt_job] | gdone_reg[gnt_job];
-    wire gp_other_live = occ_reg[~gnt_job] & ~gdone_reg[~gnt_job];
-    assign gnt_active = occ_reg[gnt_job] & acc_reg[gnt_job] & ~gdone_reg[gnt_job]
-        & ~killed[gnt_job] & ~(|fail_target);
+    wire [JBW-1:0] gp = gnt_num_reg;
+    wire [JBW-1:0] gp_after = gnt_num_reg + ONE;
+    wire gp_move = (~occ_reg[gp] | gdone_reg[gp]) & occ_reg[gp_after];
+    assign gnt_job = gp[0];
+    assign gnt_active = occ_reg[gp] & acc_reg[gp] & ~gdone_reg[gp] & ~killed[gp] & ~(|fail_target);
 
     // RECORD REQUEST
-    wire rp = rec_ptr_reg;
+    wire [JBW-1:0] rp = rec_ptr_reg;
     wire rp_norec = occ_reg[rp] & norec_reg[rp];
-    // A slot leaves only once its entries are released, so its codes stay in use until then
+    // A job leaves only once its entries are released, so its codes stay in use until then
     wire rp_abend = ended[rp] & ~etg_reg[rp];
     wire rp_silent = ended[rp] & etg_reg[rp];
     assign rec_req   = occ_reg[rp] & fin_reg[rp] & ~norec_reg[rp];
-    assign rec_index = index_reg[16*rp+:16];
+    assign rec_index = rec_index_reg;
 
     wire [`BRQ_AXI_DW-1:0] word0_build;
     assign word0_build[`BRQ_R0_JOBID] = jobid_reg[32*rp+:32];
@@ -217,12 +235,25 @@ module brq_sched_ctx #(
     wire [`BRQ_NC_W-1:0] word_nc = word_data[`BRQ_D0_NC];
 
     // FETCH ELIGIBILITY
-    // A record write frees its job slot in the cycle that rring_head advances, but used_reg takes
+    // The slot of the next job is free once the job two numbers back has every slot granted,
+    // its kill issued and its entry dropped, so its cursor is gone.
+    wire [JBW-1:0] slot_prev = alloc_num_reg - TWO;
+    wire slot_free = ~occ_reg[slot_prev] | (gdone_reg[slot_prev] & ~hold_job[slot_prev]
+        & ~hard_target[slot_prev] & ~fail_target[slot_prev]);
+
+    // A record write frees its job in the cycle that rring_head advances, but used_reg takes
     // the new head a cycle later. The step bit counts the written record in that cycle.
-    wire [1:0] occ_count = {1'b0, occ_reg[0]} + {1'b0, occ_reg[1]};
-    wire [1:0] taken = occ_count + {1'b0, head_step_reg};
+    reg [3:0] occ_count;
+    integer n;
+    always @(*) begin
+        occ_count = 4'd0;
+        for (n = 0; n < NJOB; n = n + 1) begin
+            occ_count = occ_count + {3'd0, occ_reg[n]};
+        end
+    end
+    wire [3:0] taken = occ_count + {3'd0, head_step_reg};
     wire [8:0] ring_size = 9'd1 << ((rring_log2 > 4'd8) ? 4'd8 : rring_log2);
-    wire record_free = (used_reg[16:9] == 8'd0) & ({used_reg[8:0]} + {7'd0, taken} < ring_size);
+    wire record_free = (used_reg[16:9] == 8'd0) & ({used_reg[8:0]} + {5'd0, taken} < ring_size);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -232,8 +263,8 @@ module brq_sched_ctx #(
         end else begin
             used_reg <= {1'b0, rring_head - rring_tail};
             head_step_reg <= here_rec & ~record_err;
-            want_reg      <= (dring_head != dring_tail) & ~occ_reg[alloc_slot] & record_free
-                & ~here_alloc;
+            want_reg      <= (dring_head != dring_tail) & ~occ_reg[alloc_num_reg] & slot_free
+                & record_free & ~here_alloc;
         end
     end
 
@@ -241,29 +272,33 @@ module brq_sched_ctx #(
     assign fetch_want = want_reg & enable & ~drain & ~error;
     assign alloc_job  = alloc_slot;
 
+    // VALIDATED JOB
+    wire [JBW-1:0] val_num = num_reg[JBW*val_job+:JBW];
+
     // JOB STATE
     integer k;
     always @(posedge clk) begin
         if (!rst_n) begin
-            occ_reg         <= 2'b00;
-            acc_reg         <= 2'b00;
-            rej_reg         <= 2'b00;
-            gdone_reg       <= 2'b00;
-            cmt_reg         <= 2'b00;
-            abt_reg         <= 2'b00;
-            ftg_reg         <= 2'b00;
-            etg_reg         <= 2'b00;
-            kd_reg          <= 2'b00;
-            fin_reg         <= 2'b00;
-            norec_reg       <= 2'b00;
-            bout_reg        <= 10'd0;
-            codes_reg       <= {2 * `BRQ_NCODE{1'b0}};
-            alloc_num_reg   <= {JBW{1'b0}};
-            num_reg         <= {2 * JBW{1'b0}};
-            rec_ptr_reg     <= 1'b0;
-            gnt_job         <= 1'b0;
-            fetch_job_reg   <= 1'b0;
-            enable_last_reg <= 1'b0;
+            occ_reg         <= {NJOB{1'b0}};
+            acc_reg         <= {NJOB{1'b0}};
+            rej_reg         <= {NJOB{1'b0}};
+            gdone_reg       <= {NJOB{1'b0}};
+            cmt_reg         <= {NJOB{1'b0}};
+            abt_reg         <= {NJOB{1'b0}};
+            ftg_reg         <= {NJOB{1'b0}};
+            etg_reg         <= {NJOB{1'b0}};
+            kd_reg          <= {NJOB{1'b0}};
+            fin_reg         <= {NJOB{1'b0}};
+            norec_reg       <= {NJOB{1'b0}};
+            bout_reg        <= {NJOB * 5{1'b0}};
+            status_reg      <= {NJOB * 2{1'b0}};
+            cause_reg       <= {NJOB * 4{1'b0}};
+            sat_reg         <= {NJOB{1'b0}};
+            aexp_reg        <= {NJOB * 8{1'b0}};
+            rnsat_reg       <= {NJOB * 5{1'b0}};
+            jobid_reg       <= {NJOB * 32{1'b0}};
+            resaddr_reg     <= {NJOB * 32{1'b0}};
+            codes_reg       <= {NJOB * `BRQ_NCODE{1'b0}};
             epoch_reg       <= {2 * `BRQ_EPOCH_W{1'b0}};
             span_reg        <= {2 * `BRQ_SPAN_W{1'b0}};
             nc_reg          <= {2 * `BRQ_NC_W{1'b0}};
@@ -272,14 +307,14 @@ module brq_sched_ctx #(
             sign_reg        <= 2'b00;
             thr_reg         <= {2 * `BRQ_THR_W{1'b0}};
             nclog_reg       <= 8'd0;
-            jobid_reg       <= 64'd0;
-            resaddr_reg     <= 64'd0;
-            index_reg       <= 32'd0;
-            status_reg      <= 4'd0;
-            cause_reg       <= 8'd0;
-            sat_reg         <= 2'b00;
-            aexp_reg        <= 16'd0;
-            rnsat_reg       <= 10'd0;
+            num_reg         <= {2 * JBW{1'b0}};
+            alloc_num_reg   <= {JBW{1'b0}};
+            fetch_num_reg   <= {JBW{1'b0}};
+            fetch_job_reg   <= 1'b0;
+            gnt_num_reg     <= {JBW{1'b0}};
+            rec_ptr_reg     <= {JBW{1'b0}};
+            rec_index_reg   <= 16'd0;
+            enable_last_reg <= 1'b0;
             error           <= 1'b0;
             err_info        <= 17'd0;
             dring_tail      <= 16'd0;
@@ -295,28 +330,27 @@ module brq_sched_ctx #(
                 error <= 1'b0;
             end
 
-            // Grant pointer follows the oldest job that still has slots to grant
-            if (gp_free_or_done && gp_other_live) begin
-                gnt_job <= ~gnt_job;
+            if (gp_move) begin
+                gnt_num_reg <= gp_after;
             end
 
             // ALLOCATION
             if (here_alloc) begin
-                occ_reg[alloc_slot]          <= 1'b1;
-                acc_reg[alloc_slot]          <= 1'b0;
-                rej_reg[alloc_slot]          <= 1'b0;
-                gdone_reg[alloc_slot]        <= 1'b0;
-                cmt_reg[alloc_slot]          <= 1'b0;
-                abt_reg[alloc_slot]          <= 1'b0;
-                ftg_reg[alloc_slot]          <= 1'b0;
-                etg_reg[alloc_slot]          <= 1'b0;
-                kd_reg[alloc_slot]           <= 1'b0;
-                fin_reg[alloc_slot]          <= 1'b0;
-                norec_reg[alloc_slot]        <= 1'b0;
+                occ_reg[alloc_num_reg]       <= 1'b1;
+                acc_reg[alloc_num_reg]       <= 1'b0;
+                rej_reg[alloc_num_reg]       <= 1'b0;
+                gdone_reg[alloc_num_reg]     <= 1'b0;
+                cmt_reg[alloc_num_reg]       <= 1'b0;
+                abt_reg[alloc_num_reg]       <= 1'b0;
+                ftg_reg[alloc_num_reg]       <= 1'b0;
+                etg_reg[alloc_num_reg]       <= 1'b0;
+                kd_reg[alloc_num_reg]        <= 1'b0;
+                fin_reg[alloc_num_reg]       <= 1'b0;
+                norec_reg[alloc_num_reg]     <= 1'b0;
                 fetch_job_reg                <= alloc_slot;
-                alloc_num_reg                <= alloc_num_reg + {{(JBW - 1) {1'b0}}, 1'b1};
+                fetch_num_reg                <= alloc_num_reg;
+                alloc_num_reg                <= alloc_num_reg + ONE;
                 num_reg[JBW*alloc_slot+:JBW] <= alloc_num_reg;
-                index_reg[16*alloc_slot+:16] <= dring_tail;
             end
 
             // DESCRIPTOR WORDS 0 AND 1
@@ -328,11 +362,11 @@ module brq_sched_ctx #(
                 nsat_reg[5*fetch_job_reg+:5]                        <= word_data[`BRQ_D0_NSAT];
                 sign_reg[fetch_job_reg]                             <= word_data[`BRQ_D0_SIGN];
                 thr_reg[`BRQ_THR_W*fetch_job_reg+:`BRQ_THR_W]       <= word_data[`BRQ_D0_THR];
-                rnsat_reg[5*fetch_job_reg+:5]                       <= word_data[`BRQ_D0_NSAT];
+                rnsat_reg[5*fetch_num_reg+:5]                       <= word_data[`BRQ_D0_NSAT];
             end
             if (here_word && word_index) begin
-                jobid_reg[32*fetch_job_reg+:32]   <= word_data[`BRQ_D1_JOBID];
-                resaddr_reg[32*fetch_job_reg+:32] <= word_data[`BRQ_D1_RESADDR];
+                jobid_reg[32*fetch_num_reg+:32]   <= word_data[`BRQ_D1_JOBID];
+                resaddr_reg[32*fetch_num_reg+:32] <= word_data[`BRQ_D1_RESADDR];
             end
 
             // FETCH END
@@ -340,41 +374,41 @@ module brq_sched_ctx #(
                 dring_tail <= dring_tail + 16'd1;
             end
             if (here_ferr) begin
-                occ_reg[fetch_job_reg] <= 1'b0;
-                alloc_num_reg          <= num_reg[JBW*fetch_job_reg+:JBW];
+                occ_reg[fetch_num_reg] <= 1'b0;
+                alloc_num_reg          <= fetch_num_reg;
                 error                  <= 1'b1;
-                err_info               <= {1'b0, index_reg[16*fetch_job_reg+:16]};
+                err_info               <= {1'b0, dring_tail};
                 ev_error               <= 1'b1;
             end
 
             // VALIDATION RESULT
             if (here_val) begin
                 if (val_ok) begin
-                    acc_reg[val_job]                          <= 1'b1;
-                    codes_reg[`BRQ_NCODE*val_job+:`BRQ_NCODE] <= val_codes;
+                    acc_reg[val_num]                          <= 1'b1;
+                    codes_reg[`BRQ_NCODE*val_num+:`BRQ_NCODE] <= val_codes;
                     nclog_reg[4*val_job+:4]                   <= val_nclog;
                 end else begin
-                    rej_reg[val_job]         <= 1'b1;
-                    gdone_reg[val_job]       <= 1'b1;
-                    fin_reg[val_job]         <= ~etg_reg[val_job];
-                    norec_reg[val_job]       <= etg_reg[val_job];
-                    status_reg[2*val_job+:2] <= `BRQ_STATUS_REJECTED;
-                    cause_reg[4*val_job+:4]  <= val_cause;
-                    sat_reg[val_job]         <= 1'b0;
-                    aexp_reg[8*val_job+:8]   <= 8'd0;
+                    rej_reg[val_num]         <= 1'b1;
+                    gdone_reg[val_num]       <= 1'b1;
+                    fin_reg[val_num]         <= ~etg_reg[val_num];
+                    norec_reg[val_num]       <= etg_reg[val_num];
+                    status_reg[2*val_num+:2] <= `BRQ_STATUS_REJECTED;
+                    cause_reg[4*val_num+:4]  <= val_cause;
+                    sat_reg[val_num]         <= 1'b0;
+                    aexp_reg[8*val_num+:8]   <= 8'd0;
                 end
             end
 
-            for (k = 0; k < 2; k = k + 1) begin
+            for (k = 0; k < NJOB; k = k + 1) begin
                 // LAST GRANT
-                if (gnt_last_valid && gnt_last_jid == {ME, k[0]}) begin
+                if (gnt_last_valid && gnt_last_jid == {ME, k[JBW-1:0]}) begin
                     gdone_reg[k] <= 1'b1;
                 end
 
                 // LAUNCHED BLOCKS
                 case ({
-                    launch_blk_valid && launch_blk_jid == {ME, k[0]},
-                    done_valid && done_jid == {ME, k[0]}
+                    launch_blk_valid && launch_blk_jid == {ME, k[JBW-1:0]},
+                    done_valid && done_jid == {ME, k[JBW-1:0]}
                 })
                     2'b10:   bout_reg[5*k+:5] <= bout_reg[5*k+:5] + 5'd1;
                     2'b01:   bout_reg[5*k+:5] <= bout_reg[5*k+:5] - 5'd1;
@@ -382,7 +416,7 @@ module brq_sched_ctx #(
                 endcase
 
                 // REFUSED SPAN
-                if (fail_valid && fail_jid == {ME, k[0]} && !killed[k]) begin
+                if (fail_valid && fail_jid == {ME, k[JBW-1:0]} && !killed[k]) begin
                     ftg_reg[k]         <= 1'b1;
                     gdone_reg[k]       <= 1'b1;
                     status_reg[2*k+:2] <= `BRQ_STATUS_FAILED;
@@ -402,12 +436,12 @@ module brq_sched_ctx #(
                 end
 
                 // KILL ISSUED
-                if (here_kill && kill_slots[k]) begin
+                if (here_kill && kill_jobs[k]) begin
                     kd_reg[k] <= 1'b1;
                 end
 
                 // COMMIT
-                if (commit_valid && commit_jid == {ME, k[0]}) begin
+                if (commit_valid && commit_jid == {ME, k[JBW-1:0]}) begin
                     cmt_reg[k]        <= 1'b1;
                     abt_reg[k]        <= 1'b0;
                     sat_reg[k]        <= commit_fields[0];
@@ -416,7 +450,7 @@ module brq_sched_ctx #(
                 end
 
                 // RESULTS WRITTEN
-                if (result_valid && result_jid == {ME, k[0]}) begin
+                if (result_valid && result_jid == {ME, k[JBW-1:0]}) begin
                     fin_reg[k]         <= ~etg_reg[k];
                     norec_reg[k]       <= etg_reg[k];
                     status_reg[2*k+:2] <= result_err ? `BRQ_STATUS_FAILED : `BRQ_STATUS_DONE;
@@ -437,10 +471,11 @@ module brq_sched_ctx #(
 
             // RECORD WRITTEN OR SKIPPED
             if (here_rec || rp_norec) begin
-                occ_reg[rp] <= 1'b0;
-                acc_reg[rp] <= 1'b0;
+                occ_reg[rp]                          <= 1'b0;
+                acc_reg[rp]                          <= 1'b0;
                 codes_reg[`BRQ_NCODE*rp+:`BRQ_NCODE] <= {`BRQ_NCODE{1'b0}};
-                rec_ptr_reg <= ~rec_ptr_reg;
+                rec_ptr_reg                          <= rp + ONE;
+                rec_index_reg                        <= rec_index_reg + 16'd1;
             end
             if (here_rec && !record_err) begin
                 rring_head <= rring_head + 16'd1;
@@ -451,13 +486,15 @@ module brq_sched_ctx #(
                 err_info <= {1'b1, jobid_reg[32*rp+:16]};
                 ev_error <= 1'b1;
 
-                // The other job ends without a record
-                if (occ_reg[~rp]) begin
-                    etg_reg[~rp]   <= 1'b1;
-                    gdone_reg[~rp] <= 1'b1;
-                    if (fin_reg[~rp]) begin
-                        fin_reg[~rp]   <= 1'b0;
-                        norec_reg[~rp] <= 1'b1;
+                // The other jobs end without a record
+                for (k = 0; k < NJOB; k = k + 1) begin
+                    if (occ_reg[k] && k[JBW-1:0] != rp) begin
+                        etg_reg[k]   <= 1'b1;
+                        gdone_reg[k] <= 1'b1;
+                        if (fin_reg[k]) begin
+                            fin_reg[k]   <= 1'b0;
+                            norec_reg[k] <= 1'b1;
+                        end
                     end
                 end
             end
@@ -473,12 +510,23 @@ module brq_sched_ctx #(
     assign job_sign = sign_reg;
     assign job_thr = thr_reg;
     assign job_nclog = nclog_reg;
-    assign job_resaddr = resaddr_reg;
-    assign job_dead = killed;
     assign job_num = num_reg;
+    assign job_resaddr = resaddr_reg;
+    assign job_sats = rnsat_reg;
+    assign job_dead = killed;
 
-    assign codes_used = (codes_reg[0+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[0] & acc_reg[0]}})
-        | (codes_reg[`BRQ_NCODE+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[1] & acc_reg[1]}});
+    reg [`BRQ_NCODE-1:0] codes_any;
+    reg [3:0] accepted;
+    always @(*) begin
+        codes_any = {`BRQ_NCODE{1'b0}};
+        accepted  = 4'd0;
+        for (n = 0; n < NJOB; n = n + 1) begin
+            codes_any = codes_any
+                | (codes_reg[`BRQ_NCODE*n+:`BRQ_NCODE] & {`BRQ_NCODE{occ_reg[n] & acc_reg[n]}});
+            accepted = accepted + {3'd0, occ_reg[n] & acc_reg[n]};
+        end
+    end
+    assign codes_used = codes_any;
     assign busy = |occ_reg;
 
     // Backlogged as the host sees it. A full record ring is the one wait that does not count.
@@ -486,6 +534,6 @@ module brq_sched_ctx #(
     assign backlog = job_left
         | (enable & ~drain & ~error & (dring_head != dring_tail) & record_free);
     assign aborting = |(abt_reg & occ_reg);
-    assign jobs = {3'd0, occ_reg[0] & acc_reg[0]} + {3'd0, occ_reg[1] & acc_reg[1]};
+    assign jobs = accepted;
 
 endmodule

@@ -46,6 +46,10 @@ module brq_sched_fetch (
     localparam NCTX = `BRQ_NCTX;
     localparam CW = `BRQ_CTX_W;
 
+    // The first burst takes the head words and the first satellite and cell word, so a job of
+    // one satellite and one cell is read in one burst.
+    localparam [5:0] HEAD_WORDS = 6'd4;
+
     localparam [2:0] ST_IDLE = 3'd0;
     localparam [2:0] ST_ALLOC = 3'd1;
     localparam [2:0] ST_ADDR = 3'd2;
@@ -107,15 +111,24 @@ module brq_sched_fetch (
     wire beat = desc_rd_valid & desc_rd_ready;
 
     // WORD 0 COUNTS
+    // Validation decides its count check three cycles after word 0, and a satellite word
+    // needs that result to issue its sign check, so word 2 is taken no earlier.
     reg counts_ok_reg;
     reg [5:0] total_reg;
+    reg [1:0] settle_reg;
     always @(posedge clk) begin
         if (!rst_n) begin
             counts_ok_reg <= 1'b0;
             total_reg     <= 6'd0;
-        end else if (beat && beat_reg == 6'd0) begin
-            counts_ok_reg <= head_counts_ok;
-            total_reg     <= head_nsat + head_ncell;
+            settle_reg    <= 2'd0;
+        end else begin
+            if (beat && beat_reg == 6'd0) begin
+                counts_ok_reg <= head_counts_ok;
+                total_reg     <= head_nsat + head_ncell;
+                settle_reg    <= 2'd2;
+            end else if (settle_reg != 2'd0) begin
+                settle_reg <= settle_reg - 2'd1;
+            end
         end
     end
 
@@ -142,7 +155,7 @@ module brq_sched_fetch (
                     if (err_reg || desc_rd_err) begin
                         state_next = ST_ERR;
                     end else if (first_reg) begin
-                        state_next = counts_ok_reg ? ST_REQ : ST_DONE;
+                        state_next = (counts_ok_reg && total_reg > 6'd2) ? ST_REQ : ST_DONE;
                     end else begin
                         state_next = (left_reg == 6'd0) ? ST_DONE : ST_REQ;
                     end
@@ -188,7 +201,7 @@ module brq_sched_fetch (
                 addr_carry_reg <= slot_lo[7];
                 word_reg       <= 6'd0;
                 beat_reg       <= 6'd0;
-                left_reg       <= 6'd2;
+                left_reg       <= HEAD_WORDS;
                 first_reg      <= 1'b1;
                 err_reg        <= 1'b0;
             end
@@ -207,7 +220,7 @@ module brq_sched_fetch (
                 if (desc_rd_last) begin
                     first_reg <= 1'b0;
                     if (first_reg) begin
-                        left_reg <= total_reg;
+                        left_reg <= total_reg - 6'd2;
                     end
                 end
             end
@@ -221,26 +234,29 @@ module brq_sched_fetch (
     end
 
     // OUTPUTS
+    // Words 2 and 3 of a descriptor whose counts are out of range are read and dropped
     wire data_word = (beat_reg >= 6'd2);
+    wire data_kept = data_word & (counts_ok_reg | ~first_reg);
+    wire data_hold = data_word & (settle_reg != 2'd0);
 
     assign alloc_valid       = (state_reg == ST_ALLOC) & fetch_want[ctx_reg];
     assign fetch_ctx         = ctx_reg;
     assign fetch_job         = (state_reg == ST_ALLOC) ? alloc_job[ctx_reg] : job_reg;
     assign head_valid        = beat & ~data_word;
     assign head_index        = beat_reg[0];
-    assign word_valid        = beat;
+    assign word_valid        = beat & (~data_word | data_kept);
     assign word_index        = beat_reg;
     assign word_data         = desc_rd_data;
     assign fetch_done_valid  = (state_reg == ST_DONE);
     assign fetch_err_valid   = (state_reg == ST_ERR);
 
-    assign st_valid          = (state_reg == ST_DATA) & desc_rd_valid & data_word;
+    assign st_valid          = (state_reg == ST_DATA) & desc_rd_valid & data_kept & ~data_hold;
     assign st_addr           = {ctx_reg, job_reg, beat_reg - 6'd2};
     assign st_data           = desc_rd_data;
 
     assign desc_rd_req_valid = (state_reg == ST_REQ);
     assign desc_rd_req_addr  = {addr_hi_reg, addr_mid_reg, word_reg, 3'd0};
     assign desc_rd_req_len   = burst_words[3:0] - 4'd1;
-    assign desc_rd_ready     = (state_reg == ST_DATA) & (~data_word | st_ready);
+    assign desc_rd_ready     = (state_reg == ST_DATA) & ~data_hold & (~data_kept | st_ready);
 
 endmodule

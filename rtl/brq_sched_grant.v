@@ -9,7 +9,7 @@ module brq_sched_grant (
     input wire [               `BRQ_NCTX-1:0] gnt_active,
     input wire [               `BRQ_NCTX-1:0] gnt_job,
     input wire [               `BRQ_NCTX-1:0] kill_req,
-    input wire [             2*`BRQ_NCTX-1:0] kill_mask,
+    input wire [     `BRQ_NCTX*`BRQ_NJOB-1:0] kill_mask,
     input wire [2*`BRQ_NCTX*`BRQ_EPOCH_W-1:0] job_epoch,
     input wire [ 2*`BRQ_NCTX*`BRQ_SPAN_W-1:0] job_span,
     input wire [   2*`BRQ_NCTX*`BRQ_NC_W-1:0] job_nc,
@@ -74,16 +74,15 @@ module brq_sched_grant (
     output wire [ `BRQ_CODE_W-1:0] fold_cmd_code,
 
     // EVENTS
-    output reg                     fill_grant_valid,
-    output reg  [`BRQ_ENTRY_W-1:0] fill_grant_entry,
-    output reg                     gnt_last_valid,
-    output reg  [    `BRQ_CTX_W:0] gnt_last_jid,
-    output wire                    kill_next,
-    output wire [  `BRQ_CTX_W-1:0] kill_next_ctx,
-    output wire                    kill_valid,
-    output wire [  `BRQ_CTX_W-1:0] kill_ctx,
-    output wire [             1:0] kill_slots,
-    output reg  [   `BRQ_NJOB-1:0] kill_jobs
+    output reg                              fill_grant_valid,
+    output reg  [         `BRQ_ENTRY_W-1:0] fill_grant_entry,
+    output reg                              gnt_last_valid,
+    output reg  [`BRQ_CTX_W+`BRQ_JOB_W-1:0] gnt_last_jid,
+    output wire                             kill_next,
+    output wire [           `BRQ_CTX_W-1:0] kill_next_ctx,
+    output wire                             kill_valid,
+    output wire [           `BRQ_CTX_W-1:0] kill_ctx,
+    output wire [            `BRQ_NJOB-1:0] kill_jobs
 );
 
     localparam NCTX = `BRQ_NCTX;
@@ -206,7 +205,7 @@ module brq_sched_grant (
     reg  [             3:0] fill_sat_reg;
     reg                     upd_carry_reg;
     reg  [          CW-1:0] kill_ctx_reg;
-    reg  [             1:0] kill_slots_reg;
+    reg  [        NJOB-1:0] kill_jobs_reg;
     reg                     arb_start;
     wire                    arb_done;
     wire [          CW-1:0] arb_winner;
@@ -342,21 +341,14 @@ module brq_sched_grant (
 
     // KILL GENERATIONS
     // Grants and kills share one state machine, so no tag is built in the cycle of a kill.
-    always @(*) begin
-        kill_jobs = {NJOB{1'b0}};
-        if (kill_slots_reg[0]) begin
-            kill_jobs[job_num[{kill_ctx_reg, 1'b0}*JBW+:JBW]] = 1'b1;
-        end
-        if (kill_slots_reg[1]) begin
-            kill_jobs[job_num[{kill_ctx_reg, 1'b1}*JBW+:JBW]] = 1'b1;
-        end
-    end
+    wire [JBW-1:0] kill_cur_num = job_num[{kill_ctx_reg, cur_own_reg[kill_ctx_reg]}*JBW+:JBW];
+    wire kill_cursor_job = kill_jobs_reg[kill_cur_num];
 
     always @(posedge clk) begin
         if (!rst_n) begin
             gen_reg <= {NCTX * NJOB{1'b0}};
         end else if (kill_valid) begin
-            gen_reg[kill_ctx_reg*NJOB+:NJOB] <= gen_reg[kill_ctx_reg*NJOB+:NJOB] ^ kill_jobs;
+            gen_reg[kill_ctx_reg*NJOB+:NJOB] <= gen_reg[kill_ctx_reg*NJOB+:NJOB] ^ kill_jobs_reg;
         end
     end
 
@@ -381,7 +373,7 @@ module brq_sched_grant (
             fill_sat_reg     <= 4'd0;
             upd_carry_reg    <= 1'b0;
             kill_ctx_reg     <= {CW{1'b0}};
-            kill_slots_reg   <= 2'b00;
+            kill_jobs_reg    <= {NJOB{1'b0}};
             arb_start        <= 1'b0;
             push_valid       <= 1'b0;
             push_tag         <= {`BRQ_TAG_W{1'b0}};
@@ -390,7 +382,7 @@ module brq_sched_grant (
             fill_grant_valid <= 1'b0;
             fill_grant_entry <= {EW{1'b0}};
             gnt_last_valid   <= 1'b0;
-            gnt_last_jid     <= {JW{1'b0}};
+            gnt_last_jid     <= {(CW + JBW) {1'b0}};
             cmd_valid_reg    <= 1'b0;
             cmd_tag_reg      <= {`BRQ_TAG_W{1'b0}};
             cmd_epoch_reg    <= {`BRQ_EPOCH_W{1'b0}};
@@ -415,9 +407,9 @@ module brq_sched_grant (
             case (g_state_reg)
                 G_IDLE: begin
                     if (kill_go) begin
-                        kill_ctx_reg <= kill_pick;
-                        kill_slots_reg <= kill_mask[kill_pick*2+:2];
-                        g_state_reg <= G_KILL;
+                        kill_ctx_reg  <= kill_pick;
+                        kill_jobs_reg <= kill_mask[kill_pick*NJOB+:NJOB];
+                        g_state_reg   <= G_KILL;
                     end else if (can_decide) begin
                         g_state_reg <= G_SNAP;
                     end
@@ -461,7 +453,7 @@ module brq_sched_grant (
                         cmd_code_reg  <= cur_code_reg[win_reg*5+:5];
                         if (w_jlast) begin
                             gnt_last_valid <= 1'b1;
-                            gnt_last_jid   <= w_jid;
+                            gnt_last_jid   <= {win_reg, w_num};
                         end
                         // After the last block the pointer needs two cycles to move on
                         g_state_reg <= (w_clast && !w_jlast) ? G_IDLE : G_UPD_LO;
@@ -574,7 +566,7 @@ module brq_sched_grant (
             end
 
             // KILLED JOB
-            if (w_kill_cursor && kill_slots_reg[cur_own_reg[kill_ctx_reg]]) begin
+            if (w_kill_cursor && kill_cursor_job) begin
                 cur_valid_reg[kill_ctx_reg]    <= 1'b0;
                 cur_ord_reg[kill_ctx_reg*5+:5] <= 5'd0;
             end
@@ -691,8 +683,7 @@ module brq_sched_grant (
     end
 
     // HOLD UPDATE
-    wire hold_kill = w_kill_cursor & hold_valid_reg[kill_ctx_reg]
-        & kill_slots_reg[cur_own_reg[kill_ctx_reg]];
+    wire hold_kill = w_kill_cursor & hold_valid_reg[kill_ctx_reg] & kill_cursor_job;
     wire hold_pass = (g_state_reg == G_PICK) & ~snap_fill_reg[win_reg] & w_clast & w_dhi;
 
     always @(posedge clk) begin
@@ -771,6 +762,6 @@ module brq_sched_grant (
     assign kill_next_ctx = kill_pick;
     assign kill_valid = (g_state_reg == G_KILL);
     assign kill_ctx = kill_ctx_reg;
-    assign kill_slots = kill_slots_reg;
+    assign kill_jobs = kill_jobs_reg;
 
 endmodule

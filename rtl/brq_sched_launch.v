@@ -23,7 +23,7 @@ module brq_sched_launch #(
     output wire                  kill_block,
 
     // JOB STATE
-    input wire [2*`BRQ_NCTX-1:0] job_dead,
+    input wire [`BRQ_NCTX*`BRQ_NJOB-1:0] job_dead,
 
     // FOLD
     input  wire fold_blk_ready,
@@ -37,12 +37,12 @@ module brq_sched_launch #(
     output reg [`BRQ_RATE_W-1:0] launch_rate,
 
     // EVENTS
-    output wire                   launch_blk_valid,
-    output wire [   `BRQ_CTX_W:0] launch_blk_jid,
-    output wire                   fail_valid,
-    output wire [   `BRQ_CTX_W:0] fail_jid,
-    output reg  [2*`BRQ_NCTX-1:0] job_queued,
-    output reg  [  `BRQ_NCTX-1:0] ctx_queued,
+    output wire                             launch_blk_valid,
+    output wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] launch_blk_jid,
+    output wire                             fail_valid,
+    output wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] fail_jid,
+    output reg  [  `BRQ_NCTX*`BRQ_NJOB-1:0] job_queued,
+    output reg  [            `BRQ_NCTX-1:0] ctx_queued,
 
     // Satellites whose last block leaves the queue without a launch
     output reg [                   DEPTH:0] drop_valid,
@@ -51,8 +51,8 @@ module brq_sched_launch #(
     output reg [                   DEPTH:0] drop_last
 );
 
-    localparam NJOB = 2 * `BRQ_NCTX;
-    localparam JW = `BRQ_CTX_W + 1;
+    localparam NJOB = `BRQ_NCTX * `BRQ_NJOB;
+    localparam JW = `BRQ_CTX_W + `BRQ_JOB_W;
     localparam TW = `BRQ_TAG_W;
     localparam EW = `BRQ_TAG_W + `BRQ_CODE_W + `BRQ_RATE_W;
     localparam SW = $clog2(SLOT_CYCLES);
@@ -75,7 +75,7 @@ module brq_sched_launch #(
     wire head_block = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
     wire head_fill = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
     wire [`BRQ_JOB_W-1:0] head_num = head_tag[`BRQ_TAG_JOB];
-    wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_num[0]};
+    wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_num};
     wire head_dead = job_dead[head_jid];
     wire head_last = head_tag[`BRQ_TAG_JLAST];
 
@@ -175,11 +175,11 @@ module brq_sched_launch #(
         for (j = 0; j < DEPTH; j = j + 1) begin
             entry_tag = q_data_reg[j*EW+:TW];
             entry_num = entry_tag[`BRQ_TAG_JOB];
-            entry_jid = {entry_tag[`BRQ_TAG_CTX], entry_num[0]};
+            entry_jid = {entry_tag[`BRQ_TAG_CTX], entry_num};
             if (q_valid_reg[j]) begin
                 job_queued[entry_jid] = 1'b1;
                 if (q_data_reg[j*EW+:2] == `BRQ_KIND_BLOCK) begin
-                    ctx_queued[entry_jid[JW-1:1]] = 1'b1;
+                    ctx_queued[entry_jid[JW-1:`BRQ_JOB_W]] = 1'b1;
                 end
             end
         end

@@ -14,14 +14,14 @@ module brq_sched_write (
     input wire [         `BRQ_NCTX*16-1:0] rring_head,
 
     // RESULTS FROM DETECTION
-    input  wire                      res_valid,
-    output wire                      res_ready,
-    input  wire [   `BRQ_AXI_DW-1:0] res_data,
-    input  wire                      res_last,
-    input  wire [    `BRQ_CTX_W-1:0] res_ctx,
-    input  wire [    `BRQ_JOB_W-1:0] res_job,
-    input  wire [2*`BRQ_NCTX*32-1:0] job_resaddr,
-    input  wire [ 2*`BRQ_NCTX*5-1:0] job_nsat,
+    input  wire                              res_valid,
+    output wire                              res_ready,
+    input  wire [           `BRQ_AXI_DW-1:0] res_data,
+    input  wire                              res_last,
+    input  wire [            `BRQ_CTX_W-1:0] res_ctx,
+    input  wire [            `BRQ_JOB_W-1:0] res_job,
+    input  wire [`BRQ_NCTX*`BRQ_NJOB*32-1:0] job_resaddr,
+    input  wire [ `BRQ_NCTX*`BRQ_NJOB*5-1:0] job_sats,
 
     // KILL
     input wire                  kill_next,
@@ -30,8 +30,8 @@ module brq_sched_write (
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
 
     // ABORT
-    input wire [  `BRQ_NCTX-1:0] ctx_abort,
-    input wire [2*`BRQ_NCTX-1:0] kill_mask,
+    input wire [`BRQ_NCTX-1:0] ctx_abort,
+    input wire [`BRQ_NCTX*`BRQ_NJOB-1:0] kill_mask,
 
     // WRITE CLIENT
     output wire                   wr_req_valid,
@@ -46,19 +46,19 @@ module brq_sched_write (
     input  wire                   wr_done_err,
 
     // EVENTS
-    output wire                  commit_valid,
-    output wire [  `BRQ_CTX_W:0] commit_jid,
-    output reg                   result_valid,
-    output reg  [  `BRQ_CTX_W:0] result_jid,
-    output reg                   result_err,
-    output wire                  record_valid,
-    output wire [`BRQ_CTX_W-1:0] record_ctx,
-    output wire                  record_err
+    output wire                             commit_valid,
+    output wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] commit_jid,
+    output reg                              result_valid,
+    output reg  [`BRQ_CTX_W+`BRQ_JOB_W-1:0] result_jid,
+    output reg                              result_err,
+    output wire                             record_valid,
+    output wire [           `BRQ_CTX_W-1:0] record_ctx,
+    output wire                             record_err
 );
 
     localparam NCTX = `BRQ_NCTX;
     localparam CW = `BRQ_CTX_W;
-    localparam JW = CW + 1;
+    localparam JW = CW + `BRQ_JOB_W;
 
     localparam [3:0] W_IDLE = 4'd0;
     localparam [3:0] W_RADDR = 4'd1;
@@ -110,7 +110,7 @@ module brq_sched_write (
     wire [12:0] r_lo = {1'b0, r_base[11:0]} + {5'd0, r_head & r_mask};
 
     // SUMMARY ACCEPTANCE
-    wire [JW-1:0] res_jid = {res_ctx, res_job[0]};
+    wire [JW-1:0] res_jid = {res_ctx, res_job};
     // An abort wins over a summary offered in its own cycle or while its kill waits, so the
     // commit point always follows the abort. The kill then drops the result in detection.
     wire kill_here = (kill_next & (kill_next_ctx == res_ctx)) | (kill_valid & (kill_ctx == res_ctx));
@@ -175,7 +175,7 @@ module brq_sched_write (
                         jid_reg       <= res_jid;
                         addr_lo_reg   <= job_resaddr[res_jid*32+:16];
                         addr_hi_reg   <= job_resaddr[res_jid*32+16+:16];
-                        left_reg      <= {job_nsat[res_jid*5+:5], 3'd0};
+                        left_reg      <= {job_sats[res_jid*5+:5], 3'd0};
                         err_reg       <= 1'b0;
                         last_seen_reg <= res_last;
                         state_reg     <= W_BLEN;

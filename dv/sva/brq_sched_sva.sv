@@ -206,14 +206,16 @@ endmodule
 module brq_sched_ctx_sva (
     input logic        clk,
     input logic        rst_n,
-    input logic [ 1:0] occ,
-    input logic [ 1:0] fin,
-    input logic [ 1:0] norec,
-    input logic        rec_ptr,
-    input logic [ 1:0] hold,
+    input logic [ 7:0] occ,
+    input logic [ 7:0] fin,
+    input logic [ 7:0] norec,
+    input logic [ 2:0] rec_ptr,
+    input logic [ 2:0] alloc_num,
+    input logic [ 7:0] hold,
     input logic        rec_done,
     input logic        fetch_err,
-    input logic        fetch_job,
+    input logic [ 2:0] fetch_num,
+    input logic        alloc,
     input logic        enable,
     input logic        drain,
     input logic        error,
@@ -227,8 +229,28 @@ module brq_sched_ctx_sva (
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         rec_done |-> occ[rec_ptr] && fin[rec_ptr] && !norec[rec_ptr]);
 
-    // Every job slot is freed by its one record, a silent end after a context error, or a fetch error
-    for (genvar j = 0; j < 2; j++) begin : g_job
+    // RING ORDER
+    // The jobs held are exactly the numbers from the record pointer up to the next number to
+    // be given, so no job is lost or held twice and records leave in fetch order.
+    logic [7:0] window;
+    always_comb begin
+        window = '0;
+        for (int j = 0; j < 8; j++) begin
+            if (3'(j - rec_ptr) < 3'(alloc_num - rec_ptr)) window[j] = 1'b1;
+        end
+        if (alloc_num == rec_ptr && occ[rec_ptr]) window = '1;
+    end
+    a_jobs_contiguous :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) occ == window);
+    a_no_alloc_when_full :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) alloc |-> !occ[alloc_num]);
+    a_pointer_moves_on_leave :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        $past(occ[rec_ptr]) && !occ[$past(rec_ptr)] && !$past(fetch_err)
+        |-> rec_ptr == 3'($past(rec_ptr) + 1));
+
+    // Every job is freed by its one record, a silent end after a context error, or a fetch error
+    for (genvar j = 0; j < 8; j++) begin : g_job
         a_freed_once :
         assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
             occ[j] && !$past(occ[j]) |-> !fin[j] && !norec[j]);
@@ -236,13 +258,13 @@ module brq_sched_ctx_sva (
         assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
             $past(occ[j]) && !occ[j]
             |-> $past(rec_done && rec_ptr == j) || $past(norec[j] && rec_ptr == j)
-                || $past(fetch_err && fetch_job == j));
+                || $past(fetch_err && fetch_num == j));
 
-        // A satellite entry is held only for an occupied slot, so its codes stay in use
+        // A satellite entry is held only for an occupied job, so its codes stay in use
         a_hold_occupied :
         assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hold[j] |-> occ[j]);
 
-        // A job slot is taken only by a fetch that starts while fetching is allowed
+        // A job is taken only by a fetch that starts while fetching is allowed
         a_fetch_allowed :
         assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
             occ[j] && !$past(occ[j]) |-> $past(enable && !drain && !error));
@@ -273,7 +295,7 @@ module brq_sched_ctx_sva (
     // Records written and not taken, plus the slots reserved by fetched jobs, fit in the ring
     a_record_ring_room :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        host_sane && (occ != 2'b00) |-> pending + 17'(occ[0]) + 17'(occ[1]) <= 17'(ring_size));
+        host_sane && (occ != 8'd0) |-> pending + 17'($countones(occ)) <= 17'(ring_size));
 
 endmodule
 
@@ -330,10 +352,12 @@ bind brq_sched_ctx brq_sched_ctx_sva u_sva (
     .fin(fin_reg),
     .norec(norec_reg),
     .rec_ptr(rec_ptr_reg),
-    .hold(hold_slots),
+    .alloc_num(alloc_num_reg),
+    .hold(hold_job),
     .rec_done(here_rec),
     .fetch_err(here_ferr),
-    .fetch_job(fetch_job_reg),
+    .fetch_num(fetch_num_reg),
+    .alloc(here_alloc),
     .enable(enable),
     .drain(drain),
     .error(error),

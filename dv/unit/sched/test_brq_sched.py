@@ -551,6 +551,59 @@ async def test_abort(dut):
 
 
 @cocotb.test()
+async def test_abort_eight_jobs(dut):
+    """Eight one-block jobs of one context held at once, and an abort after two have passed
+    their commit point: one record each in ring order, the other six aborted."""
+    env = SchedEnv(dut, SEED + 9)
+    standard(env)
+    configure(env, 0, first=0, count=8)
+    env.result_buffers = 8
+    env.results_allowed = 0
+    jobs = [job(90 + k, [(0, k, 0, 0)], epoch=8 + k, nc=1, resaddr=0x500000 + 0x1000 * k)
+            for k in range(8)]
+    await env.start()
+    env.post(0, [d.words() for d in jobs])
+
+    # All eight held, with results kept in detection so that none is recorded yet
+    await env.run_until(lambda: env.sig("ctx_jobs") & 0xF == 8, 20000, "eight jobs held")
+    await env.run_until(lambda: len(launched(env, ctx=0, kind=KIND_BLOCK)) >= 5, 20000, "blocks")
+    env.results_allowed = 2
+    await env.run_until(lambda: env.results_allowed == 0, 20000, "two results")
+    abort_cycle = env.cycle
+    env.abort_pulse = 1
+    await env.step(1)
+    await wait_records(env, 0, 8, 60000)
+    await env.step(2000)
+    env.check_clean()
+
+    after = [cycle for cycle, _, _, _ in launched(env, ctx=0) if cycle > abort_cycle]
+    bound = max(after) - abort_cycle if after else 0
+    dut._log.info("abort with %d blocks launched, last slot %d cycles after it",
+                  len(launched(env, ctx=0, kind=KIND_BLOCK)) - len(after), bound)
+    assert bound <= 1024, f"slot {bound} cycles after abort"
+
+    # One record per job, in ring order, written one after another
+    ring = env.ctx[0].rring_base
+    writes = [(cycle, address) for cycle, address, _ in env.writes
+              if ring <= address < ring + 16 * 16 and (address - ring) % 16 == 0]
+    assert [address for _, address in writes] == [ring + 16 * k for k in range(8)], writes
+    assert env.ev_record[0] == 8 and (env.sig("rring_head") & 0xFFFF) == 8
+    got = [(r["jobid"], r["status"], r["cause"]) for r in records(env, 0, 8)]
+    want = [(90, DONE, 0), (91, DONE, 0)] + [(90 + k, ABORTED, 0) for k in range(2, 8)]
+    assert got == want, got
+
+    # The aborted jobs wrote no result and were killed together
+    for k in range(2, 8):
+        base = 0x500000 + 0x1000 * k
+        assert not [a for _, a, _ in env.writes if base <= a < base + 0x1000], f"job {90 + k}"
+    kills = [k for k in env.kills if k[1] == 0]
+    assert len(kills) == 1 and kills[0][2] == 0xFC and kills[0][0] - abort_cycle <= 32, kills
+    assert env.cache.held() == 0 and not env.det_results
+    assert env.sig("ctx_aborting") == 0 and env.sig("ctx_busy") == 0
+    assert env.sig("ctx_jobs") & 0xF == 0
+
+
+@cocotb.test()
 async def test_reservation_bound(dut):
     """Many satellites of distinct spectra in eight contexts, with a cache cut to the bound:
     every reservation finds an entry, a big job runs beside small ones, nothing stays held."""

@@ -190,18 +190,17 @@ async def test_drain_error_last_burst_slow(dut):
 
 # EIGHT CONTEXTS
 
-@cocotb.test()
-async def test_drain_eight_contexts(dut):
-    """Two one-block jobs in each of the 8 contexts with write data ready in 1.5 % of cycles,
-    so finished results queue in detection and meet the end of the previous drain."""
-    env = DrainEnv(dut, SEED + 81, SLOW)
+async def drain_eight_run(dut, seed, first):
+    """One run of two one-block jobs in each context: the problems found, the summaries
+    offered right after a last word, and the writes issued while a response was due."""
+    env = DrainEnv(dut, seed, SLOW)
     standard(env)
     descs = {}
     for c in range(NCTX):
         configure(env, c, first=4 * c, count=4)
         descs[c] = [job(100 + 2 * c + k, [(0, 4 * c + k, 0, 0)], nc=1, epoch=8 + c + k,
                         resaddr=0x400000 + 0x1000 * c + 0x400 * k) for k in range(2)]
-    await env.start()
+    await env.start(clock=first)
     for c in range(NCTX):
         env.post(c, [d.words() for d in descs[c]])
 
@@ -211,12 +210,9 @@ async def test_drain_eight_contexts(dut):
 
     problems = list(env.errors[:3])
     pairs = env.back_to_back()
-    dut._log.info("%d summaries offered right after the previous job's last word, %d writes "
-                  "issued while an earlier response was due", len(pairs), env.writes_behind)
-    if not pairs:
-        problems.append("no summary followed a last word in the next cycle")
-    if not env.writes_behind:
-        problems.append("no write was issued while a record awaited its response")
+    dut._log.info("seed %d: %d summaries offered right after the previous job's last word, "
+                  "%d writes issued while an earlier response was due", seed, len(pairs),
+                  env.writes_behind)
     for c in range(NCTX):
         if env.ev_record[c] != 2:
             problems.append(f"{env.ev_record[c]} records of context {c}")
@@ -228,4 +224,25 @@ async def test_drain_eight_contexts(dut):
             check_result_block(env, problems, name, desc.resaddr, expected, 8)
     if env.det_results:
         problems.append("detection still holds result words")
+    return problems, len(pairs), env.writes_behind
+
+
+@cocotb.test()
+async def test_drain_eight_contexts(dut):
+    """Two one-block jobs in each of the 8 contexts with write data ready in 1.5 % of cycles,
+    so finished results queue in detection and meet the end of the previous drain."""
+    # Both meetings depend on how the fetches of the eight contexts fall, so runs with
+    # further seeds follow until each has been seen. Every run is checked in full.
+    problems, pairs, behind = [], 0, 0
+    for index in range(6):
+        found, run_pairs, run_behind = await drain_eight_run(dut, SEED + 81 + index, index == 0)
+        problems += found
+        pairs += run_pairs
+        behind += run_behind
+        if pairs and behind:
+            break
+    if not pairs:
+        problems.append("no summary followed a last word in the next cycle")
+    if not behind:
+        problems.append("no write was issued while a record awaited its response")
     assert not problems, "; ".join(problems[:12])
