@@ -264,7 +264,7 @@ Context ``c`` (0 to 7) has a block at ``0x100 + 0x40 c``.
    * - 0x04
      - ``CTX_STATUS``
      - RO
-     - [0] busy (fetching a descriptor or holding a fetched one that has no record yet), [1] error, [2] drained, [3] aborting, [7:4] accepted jobs
+     - [0] busy (fetching a descriptor or holding a fetched one that has no record yet), [1] error, [2] drained, [3] aborting, [7:4] accepted jobs held (0 to 8)
    * - 0x08
      - ``CTX_WEIGHT``
      - CFG
@@ -380,8 +380,9 @@ Descriptors
 -----------
 
 Each descriptor is a slot of 64 words of 64 bits (512 bytes) in the context's
-descriptor ring. The engine reads words 0 to ``1 + NSAT + NCELL``, and in the CD
-build the three words after them when ``CD`` is set (see `CD descriptor words`_).
+descriptor ring. The engine reads words 0 to 3, then the words up to
+``1 + NSAT + NCELL``, and in the CD build the three words after them when ``CD`` is
+set (see `CD descriptor words`_).
 
 Word 0:
 
@@ -479,19 +480,22 @@ result.
 Jobs
 ----
 
-A context runs one job at a time, in ring order. A job's cells are processed in
-descriptor order. Cells of one satellite are consecutive and must be listed in
-Doppler order, because detection treats neighbouring cells of a satellite as
-neighbouring Doppler bins. For each cell the engine runs blocks ``b = 0`` to
+A context grants the slots of one job at a time, in ring order. A job's cells are
+processed in descriptor order. Cells of one satellite are consecutive and must be
+listed in Doppler order, because detection treats neighbouring cells of a satellite
+as neighbouring Doppler bins. For each cell the engine runs blocks ``b = 0`` to
 ``N - 1``; block ``b`` covers epochs ``EPOCH + b S`` to ``EPOCH + b S + S - 1``.
 
-A descriptor is fetched only when the context is enabled, not draining and not in
-error, ``DRING_HEAD`` differs from ``DRING_TAIL``, the context holds fewer than two
-jobs, and the record ring has a free record slot that is not already reserved. The
-slot is reserved for that descriptor, so every accepted job's record can be written.
-The next descriptor is fetched and validated while the current job runs. Each
-fetched descriptor takes the next job number of its context (0 to 7, in fetch order
-modulo 8), which names its slots in the chain until its record is written.
+A context holds up to eight jobs from descriptor fetch to record. A descriptor is
+fetched only when the context is enabled, not draining and not in error,
+``DRING_HEAD`` differs from ``DRING_TAIL``, the context holds fewer than eight jobs,
+and the record ring has a free record slot that is not already reserved. The slot is
+reserved for that descriptor, so every accepted job's record can be written. Fetches
+run ahead of the slots: the next descriptor is fetched and validated while the
+current job is granted, and jobs whose slots have all been granted wait for their
+results and records while later jobs take slots. Each fetched descriptor takes the
+next job number of its context (0 to 7, in fetch order modulo 8), which names its
+slots in the chain until its record is written. Records are written in ring order.
 
 Commit point. A job reaches its commit point when detection hands its result over,
 or for a CD job when cd hands its collective result over.
@@ -1117,9 +1121,9 @@ and takes the slots it saved once it can be granted again, up to one frame of
 credit. A decision at which no context has a slot to grant changes no deficit and
 the slot is idle. When every backlogged context has a slot to grant at every
 decision, every window of 256 consecutive slots holds exactly each context's quota,
-which is within one slot of its weighted share ``256 w / W``. A context holds at most
-two jobs from descriptor fetch to record, and a one-block job lasts about five
-slots, so a context of one-block jobs cannot always fill its share.
+which is within one slot of its weighted share ``256 w / W``. A context of one-block
+jobs fills its share as long as the host keeps its descriptor ring ahead and takes
+its records, because a context holds up to eight jobs from fetch to record.
 
 Spectrum entries. The engine caches 32 spectra. A job reserves the entry of a
 satellite when its first cell of that satellite is loaded, just before the

@@ -77,8 +77,8 @@ The tag (``BRQ_TAG_*``) travels with the block through fft, ncacc and det:
    * - ``KIND``
      - idle, block, fill or scan
    * - ``CTX``, ``JOB``
-     - context and the job's parity bit; a context has at most two jobs in the
-       chain, the running one and the next
+     - context and the job number (0 to 7, fetch order modulo 8); a context has at
+       most eight jobs from fetch to record
    * - ``CELL``
      - accumulator cell
    * - ``ORD``
@@ -681,9 +681,8 @@ sched
 
 * Validation uses the span check of snap, the loaded mask and sign check of code,
   and its own checks of counts, order, region and build.
-* Each context holds two jobs from descriptor fetch to record, in two slots of the
-  descriptor store. A job number (0 to 7) is given at fetch and carried in the tag,
-  and its low bit picks the slot.
+* Each context holds up to eight jobs from descriptor fetch to record (see `Job
+  depth`_). A job number (0 to 7) is given at fetch and carried in the tag.
 * The cell loader of a context reserves the entry of a satellite when it loads the
   first cell of that satellite (one ``res_req`` per satellite, answered within four
   cycles). The context holds that entry until it grants the satellite's last block
@@ -738,6 +737,73 @@ blocks are short of the multiply. Releases in the release queue still count, but
 reservation is only requested with that queue empty, so the bound of 13 holds at
 every reservation and only falls between them. 13 is well below the 32 entries, and
 the bound checker asserts the eight plus two that sched owns.
+
+Job depth
+^^^^^^^^^
+
+A context keeps two kinds of job state:
+
+* Two descriptor slots hold the full state of the job being granted and of the next
+  one (fields of words 0 and 1, and the satellite and cell words in the descriptor
+  store). The low bit of the job number picks the slot. The next job is fetched,
+  validated and reserved while the current one is granted, and it may take slots as
+  soon as the current job's last slot has been granted.
+* A job table of eight entries, indexed by job number, holds what a job needs after
+  its last grant: its flags, launched-block count, job id, result address, ``NSAT``,
+  status, cause, saturation bit, exponent and codes in use. A job keeps its entry
+  from fetch to record, so up to six jobs with every slot granted wait there for
+  their results and records.
+
+The fetch of job ``n`` waits until job ``n - 2`` has every slot granted, its kill
+issued (when it was killed) and its satellite entry handed on or dropped, because
+only then has the grant unit let go of its descriptor slot. It also waits while the
+context holds eight jobs or the record ring has no free slot. Records leave in ring
+order from a record pointer that follows the job numbers, and the descriptor index of
+each record is counted at the record pointer. Blocks of one context leave the chain
+in grant order, so results arrive in job order and no reordering is needed.
+
+An abort marks every accepted job of the context that is not past its commit point,
+up to eight, and sends one kill with all of their numbers. Each of them leaves with
+an aborted record once its launched blocks are done, none of its blocks is left in
+the launch queue and its entries are released. A refused span marks only its own
+job.
+
+We sized the depth from the time a one-block job of one satellite is held with host
+memory answering 200 cycles after each address. The chain and write figures come
+from `Result buffers`_ and axim.
+
+.. list-table::
+   :header-rows: 1
+
+   * - interval
+     - cycles
+   * - fetch of words 0 to 3 in one burst
+     - about 210
+   * - validation and cell load
+     - about 50
+   * - wait behind the previous job's slot, then grant to launch
+     - about 1,024
+   * - launch to the last result word accepted
+     - 2,219
+   * - result burst and record write, each awaiting its response
+     - about 420
+   * - fetch to record
+     - about 3,920
+
+A job is therefore held for about eight slots. A context that is to take every slot
+with such jobs needs about eight jobs in hand, and two contexts at 3:1 need about
+six in the larger one. Eight jobs fit the 3-bit job number. A job table entry has
+132 bits, so the table of one context has 1,056 bits. That is well below the 4,096
+bits from which a table goes into a RAM macro, so the table is kept in flip-flops
+beside the context state.
+
+Descriptor fetches are one at a time for all contexts, so the fetch must keep up with
+one job per slot. The first burst of a fetch reads words 0 to 3, which hold the
+whole descriptor of a job of one satellite and one cell, and the rest follows in
+a second burst only when there is more. With two bursts for every descriptor, the
+sched unit bench (64-cycle slots) showed a context of weight 32 beside one of weight 1
+losing a slot per window at start-up, while the first fetches of the two contexts
+alternated.
 
 axim
 ~~~~
