@@ -75,8 +75,10 @@ A row marked partly names the part of the failing case that still has no test.
      - A context's next job could need a fill while the previous job still held its
        entries, asking for a 33rd spectrum entry.
      - serious
-     - A job reserves all its entries before its first slot, all or nothing, and
-       releases them when its last block has passed the multiply.
+     - A job reserves a satellite's entry when that satellite's first slot is about
+       to be granted and releases it when the satellite's last block has passed the
+       multiply. The entries held stay below a bound well under 32, so a reservation
+       never waits.
      - ``test_reservation_bound`` (sched unit, eight contexts with the cache model
        cut to the entry bound), ``more_tags_than_entries`` (top, 34 tags in two
        contexts, the later job never waits and finishes first) and
@@ -141,11 +143,12 @@ A row marked partly names the part of the failing case that still has no test.
      - Det takes Doppler neighbours from the next cell's stream and from reads right
        after each stream, so it holds no cell. A CD job before its scan and a job
        waiting for spectrum entries are not backlogged.
-     - partly: ``test_fairness`` (sched unit, jobs reusing their own cells with
+     - ``test_fairness`` (sched unit, jobs reusing their own cells with
        det modelled by the bench), ``test_previous_cell_after_next_job`` (ncacc
        unit), ``weights_many_block_jobs`` and ``fairness_windows`` (top).
-       ``weights_one_block_jobs`` fails, because a context holds at most two jobs
-       and so one-block jobs cannot keep it backlogged.
+       A context now holds eight jobs from descriptor fetch to record, and
+       ``test_one_block_jobs_weighted`` (sched unit) holds each quota exactly at 3:1
+       and 32:1 with one-block jobs.
    * - R13
      - Fill writes lagged the multiply's reads by the pipeline offset, so a fill
        followed by a block met on the single-port spectrum cache.
@@ -185,9 +188,9 @@ A row marked partly names the part of the failing case that still has no test.
      - All-or-nothing spectrum reservation let small jobs reserve ahead of a large
        one indefinitely, so the large job starved.
      - serious
-     - Reservations are served in acceptance order, and no later job reserves while
-       an earlier one waits.
-     - ``test_reservation_order`` (sched unit)
+     - Reservation is per satellite at grant time and never waits, so no job can be
+       kept from its entries by others. This replaced the acceptance-order rule.
+     - ``test_reservation_bound`` (sched unit), ``more_tags_than_entries`` (top)
    * - R18
      - Doppler interpolation on a peak that is not a Doppler maximum can meet
        ``den = 0`` and divide by zero.
@@ -226,9 +229,11 @@ A row marked partly names the part of the failing case that still has no test.
        granted and reused only after its scan has ended. Every end of a CD job waits
        for its geometry read, and late data or errors for an ended job are
        discarded.
-     - planned: ``cd_jobs_back_to_back`` (top, two and three CD jobs in one context
-       with different geometry), ``cd_abort_geometry_outstanding`` (top, burst held
-       by the memory model, then SLVERR on it, exactly one record)
+     - ``test_two_jobs_back_to_back``, ``test_three_jobs_back_to_back`` and
+       ``test_kill_with_geometry_outstanding_then_bus_error`` (cd unit). At the top,
+       ``two_cd_jobs_back_to_back``, ``three_cd_jobs_back_to_back`` and
+       ``abort_with_geometry_held_then_bus_error`` (CD build) are listed known
+       failures until the CD build connects brq_cd.
    * - R22
      - A CD context with K = 4 beside one-block jobs at 1:1 sat idle for about four
        slots after each last block and got about 105 slots per window against 128. A
@@ -238,9 +243,12 @@ A row marked partly names the part of the failing case that still has no test.
      - Scan slots are granted directly behind the last block, and the first budget
        starts after the last mean and weight are ready. Spectrum entries are reserved
        per satellite.
-     - planned: ``fairness_cd_beside_short_jobs`` (top, weights 1:1 and 3:1),
-       ``fairness_sixteen_satellite_jobs`` (top, three contexts beside a
-       one-satellite context)
+     - ``fairness_many_satellite_jobs`` (top, three contexts of ten-satellite jobs
+       beside a one-satellite context, launch-port windows; three 16-satellite
+       contexts would need 48 cells), ``fairness_two_contexts_three_to_one`` and
+       ``fairness_two_contexts_thirty_two_to_one`` (top). The CD half is covered by
+       ``cd_fairness_one_to_one`` and ``cd_fairness_three_to_one`` (top, CD build),
+       which are listed known failures until the CD build connects brq_cd.
    * - R23
      - A context disabled during a CD scan was never granted again, so the job got
        no record, its configuration stayed locked and its pinned window stopped
@@ -248,8 +256,10 @@ A row marked partly names the part of the failing case that still has no test.
      - serious
      - A context that is disabled or draining keeps its quota while it has an
        accepted job with a slot left, scan slots included.
-     - planned: ``disable_during_scan`` and ``disable_during_job_with_next`` (top),
-       each ending with one record within the bound and capture running on
+     - ``disable_with_second_job_accepted`` and ``fairness_disable_and_drain``
+       (top), ``test_disabled_and_draining_finish`` (sched unit). The scan half,
+       ``disable_during_scan_with_job_behind`` (top, CD build), is a listed known
+       failure until the CD build connects brq_cd.
    * - R24
      - cd's usable cycles in a scan slot varied with det's reads and ncacc's write
        tail from another context's slot before it, so a scan-slot count fixed at
@@ -257,9 +267,9 @@ A row marked partly names the part of the failing case that still has no test.
      - serious
      - A fixed budget in every scan slot, cycles 96 to 511 at ncacc, after the
        latest write and det read of the slot before.
-     - planned: ``cd_scan_beside_other_context`` (top, a two-cell job of another
-       context granted before each scan slot, result bit-identical to the job run
-       alone)
+     - partly: the cd unit's checker asserts that no bank read leaves the budget.
+       ``scan_beside_two_cell_jobs`` (top, CD build) is a listed known failure until
+       the CD build connects brq_cd.
    * - R25
      - ``2K / ceil(K/4)`` gives 2 at K = 1, and a bias step over 7 samples gives one
        candidate per read, so K = 1, 2 and 5 fell to 1, 2 and 2.5 evaluations per
@@ -267,8 +277,10 @@ A row marked partly names the part of the failing case that still has no test.
      - serious
      - Validation rejects a CD job with K below 2 or a bias step over 7 samples with
        cause COUNT. Such a step would also step over the correlation peak.
-     - planned: ``cd_rate`` (top, K = 2, 5, 9 and 16 at bias step 7),
-       ``cd_refused_descriptors`` (top)
+     - ``test_rate`` (cd unit, K = 2, 5, 9 and 16 at bias step 7) and the model's
+       validation checks. ``cd_rate_by_satellite_count`` and
+       ``refused_cd_descriptors`` (top, CD build) are listed known failures until
+       the CD build connects brq_cd.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.
