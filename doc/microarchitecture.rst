@@ -105,7 +105,7 @@ The tag (``BRQ_TAG_*``) travels with the block through fft, ncacc and det:
    * - ``THR``
      - detection threshold of the job
    * - ``GEN``
-     - generation of the context and job bit, flipped by each kill of that pair
+     - generation of the context and job number, flipped by each kill of that pair
 
 Lane order. Fold output, code chips and the forward input carry, at cycle ``t`` (0
 to 511) of a slot, samples ``512 l + t`` in lane ``l``. The forward output and the

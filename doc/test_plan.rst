@@ -1205,33 +1205,21 @@ Known issues
 
 The model test of the implementation loss passes since the accumulation shift rounds
 to nearest. ``dv/known_failures.txt`` lists the tests of the ``cd`` build (see
-`Collective detection at the top`_) and two fairness tests. ``weights_one_block_jobs`` failed
-with 12:11 records for weights 3:1 while a context held two jobs from descriptor fetch
-to record, and it has not yet been run with eight.
+`Collective detection at the top`_), which fail because the CD build does not yet
+connect ``brq_cd``, so a CD job runs as an ordinary search.
 
 Weaknesses of the RTL:
 
-* A job whose only slot left is its last block is still granted while detection has
-  no free result buffer, and it then holds the launch queue while an idle slot goes
-  out. The specification counts such a job as not backlogged. With eight buffers the
-  wait binds only when a result hand-off ends more than about 3,600 cycles after the
-  launch decision, on a slow host.
-* A failed job's folded blocks are discarded without a fold error (see Not yet
-  tested).
-* Replacement in the spectrum cache is not least recently released first in the
-  cycle after a release, because the age update lags the free mask by one cycle. A
-  cached spectrum can then be evicted ahead of a just-released one, which costs one
-  extra fill slot.
-* The collective detection unit is not built, so the CD build runs CD jobs as
-  ordinary searches.
-* The cd unit suite is listed in ``dv/known_failures.txt`` because ``brq_cd`` is not
-  yet in ``rtl/brq_cd.f``. Run against the unit's RTL with its bound checker
-  (``dv/sva/brq_cd_sva.sv``), all 13 cases pass at suite seeds 1, 2 and 3.
+* The collective detection unit ``brq_cd`` is built and passes its unit bench, but the
+  CD build of the top does not instantiate it yet, and the scheduler has no CD job
+  flow (validation of the grid words, scan slots, geometry reads, the collective
+  hand-off).
+* A failed job's other folded blocks are now dropped by a kill of that job, which the
+  fold checker allows. No top test yet reaches a span failure while a later block of
+  the same job is folded.
+* The scheduler's per-job table of eight jobs per context is held in flip-flops
+  (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage or formal run has been made yet.
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
   enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
   runs only near the nominal rate.
-* Some shared widths are still written as numbers rather than names from
-  ``rtl/brq_defs.vh`` (stamp word, code status, burst length, ring indices), detection
-  builds its result words from bit positions rather than the named fields, and
-  ``brq_det_back.v`` holds about 630 lines of logic, past the split size.
