@@ -27,19 +27,25 @@ and `doc/test_plan.rst` the tests.
 - Capture of the AXI4-Stream sample stream into a 1 Mbit ring with epoch stamps,
   mark alignment, count and continuous modes, window pins and overflow counting.
 - Code loads over the AXI4 master, sign sequences, refusal of a load of a code in use.
-- Spectrum cache of 32 entries with all-or-nothing reservation in acceptance order,
-  fill slots and least-recently-released replacement.
+- Spectrum cache of 32 entries with a reference count per entry, reserved one
+  satellite at a time as its first slot is granted, fill slots and
+  least-recently-released replacement.
 - Carrier wipe-off with a 32-bit NCO, sign wipe-off and a coherent fold of 1 to 20 ms.
 - Forward and inverse 2,048-point four-lane radix-2-squared transforms with block
   floating point and the spectrum multiply, one block per 512-cycle slot.
 - Noncoherent accumulation with one exponent per job, saturation flag and drift slide.
 - Detection of the four strongest peaks per satellite with code-phase and Doppler
   refinement and a threshold on the cell mean.
-- Descriptor and record rings per context, validation with rejected records, abort,
-  drain and weighted arbitration over a 256-slot frame.
-
-The collective detection build (`CD_BUILD=1`) elaborates and lints, but holds no
-collective detection unit yet: a CD job runs as an ordinary search.
+- Descriptor and record rings per context with up to eight jobs held from descriptor
+  fetch to record, validation with rejected records, abort, drain and weighted
+  arbitration over a 256-slot frame, with a result buffer promised at the grant of
+  each job's last block.
+- AXI4 master with four read and four write bursts outstanding.
+- Collective detection unit `brq_cd` (weights, geometry read, polar rho-theta and
+  clock-bias scan in four bank lanes, coarse and fine candidate lists), specified in
+  `doc/interface.rst` and verified on its own unit bench against the fixed-point
+  model. The CD build (`CD_BUILD=1`) carries it in its file list but does not yet
+  connect it at the top, so a CD job still runs as an ordinary search.
 
 ## Building and testing
 
@@ -52,7 +58,8 @@ make synth   # synthesis of the base build with a timing report (not run in CI)
 ```
 
 The test command is `make test`. `.ci/run` installs the Python packages in a virtual
-environment and runs lint, test, elab and mutants. The tools behind each step, with versions, are listed
+environment and runs `make ci`, which puts the model checks, lint, elab, every test
+build and the mutants in one pool of as many jobs as the machine has cores. The tools behind each step, with versions, are listed
 in `tools/README.rst`.
 
 | path | contents |
@@ -71,41 +78,44 @@ in `tools/README.rst`.
 | grids and records against the fixed-point model | bit-identical in every job test | bit-identical | `make test` (`dv/top`) |
 | implementation loss, model against floating point | 40 of 40 snapshots within 0.5 dB | at least 95 % | `make test-model` |
 | implementation loss, RTL against floating point | 40 of 40 snapshots within 0.5 dB | at least 95 % | `make test` (`implementation_loss`) |
-| search rate, 8 contexts backlogged, 1 ms spans, mixed searches | 1,151 cell-ms per ms (98 % of the slot limit) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_ms`) |
-| search rate, one-block jobs of one satellite | 1,171.9 cell-ms per ms (every slot) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_block_jobs`) |
-| grants per 256-slot window, 8 contexts, random weights, sched unit | every window holds exactly each quota | within one slot of the weighted share | `make test` (`dv/unit/sched`, `test_fairness`) |
-| 256-slot windows at the top, 8 contexts, random weights | 363 windows, none surely outside the share by more than one slot, worst 0.53 slots in the 24 windows counted exactly | within one slot of the weighted share | `make test` (`fairness_windows`) |
-| last slot of an aborted job after the abort | 0 cycles (sched unit); at the top the last slot starts at least 266 cycles before the abort | at most 1,024 cycles | `make test` (`test_abort`, `abort_in_long_fold`) |
+| search rate, 8 contexts backlogged, 1 ms spans, mixed searches, host memory at 200 cycles | 1,142.6 cell-ms per ms (97.5 % block slots, fill share 2.5 %) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_ms`) |
+| search rate, one-block jobs of one satellite, host memory at 200 cycles | 1,171.9 cell-ms per ms (every slot a block) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_block_jobs`) |
+| grants per 256-slot window, sched unit, random weights and one-block jobs at 3:1 and 32:1 | every window holds exactly each quota | within one slot of the weighted share | `make test` (`dv/unit/sched`, `test_fairness`, `test_one_block_jobs_weighted`) |
+| 256-slot windows at the launch port, three 10-satellite contexts beside a one-satellite context, host memory at 200 cycles | 18 windows counted, worst deviation 0 slots | within one slot of the weighted share | `make test` (`fairness_many_satellite_jobs`) |
+| records of two contexts of one-block jobs at weights 3:1 | 22:8 (2.75) | weights show | `make test` (`weights_one_block_jobs`) |
+| last slot of an aborted job after the abort | 0 cycles (sched unit, also with eight jobs held); at the top the last slot starts before the abort | at most 1,024 cycles | `make test` (`test_abort`, `test_abort_eight_jobs`, `abort_in_long_fold`) |
 | other contexts' grids after an abort | bit-identical, also beside a 20 ms fold | bit-identical | `make test` (`abort_beside_running_context`, `long_and_short_contexts`) |
-| records per accepted job, random soak of 8 contexts with aborts and bus errors | exactly one each, worst 46 % of the derived bound | exactly one, within a bound | `make test` (`random_soak`) |
-| synthesis of the base build, ASAP7 slow corner | 475,445 cells, 308 macros, 248,797 um2, worst slack +18.5 ps by the layout estimate, -213 ps in netlist timing before buffering | 600 MHz | `make synth` |
-| netlist timing of brq_code, brq_snap and brq_fft alone | +113, +115 and +4 ps | 600 MHz | `make synth-unit UNIT=...` |
-| mutants, 30 drawn one-line faults | 25 killed by their tests, 5 proved equivalent, none waived | all killed or proved, at most two waived | `make mutants` |
-| collective detection rate | not built | at least 3 evaluations per cycle | none yet |
+| records per accepted job, random soak of 8 contexts with aborts and bus errors | exactly one each | exactly one, within a bound | `make test` (`random_soak`) |
+| synthesis of the base build, ASAP7 slow corner | 493,541 cells, 308 macros, 251,265 um2, worst slack +14.8 ps by the layout estimate, -209.6 ps in netlist timing before buffering (scheduler grant state into the descriptor store RAM address) | 600 MHz | `make synth` |
+| netlist timing of units alone | brq_code +77.3, brq_snap +114.9, brq_fft +53.4, brq_regs +34.6, brq_axim +262.2, brq_ncacc +27.0, brq_fold +86.1, brq_det +107.1, brq_cd -91.0 ps | 600 MHz | `make synth-unit UNIT=...` |
+| mutants, 30 drawn one-line faults | see `dv/mutants/results.tsv`: every row killed by its test or proved equivalent, none waived | all killed or proved, at most two waived | `make mutants` |
+| collective detection rate, cd unit bench, bias step 7 | 3.11, 3.98, 4.82 and 6.45 evaluations per slot cycle at K = 2, 5, 9 and 16 | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate`) |
+| collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan | agreement rule | `make test-model` (`test_cd.py`) |
 
 ## Known issues
 
-- `weights_one_block_jobs` in `dv/top/test_contexts.py` fails and is listed in
-  `dv/known_failures.txt`. A context holds at most two jobs from descriptor fetch to
-  record, and a one-block job takes about five slots from fetch to record, so two
-  contexts of one-block jobs are seldom backlogged and weights 3:1 give 12:11 records.
-  Eight such contexts still fill every slot (`search_rate_one_block_jobs`).
-- A job whose only slot left is its last block is granted even while detection has
-  no free result buffer, and then holds the launch queue. With eight buffers this
-  happens only when a result hand-off ends more than about 3,600 cycles after the
-  launch decision, which needs a slow host.
-- A failed job's folded blocks are discarded without a fold error, which the fold
-  checker forbids. No test reaches this path yet.
-- In the cycle after a release the spectrum cache does not yet see the released
-  entries as oldest, so a cached spectrum can be evicted ahead of them.
-- The collective detection unit is not built. The CD build elaborates and lints, and
-  runs a CD job as an ordinary search.
-- Netlist timing before layout buffering still misses 600 MHz in the full build
-  (-213 ps, the fold buffer select fanning out to its RAM macros) and in brq_ncacc,
-  brq_fold, brq_det and brq_sched alone (-172, -157, -36 and -35 ps). The layout
-  estimate meets the clock, and place and route has not been run.
+- The CD build does not yet connect `brq_cd` at the top, and the scheduler has no CD
+  job flow (grid validation, scan slots, geometry reads, the collective hand-off). A
+  CD job runs as an ordinary search. The top tests of the CD build (`test_cd.py`)
+  fail for that reason and are listed in `dv/known_failures.txt`.
+- After an abort the scheduler releases a satellite's spectrum entry while launched
+  blocks of that satellite are still ahead of the multiply. Those blocks belong to
+  the killed job and are dropped before accumulation, so no record or grid changes,
+  but the cache checker's rule that every read is of a referenced entry fails in
+  `random_soak` seeds 1 and 2 (listed in `dv/known_failures.txt`), and the entry can
+  be replaced while the dropped block still reads it.
+- Netlist timing before layout buffering misses 600 MHz in the full base build
+  (-209.6 ps, scheduler grant state into the descriptor store RAM address) and in
+  `brq_cd` alone (-91 ps after two attempts, the lane weight products whose weight
+  registers synthesis merges and the kill input into the job table). The layout
+  estimate meets the clock in both. The scheduler has not been timed alone since its
+  rewrite, and place and route has not been run.
+- The scheduler's per-job table (eight jobs per context, about 8,450 bits over the
+  eight contexts) is held in flip-flops rather than a RAM behind `brq_ram_sp`.
+- No top test reaches a span failure while a later block of the same job is folded.
+  The fold drops such blocks by the kill of that job, which the fold checker allows.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
-- Some shared widths are written as numbers rather than names from `rtl/brq_defs.vh`,
-  and `rtl/brq_det_back.v` is past the split size of about 600 lines of logic.
+- `.ci/run` is projected at about an hour on two cores from measured CPU times, which
+  leaves no margin against the 60-minute aim.
 - Line and branch coverage, the formal proofs and place and route are not run yet.
