@@ -81,14 +81,14 @@ in `tools/README.rst`.
 | search rate, 8 contexts backlogged, 1 ms spans, mixed searches, host memory at 200 cycles | 1,142.6 cell-ms per ms (97.5 % block slots, fill share 2.5 %) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_ms`) |
 | search rate, one-block jobs of one satellite, host memory at 200 cycles | 1,171.9 cell-ms per ms (every slot a block) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_block_jobs`) |
 | grants per 256-slot window, sched unit, random weights and one-block jobs at 3:1 and 32:1 | every window holds exactly each quota | within one slot of the weighted share | `make test` (`dv/unit/sched`, `test_fairness`, `test_one_block_jobs_weighted`) |
-| 256-slot windows at the launch port, three 10-satellite contexts beside a one-satellite context, host memory at 200 cycles | 18 windows counted, worst deviation 0 slots | within one slot of the weighted share | `make test` (`fairness_many_satellite_jobs`) |
+| 256-slot windows at the launch port, host memory at 200 cycles | one-block jobs at 3:1 and 32:1: 17 windows each, worst 0 and within one slot; three 10-satellite contexts beside a one-satellite context: 18 windows, worst 0; eight contexts at random weights with mixed jobs: 18 windows, worst 1.47 slots (fails) | within one slot of the weighted share | `make test` (`fairness_two_contexts_three_to_one`, `fairness_two_contexts_thirty_two_to_one`, `fairness_many_satellite_jobs`, `fairness_windows`) |
 | records of two contexts of one-block jobs at weights 3:1 | 22:8 (2.75) | weights show | `make test` (`weights_one_block_jobs`) |
 | last slot of an aborted job after the abort | 0 cycles (sched unit, also with eight jobs held); at the top the last slot starts before the abort | at most 1,024 cycles | `make test` (`test_abort`, `test_abort_eight_jobs`, `abort_in_long_fold`) |
 | other contexts' grids after an abort | bit-identical, also beside a 20 ms fold | bit-identical | `make test` (`abort_beside_running_context`, `long_and_short_contexts`) |
 | records per accepted job, random soak of 8 contexts with aborts and bus errors | exactly one each | exactly one, within a bound | `make test` (`random_soak`) |
 | synthesis of the base build, ASAP7 slow corner | 493,541 cells, 308 macros, 251,265 um2, worst slack +14.8 ps by the layout estimate, -209.6 ps in netlist timing before buffering (scheduler grant state into the descriptor store RAM address) | 600 MHz | `make synth` |
 | netlist timing of units alone | brq_code +77.3, brq_snap +114.9, brq_fft +53.4, brq_regs +34.6, brq_axim +262.2, brq_ncacc +27.0, brq_fold +86.1, brq_det +107.1, brq_cd -91.0 ps | 600 MHz | `make synth-unit UNIT=...` |
-| mutants, 30 drawn one-line faults | see `dv/mutants/results.tsv`: every row killed by its test or proved equivalent, none waived | all killed or proved, at most two waived | `make mutants` |
+| mutants, 30 drawn one-line faults | 25 killed by their tests, 5 proved equivalent, none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
 | collective detection rate, cd unit bench, bias step 7 | 3.11, 3.98, 4.82 and 6.45 evaluations per slot cycle at K = 2, 5, 9 and 16 | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate`) |
 | collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan | agreement rule | `make test-model` (`test_cd.py`) |
 
@@ -116,6 +116,13 @@ in `tools/README.rst`.
   The fold drops such blocks by the kill of that job, which the fold checker allows.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
-- `.ci/run` is projected at about an hour on two cores from measured CPU times, which
-  leaves no margin against the 60-minute aim.
+- `fairness_windows` (eight contexts, random weights, mixed jobs, host memory at 200
+  cycles) fails and is listed in `dv/known_failures.txt`: in 9 of 144 window counts a
+  context is more than one slot from its share, worst 1.47 slots (52 slots against a
+  share of 50.53). The two-context cases at 3:1 and 32:1 and the many-satellite case
+  hold every window. `fairness_disable_and_drain` counts no window, because the
+  stopped contexts' fetched jobs end within the first window, and is listed too.
+- `.ci/run` took 39 minutes on eight cores with 210 minutes of CPU, so a two-core
+  machine would need well over the 60-minute aim. The equivalence proof of mutant M22
+  alone took 1,166 s.
 - Line and branch coverage, the formal proofs and place and route are not run yet.
