@@ -288,6 +288,19 @@ ncacc
 * Detection reads: ``rd_valid`` with cell and grid index; ``rd_rsp_valid`` and the
   word follow within ``BRQ_DET_RD_MAX`` cycles, in request order. At most one read
   per cycle. Reads take priority over stream writes and never break the stream.
+* Scan slots write nothing, make no final pass and no ``blk_done``. In the cycle in
+  which ncacc takes the first sample of any slot it pulses ``scan_first`` with the
+  slot's tag on ``scan_tag``, so cd counts its slot cycles from the same cycle 0.
+* Scan reads: in cycles 96 to 511 of a scan slot (the budget) cd owns the four bank
+  ports. Lane ``l`` names a cell of bank ``l`` and a row ``r``, and the read takes the
+  even and the odd macro of that bank that hold rows ``r`` and ``(r + 1) mod 256``,
+  which may lie in different quarters. The 16 words are on ``bank_rd_data`` three
+  cycles later, with no valid.
+* The stream of the slot before has written its last row by cycle 96, det's
+  previous-cell reads are issued in cycles 29 to 32, and the slot after loads no row
+  before cycle 512. The checker asserts that no stream access and no det read is asked
+  for in the budget and that cd reads only there. Should the stream ever ask, the scan
+  read takes the bank and the stream access waits, as it does behind a det read.
 
 det
 ~~~

@@ -35,7 +35,17 @@ module brq_ncacc (
 
     // BLOCK DONE
     output wire                  blk_done_valid,
-    output wire [`BRQ_TAG_W-1:0] blk_done_tag
+    output wire [`BRQ_TAG_W-1:0] blk_done_tag,
+
+    // SCAN SLOTS
+    output wire                  scan_first,
+    output wire [`BRQ_TAG_W-1:0] scan_tag,
+
+    // SCAN READS
+    input  wire [                 `BRQ_LANES-1:0] bank_rd_valid,
+    input  wire [     `BRQ_LANES*`BRQ_CELL_W-1:0] bank_rd_cell,
+    input  wire [`BRQ_LANES*(`BRQ_PHASE_W-3)-1:0] bank_rd_row,
+    output wire [   `BRQ_LANES*16*`BRQ_ACC_W-1:0] bank_rd_data
 );
 
     localparam LANES = `BRQ_LANES;
@@ -372,21 +382,31 @@ module brq_ncacc (
 
     // BANKS
     brq_ncacc_banks u_banks (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .op_valid    (op_valid),
-        .op_we       (op_we),
-        .op_bank     (op_bank),
-        .op_addr     (op_addr),
-        .op_grant    (op_grant),
-        .wb_data     (wb_data),
-        .ld_data     (ld_data),
-        .rd_valid    (rd_valid),
-        .rd_cell     (rd_cell),
-        .rd_phase    (rd_phase),
-        .rd_rsp_valid(rd_rsp_valid),
-        .rd_rsp_data (rd_rsp_data)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .op_valid     (op_valid),
+        .op_we        (op_we),
+        .op_bank      (op_bank),
+        .op_addr      (op_addr),
+        .op_grant     (op_grant),
+        .wb_data      (wb_data),
+        .ld_data      (ld_data),
+        .rd_valid     (rd_valid),
+        .rd_cell      (rd_cell),
+        .rd_phase     (rd_phase),
+        .rd_rsp_valid (rd_rsp_valid),
+        .rd_rsp_data  (rd_rsp_data),
+        .scan_rd_valid(bank_rd_valid),
+        .scan_rd_cell (bank_rd_cell),
+        .scan_rd_row  (bank_rd_row),
+        .scan_rd_data (bank_rd_data)
     );
+
+    // SCAN SLOTS
+    // Every slot start goes to cd with its tag, and cd counts its budget from this cycle. A scan
+    // slot is neither a block nor a pass, so it writes nothing here.
+    assign scan_first = new_slot;
+    assign scan_tag   = s_tag;
 
     // FINAL PASS AND SATURATION
     wire [`BRQ_LANE_ACC_W-1:0] sums =

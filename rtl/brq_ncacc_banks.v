@@ -19,7 +19,13 @@ module brq_ncacc_banks (
     input  wire [ `BRQ_CELL_W-1:0] rd_cell,
     input  wire [`BRQ_PHASE_W-1:0] rd_phase,
     output wire                    rd_rsp_valid,
-    output wire [  `BRQ_ACC_W-1:0] rd_rsp_data
+    output wire [  `BRQ_ACC_W-1:0] rd_rsp_data,
+
+    // SCAN READS, ONE PER BANK
+    input  wire [                 `BRQ_LANES-1:0] scan_rd_valid,
+    input  wire [     `BRQ_LANES*`BRQ_CELL_W-1:0] scan_rd_cell,
+    input  wire [`BRQ_LANES*(`BRQ_PHASE_W-3)-1:0] scan_rd_row,
+    output wire [   `BRQ_LANES*16*`BRQ_ACC_W-1:0] scan_rd_data
 );
 
     localparam ACC_W = `BRQ_ACC_W;
@@ -28,6 +34,8 @@ module brq_ncacc_banks (
     localparam ROW_W = 8 * ACC_W;
     localparam LINE_W = LANES * ROW_W;
     localparam DEPTH = 256;
+    localparam CELL_W = `BRQ_CELL_W;
+    localparam ROWS_W = `BRQ_PHASE_W - 3;
 
     genvar bank;
     genvar parity;
@@ -35,12 +43,15 @@ module brq_ncacc_banks (
 
     // ARBITRATION
     // A detection read takes its macro, and the stream operation that wanted the same bank and
-    // parity waits a cycle.
+    // parity waits a cycle. A scan read takes both parities of its bank. Neither meets the stream
+    // in normal operation, and the checker asserts that.
     wire [1:0] rd_bank = rd_cell[1:0];
     wire       rd_parity = rd_phase[3];
 
-    assign op_grant[0] = op_valid[0] && !(rd_valid && !rd_parity && rd_bank == op_bank[1:0]);
-    assign op_grant[1] = op_valid[1] && !(rd_valid && rd_parity && rd_bank == op_bank[3:2]);
+    assign op_grant[0] = op_valid[0] && !(rd_valid && !rd_parity && rd_bank == op_bank[1:0]) &&
+        !scan_rd_valid[op_bank[1:0]];
+    assign op_grant[1] = op_valid[1] && !(rd_valid && rd_parity && rd_bank == op_bank[3:2]) &&
+        !scan_rd_valid[op_bank[3:2]];
 
     // REGISTERED ACCESSES
     reg [ 1:0] access_valid_reg;
@@ -86,6 +97,55 @@ module brq_ncacc_banks (
         det_data_entry_reg <= det_entry_reg;
     end
 
+    // SCAN READ ROWS
+    // Rows r and r + 1 have opposite parities, so each read takes one even and one odd macro of
+    // its bank, possibly in different quarters.
+    reg [LANES-1:0] scan_valid_reg;
+    reg [LANES-1:0] scan_swap_reg;
+    reg [LANES-1:0] scan_swap_data_reg;
+    reg [2*LANES*8-1:0] scan_addr_reg;  // {odd, even} per lane
+    reg [2*LANES*2-1:0] scan_quarter_reg;  // {odd, even} per lane
+    reg [2*LANES*2-1:0] scan_quarter_data_reg;
+
+    // The odd row of the pair is r or r + 1, whichever is odd, and both share r >> 1. The even
+    // row is one pair on when r is odd, with 255 wrapping to 0.
+    integer lane;
+    reg [ROWS_W-2:0] pair;
+    reg [ROWS_W-2:0] pair_next;
+    reg [CELL_W-3:0] cell_line;
+    reg [2*LANES*8-1:0] scan_addr;
+    reg [2*LANES*2-1:0] scan_quarter;
+    reg [LANES-1:0] scan_swap;
+
+    always @(*) begin
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+            cell_line = scan_rd_cell[lane*CELL_W+2+:CELL_W-2];
+            pair = scan_rd_row[lane*ROWS_W+1+:ROWS_W-1];
+            scan_swap[lane] = scan_rd_row[lane*ROWS_W];
+            pair_next = pair + {{(ROWS_W - 2) {1'b0}}, scan_swap[lane]};
+            scan_addr[lane*16+:8] = {cell_line, pair_next[4:0]};
+            scan_addr[lane*16+8+:8] = {cell_line, pair[4:0]};
+            scan_quarter[lane*4+:2] = pair_next[ROWS_W-2:ROWS_W-3];
+            scan_quarter[lane*4+2+:2] = pair[ROWS_W-2:ROWS_W-3];
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            scan_valid_reg <= {LANES{1'b0}};
+        end else begin
+            scan_valid_reg <= scan_rd_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        scan_swap_reg         <= scan_swap;
+        scan_addr_reg         <= scan_addr;
+        scan_quarter_reg      <= scan_quarter;
+        scan_swap_data_reg    <= scan_swap_reg;
+        scan_quarter_data_reg <= scan_quarter_reg;
+    end
+
     // MACROS
     // Macro index is {bank, parity, quarter}.
     wire [32*ROW_W-1:0] macro_rdata;
@@ -103,9 +163,12 @@ module brq_ncacc_banks (
                         det_parity_reg == PARITY_ID && det_quarter_reg == QUARTER_ID;
                     wire stream_hit = access_valid_reg[parity] &&
                         access_bank_reg[parity*2+:2] == BANK_ID;
-                    wire en = det_hit || stream_hit;
-                    wire we = stream_hit && access_we_reg[parity];
-                    wire [7:0] addr = det_hit ? det_addr_reg : access_addr_reg[parity*8+:8];
+                    wire scan_hit = scan_valid_reg[bank] &&
+                        scan_quarter_reg[bank*4+parity*2+:2] == QUARTER_ID;
+                    wire en = scan_hit || det_hit || stream_hit;
+                    wire we = stream_hit && access_we_reg[parity] && !scan_hit;
+                    wire [7:0] addr = scan_hit ? scan_addr_reg[bank*16+parity*8+:8] :
+                        det_hit ? det_addr_reg : access_addr_reg[parity*8+:8];
 
                     brq_ram_sp #(
                         .DEPTH(DEPTH),
@@ -133,6 +196,27 @@ module brq_ncacc_banks (
             assign ld_data[parity*LINE_W+:LINE_W] = macro_rdata[group*LINE_W+:LINE_W];
         end
     endgenerate
+
+    // SCAN DATA
+    // Words 0 to 7 of a lane come from row r and words 8 to 15 from row r + 1.
+    reg [LANES*2*ROW_W-1:0] scan_data_reg;
+
+    generate
+        for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_scan
+            localparam [1:0] BANK_ID = bank;
+            wire [1:0] quarter_even = scan_quarter_data_reg[bank*4+:2];
+            wire [1:0] quarter_odd = scan_quarter_data_reg[bank*4+2+:2];
+            wire [ROW_W-1:0] even = macro_rdata[{BANK_ID, 1'b0, quarter_even}*ROW_W+:ROW_W];
+            wire [ROW_W-1:0] odd = macro_rdata[{BANK_ID, 1'b1, quarter_odd}*ROW_W+:ROW_W];
+
+            always @(posedge clk) begin
+                scan_data_reg[bank*2*ROW_W+:2*ROW_W] <= scan_swap_data_reg[bank] ? {even, odd} :
+                    {odd, even};
+            end
+        end
+    endgenerate
+
+    assign scan_rd_data = scan_data_reg;
 
     // DETECTION RESPONSE
     reg               rsp_valid_reg;

@@ -29,6 +29,11 @@ module brq_ncacc_sva (
     input logic                  blk_done_valid,
     input logic [`BRQ_TAG_W-1:0] blk_done_tag,
 
+    // SCAN READS
+    input logic [                `BRQ_LANES-1:0] bank_rd_valid,
+    input logic [    `BRQ_LANES*`BRQ_CELL_W-1:0] bank_rd_cell,
+    input logic [                           1:0] op_valid,
+
     // BANK ARBITRATION
     input logic [1:0] access_valid,
     input logic [3:0] access_bank,
@@ -57,6 +62,7 @@ module brq_ncacc_sva (
     // A row load issued later than this many cycles after its allocation is too late for the
     // first sample of the row.
     localparam int LOAD_AGE_MAX = 8;
+    localparam int BUDGET_START = `BRQ_CD_BUDGET_START;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -214,6 +220,33 @@ module brq_ncacc_sva (
     assert property (!busy(0) && !busy(1))
     else $error("a row was replaced while samples for it were in flight");
 
+    // SCAN BUDGET
+    // In cycles 96 to 511 of a scan slot the banks belong to cd. The stream of the slot before
+    // has finished by then, the slot after has not begun, and detection has read its previous
+    // cells, so no stream access or detection read may be asked for.
+    logic budget;
+    assign budget = !(s_valid && s_first) && slot_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN &&
+        in_count >= BUDGET_START && in_count < SLOT;
+
+    a_budget_reads :
+    assert property (|bank_rd_valid |-> budget)
+    else $error("scan read outside the budget of a scan slot");
+
+    a_budget_stream :
+    assert property (budget |-> !(|op_valid))
+    else $error("stream bank access in the scan budget, cycle %0d", in_count);
+
+    a_budget_det :
+    assert property (budget |-> !rd_valid)
+    else $error("detection read in the scan budget, cycle %0d", in_count);
+
+    for (genvar lane = 0; lane < `BRQ_LANES; lane++) begin : g_scan_lane
+        a_scan_bank :
+        assert property (bank_rd_valid[lane] |->
+            bank_rd_cell[lane*`BRQ_CELL_W+:2] == 2'(lane))
+        else $error("scan read of lane %0d names a cell of another bank", lane);
+    end
+
     // BLOCK DONE
     a_done_once :
     assert property (
@@ -241,6 +274,10 @@ module brq_ncacc_sva (
     cover property (block_start && s_tag[`BRQ_TAG_JFIRST] && !current(gen, s_tag));
     c_gen_flipped :
     cover property (block_start && s_tag[`BRQ_TAG_GEN] && current(gen, s_tag));
+    c_scan_read :
+    cover property (&bank_rd_valid);
+    c_budget_end :
+    cover property (|bank_rd_valid && in_count == SLOT - 1);
     c_wrap :
     cover property (s_valid && s_first && s_tag[`BRQ_TAG_SLIDE] == '1);
 
@@ -263,6 +300,9 @@ bind brq_ncacc brq_ncacc_sva u_sva (
     .rd_rsp_valid  (rd_rsp_valid),
     .blk_done_valid(blk_done_valid),
     .blk_done_tag  (blk_done_tag),
+    .bank_rd_valid (bank_rd_valid),
+    .bank_rd_cell  (bank_rd_cell),
+    .op_valid      (op_valid),
     .access_valid  (u_banks.access_valid_reg),
     .access_bank   (u_banks.access_bank_reg),
     .det_valid     (u_banks.det_valid_reg),

@@ -28,6 +28,10 @@ SETTLE = 120
 # A slot writes none of its rows to the banks earlier than this after its final pass
 # predecessor's last word, so detection may still read the previous job's values then.
 HOLD_WINDOW = 27
+# Scan reads own the banks in these cycles of a scan slot, and their data follows three cycles on.
+BUDGET_START = 96
+SCAN_LATENCY = 3
+ROWS = NPHASE // 8
 
 
 def tag_fields():
@@ -87,6 +91,11 @@ def block_slot(rng, ctx, job, cell, cfirst, clast, jfirst, jlast, exp, slide, co
 
 def idle_slot(kind=KIND_IDLE):
     return Slot(kind, make_tag(kind=kind))
+
+
+def scan_slot(ctx, job, first=False, last=False, state=0, gen=0):
+    return Slot(KIND_SCAN, make_tag(kind=KIND_SCAN, ctx=ctx, job=job, gen=gen, sfirst=first,
+                                    slast=last, sstate=state), ctx, job)
 
 
 def slot_words(slot):
@@ -173,6 +182,9 @@ class Bench:
         self.directed_reads = {}  # cycle -> (cell, phase, expected)
         self.errors = []
         self.cut = []             # final passes that a kill ended early
+        self.scan_plan = {}       # slot index -> list of (cycle in slot, lane, cell, row)
+        self.scan_expect = {}     # cycle -> list of (lane, cell, row, 16 expected words)
+        self.scan_checked = 0
 
     async def reset(self):
         dut = self.dut
@@ -188,6 +200,9 @@ class Bench:
         dut.rd_valid.value = 0
         dut.rd_cell.value = 0
         dut.rd_phase.value = 0
+        dut.bank_rd_valid.value = 0
+        dut.bank_rd_cell.value = 0
+        dut.bank_rd_row.value = 0
         for _ in range(5):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -216,6 +231,13 @@ class Bench:
             self.capture = None
         if int(dut.blk_done_valid.value):
             self.done.append(int(dut.blk_done_tag.value))
+        for lane, cell, row, want in self.scan_expect.pop(self.cycle, []):
+            data = int(dut.bank_rd_data.value) >> (16 * 24 * lane)
+            words = [(data >> (24 * j)) & ACC_MAX for j in range(16)]
+            self.scan_checked += 1
+            if words != want:
+                self.errors.append(f"cycle {self.cycle}: scan read of cell {cell} row {row} on "
+                                   f"lane {lane} gave {words[:3]}..., expected {want[:3]}...")
         if int(dut.rd_rsp_valid.value):
             try:
                 data = int(dut.rd_rsp_data.value)
@@ -240,6 +262,25 @@ class Bench:
         dut.rd_cell.value = cell
         dut.rd_phase.value = phase
         self.reads.append((self.cycle, cell, phase, expected))
+
+    def scan_request(self, index, t, reference):
+        """Drive the scan reads planned for cycle t of slot index against the grids as they are."""
+        dut = self.dut
+        valid = cells = rows = 0
+        # A lane reads once per cycle, and a later entry of the plan replaces an earlier one.
+        chosen = {lane: (cell, row) for when, lane, cell, row in self.scan_plan.get(index, [])
+                  if when == t}
+        for lane, (cell, row) in chosen.items():
+            grid = reference.grids[cell]
+            want = [int(grid[(8 * row + j) % NPHASE]) for j in range(16)]
+            self.scan_expect.setdefault(self.cycle + SCAN_LATENCY, []).append(
+                (lane, cell, row, want))
+            valid |= 1 << lane
+            cells |= cell << (5 * lane)
+            rows |= row << (8 * lane)
+        dut.bank_rd_valid.value = valid
+        dut.bank_rd_cell.value = cells
+        dut.bank_rd_row.value = rows
 
     async def run(self, slots, reference, tail=80):
         """Drive slots back to back, then check every output against the reference."""
@@ -271,6 +312,7 @@ class Bench:
                 else:
                     dut.kill_valid.value = 0
                 self.read_request()
+                self.scan_request(index, t, reference)
                 await FallingEdge(dut.clk)
                 self.cycle += 1
                 self.sample()
@@ -283,6 +325,7 @@ class Bench:
         dut.s_valid.value = 0
         dut.s_first.value = 0
         dut.kill_valid.value = 0
+        dut.bank_rd_valid.value = 0
         for _ in range(tail):
             self.read_request()
             await FallingEdge(dut.clk)
@@ -298,6 +341,7 @@ class Bench:
         self.check_passes(expected_passes)
         self.check_done(expected_done)
         self.check_reads()
+        assert not self.scan_expect, f"{len(self.scan_expect)} scan reads never answered"
         assert not self.errors, "\n".join(self.errors[:10])
 
     def settle(self, pending):
@@ -530,3 +574,49 @@ async def test_kill_job_numbers(dut):
     slots += job_blocks(rng, 3, 1, [23], 1, 14, [[5]])
     await bench.run(slots, reference)
     assert len(bench.cut) == 1, f"{len(bench.cut)} final passes cut by the kill, expected 1"
+
+
+def plan_scan(rng, cells, reads, cycles=None, rows=None):
+    """Scan reads of a scan slot: at each cycle every lane reads one of its bank's cells."""
+    plan = []
+    cycles = range(BUDGET_START, SLOT) if cycles is None else cycles
+    for t in cycles:
+        for lane in range(LANES):
+            own = [cell for cell in cells if cell % LANES == lane]
+            if own and rng.random() < reads:
+                row = rng.choice(rows) if rows else rng.randrange(ROWS)
+                plan.append((t, lane, rng.choice(own), row))
+    return plan
+
+
+@cocotb.test()
+async def test_scan_reads(dut):
+    """Scan slots read rows r and r + 1 of one cell per bank in the budget, across the quarter
+    boundaries and the wrap from row 255 to row 0. A scan slot right behind a block slot sees
+    all of that block's sums from cycle 96, and the block slot right behind a scan slot changes
+    nothing that the scan reads up to cycle 511. Scan slots of two jobs interleave with blocks."""
+    bench = Bench(dut, seed_of("scan"))
+    rng = bench.rng
+    await bench.reset()
+    reference = Reference()
+    cells = [9, 10, 11, 12]
+    job = job_blocks(rng, 2, 3, cells, 2, 10, [drift_slides(rng, 2) for _ in cells])
+    other = job_blocks(rng, 5, 6, [16, 17], 1, 12, [[rng.randrange(NPHASE)], [2047]])
+    renewed = job_blocks(rng, 2, 4, [9], 1, 9, [[1]])
+    slots = job + [scan_slot(2, 3, first=True), other[0], scan_slot(2, 3), other[1],
+                   scan_slot(5, 6, first=True, last=True, state=1), scan_slot(2, 3, last=True),
+                   renewed[0], idle_slot()]
+    edges = [0, 62, 63, 64, 127, 128, 191, 192, 254, 255]
+    first = len(job)
+    bench.scan_plan[first] = plan_scan(rng, cells, 0.7, rows=edges) + \
+        plan_scan(rng, cells, 1.0, cycles=[BUDGET_START, SLOT - 1])
+    bench.scan_plan[first + 2] = plan_scan(rng, cells, 0.3)
+    bench.scan_plan[first + 4] = plan_scan(rng, [16, 17], 0.5, rows=edges) + \
+        plan_scan(rng, [17], 1.0, cycles=[BUDGET_START])
+    # The renewed job writes cell 9 in the slot right behind the last scan slot, which still
+    # reads the old sums of cell 9 in its last cycles.
+    bench.scan_plan[first + 5] = plan_scan(rng, cells, 0.5) + \
+        plan_scan(rng, [9], 1.0, cycles=range(SLOT - 8, SLOT))
+    await bench.run(slots, reference)
+    dut._log.info("%d scan reads checked against the model", bench.scan_checked)
+    assert bench.scan_checked > 1000, f"only {bench.scan_checked} scan reads checked"
