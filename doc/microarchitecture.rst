@@ -313,7 +313,7 @@ det
   to sched on ``m_res`` (valid/ready): first a summary word laid out like record
   word 0 (``NSAT``, saturation flag, ``A``), then ``NSAT`` times four peaks of two words
   in result-block order, ``last`` on the final word, with context and job number. The
-  acceptance of the summary word is the job's commit point.
+  acceptance of the summary word is the job's commit point, except for a CD job.
 * ``res_space`` is the number of free job result buffers (0 to 8, see Result
   buffers below). Det takes a buffer at the first cycle of the final pass of a
   job's last cell. It frees the buffer when the last result word is accepted, when
@@ -329,6 +329,16 @@ det
 * ``kill`` drops the job's state and any result not yet handed off. A finished job
   of the pair stays in the result queue, marked dead, until it reaches the head,
   where it is dropped unless its summary has already been accepted.
+* CD jobs. Sched sets the tag bit ``CD`` (68) on every block slot of a CD job. For
+  the final pass of such a block det sends the cell mean to cd on ``mean_valid`` with
+  the context, job number and ``ORD`` (the satellite ``k``), eight cycles after the
+  pass's last word. The pass ends in cycle 15 of the next slot at ncacc, so the mean
+  arrives in cycle 23, well ahead of cd's deadline at cycle 40. A pass that was cut
+  or whose job has been killed sends no mean.
+* ``m_res_cd`` is set with every word of a CD job's peaks. That hand-off is not the
+  commit point, so det never marks the job committed, and a kill stops its words in
+  the kill's own cycle, with ``m_res_valid`` low from the next. Sched takes the
+  commit point from cd's hand-off.
 
 cd
 ~~
@@ -791,7 +801,7 @@ areas hold the ranked peaks, 64 entries of 91 bits each (16 satellites times fou
 ranks), in one memory of 16 areas (1,024 x 91 bits behind ``brq_ram_sp``). A context
 uses one area for the job whose cells are being decided, and each queue entry keeps
 its job's area until it leaves, so the memory needs one area per context and one
-per queue entry. The queue has eight entries of 24 bits in flip-flops.
+per queue entry. The queue has eight entries of 26 bits in flip-flops.
 
 The depth follows from the chain timing of a job's last block. We measured these
 times in the top testbench with one-block jobs of one satellite, counted from the

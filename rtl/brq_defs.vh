@@ -201,6 +201,8 @@
 `define BRQ_TAG_SFIRST    65
 `define BRQ_TAG_SLAST     66
 `define BRQ_TAG_SSTATE    67
+// Set on every block slot of a CD job
+`define BRQ_TAG_CD        68
 
 // CD descriptor words, placed right after the cell words
 `define BRQ_CD_DESC_WORDS 3

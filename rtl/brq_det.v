@@ -34,7 +34,15 @@ module brq_det (
     output wire                     m_res_last,
     output wire [   `BRQ_CTX_W-1:0] m_res_ctx,
     output wire [   `BRQ_JOB_W-1:0] m_res_job,
-    output wire [`BRQ_RESBUF_W-1:0] res_space
+    output wire                     m_res_cd,
+    output wire [`BRQ_RESBUF_W-1:0] res_space,
+
+    // CELL MEANS OF CD JOBS
+    output wire                  mean_valid,
+    output wire [`BRQ_CTX_W-1:0] mean_ctx,
+    output wire [`BRQ_JOB_W-1:0] mean_job,
+    output wire [`BRQ_SAT_W-1:0] mean_ord,
+    output wire [`BRQ_ACC_W-1:0] mean_value
 );
 
     localparam ACC_W = `BRQ_ACC_W;
@@ -152,7 +160,7 @@ module brq_det (
     end
 
     // MEAN
-    wire             mean_valid;
+    wire             mean_done;
     wire [ACC_W-1:0] mean;
 
     brq_det_mean u_mean (
@@ -162,15 +170,51 @@ module brq_det (
         .s_first(in_first_reg),
         .s_last (in_last_reg),
         .s_data (in_data_reg),
-        .m_valid(mean_valid),
+        .m_valid(mean_done),
         .m_mean (mean)
     );
 
     always @(posedge clk) begin
-        if (mean_valid) begin
+        if (mean_done) begin
             end_mean_reg <= mean;
         end
     end
+
+    // MEANS TO CD
+    // The cell's ordinal is its satellite, because a CD job has one cell per satellite. A pass
+    // that was cut or whose job is killed by now sends nothing.
+    wire [`BRQ_CELL_W-1:0] end_ord = end_tag_reg[`BRQ_TAG_ORD];
+    wire unused_ord = end_ord[`BRQ_CELL_W-1];
+
+    reg mean_valid_reg;
+    reg [`BRQ_CTX_W-1:0] mean_ctx_reg;
+    reg [`BRQ_JOB_W-1:0] mean_job_reg;
+    reg [`BRQ_SAT_W-1:0] mean_ord_reg;
+    reg [ACC_W-1:0] mean_value_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            mean_valid_reg <= 1'b0;
+        end else begin
+            mean_valid_reg <= mean_done && end_tag_reg[`BRQ_TAG_CD] && !end_cut_reg &&
+                !hits(end_tag_reg[`BRQ_TAG_CTX], end_tag_reg[`BRQ_TAG_JOB], kill);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (mean_done) begin
+            mean_ctx_reg   <= end_tag_reg[`BRQ_TAG_CTX];
+            mean_job_reg   <= end_tag_reg[`BRQ_TAG_JOB];
+            mean_ord_reg   <= end_ord[`BRQ_SAT_W-1:0];
+            mean_value_reg <= mean;
+        end
+    end
+
+    assign mean_valid = mean_valid_reg;
+    assign mean_ctx   = mean_ctx_reg;
+    assign mean_job   = mean_job_reg;
+    assign mean_ord   = mean_ord_reg;
+    assign mean_value = mean_value_reg;
 
     // PEAKS
     wire               kept_valid;
@@ -223,6 +267,7 @@ module brq_det (
     wire [        `BRQ_SAT_W:0] job_nsat;
     wire                        job_sat;
     wire [     `BRQ_AEXP_W-1:0] job_aexp;
+    wire                        job_cd;
     wire                        area_rd_valid;
     wire [    `BRQ_AREA_AW-1:0] area_rd_addr;
     wire                        area_rd_grant;
@@ -265,6 +310,7 @@ module brq_det (
         .job_nsat(job_nsat),
         .job_sat(job_sat),
         .job_aexp(job_aexp),
+        .job_cd(job_cd),
         .area_rd_valid(area_rd_valid),
         .area_rd_addr(area_rd_addr),
         .area_rd_grant(area_rd_grant),
@@ -287,6 +333,7 @@ module brq_det (
         .job_nsat     (job_nsat),
         .job_sat      (job_sat),
         .job_aexp     (job_aexp),
+        .job_cd       (job_cd),
         .reserve_valid(in_first_reg && in_tag_reg[`BRQ_TAG_JLAST] && !cut_now),
         .reserve_ctx  (in_tag_reg[`BRQ_TAG_CTX]),
         .reserve_job  (in_tag_reg[`BRQ_TAG_JOB]),
@@ -306,6 +353,7 @@ module brq_det (
         .m_res_last   (m_res_last),
         .m_res_ctx    (m_res_ctx),
         .m_res_job    (m_res_job),
+        .m_res_cd     (m_res_cd),
         .res_space    (res_space)
     );
 

@@ -46,6 +46,7 @@ module brq_det_back #(
     output wire [   `BRQ_SAT_W:0] job_nsat,
     output wire                   job_sat,
     output wire [`BRQ_AEXP_W-1:0] job_aexp,
+    output wire                   job_cd,
 
     // RESULT AREAS
     input  wire                        area_rd_valid,
@@ -136,6 +137,7 @@ module brq_det_back #(
     reg  [      `BRQ_THR_W-1:0] thr_reg;
     reg  [     `BRQ_AEXP_W-1:0] aexp_reg;
     reg                         job_sat_reg;
+    reg                         cd_reg;
     reg  [           ACC_W-1:0] mean_reg;
     reg  [                 3:0] kept_valid_reg;
     reg  [         4*ACC_W-1:0] kept_value_reg;
@@ -198,6 +200,7 @@ module brq_det_back #(
             thr_reg        <= ev_tag[`BRQ_TAG_THR];
             aexp_reg       <= ev_aexp;
             job_sat_reg    <= ev_sat;
+            cd_reg         <= ev_tag[`BRQ_TAG_CD];
             mean_reg       <= ev_mean;
             prev_reg       <= ev_prev;
             prev_cell_reg  <= pend_cell_reg[tag_ctx*`BRQ_CELL_W+:`BRQ_CELL_W];
@@ -669,5 +672,6 @@ module brq_det_back #(
     assign job_nsat  = {1'b0, sat_index_reg} + 1'b1;
     assign job_sat   = job_sat_reg;
     assign job_aexp  = aexp_reg;
+    assign job_cd    = cd_reg;
 
 endmodule

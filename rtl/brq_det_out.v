@@ -16,6 +16,7 @@ module brq_det_out #(
     input wire [   `BRQ_SAT_W:0] job_nsat,
     input wire                   job_sat,
     input wire [`BRQ_AEXP_W-1:0] job_aexp,
+    input wire                   job_cd,
 
     // LAST CELLS ON THEIR WAY
     input wire                  reserve_valid,  // a job's last final pass has begun
@@ -43,6 +44,7 @@ module brq_det_out #(
     output wire                     m_res_last,
     output wire [   `BRQ_CTX_W-1:0] m_res_ctx,
     output wire [   `BRQ_JOB_W-1:0] m_res_job,
+    output wire                     m_res_cd,
     output wire [`BRQ_RESBUF_W-1:0] res_space
 );
 
@@ -52,7 +54,8 @@ module brq_det_out #(
     localparam KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
 
     // QUEUE ENTRY FIELDS
-    localparam Q_AEXP = 0;
+    localparam Q_CD = 0;
+    localparam Q_AEXP = Q_CD + 1;
     localparam Q_SAT = Q_AEXP + `BRQ_AEXP_W;
     localparam Q_NSAT = Q_SAT + 1;
     localparam Q_GEN = Q_NSAT + `BRQ_SAT_W + 1;
@@ -86,7 +89,7 @@ module brq_det_out #(
     wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // RESULT QUEUE
-    // Fields: {area, ctx, job, gen, nsat, sat, aexp}. Jobs leave in the order they finished.
+    // Fields: {area, ctx, job, gen, nsat, sat, aexp, cd}. Jobs leave in the order they finished.
     reg [QUEUE_W-1:0] queue_reg[0:RESULTS-1];
     reg [RESULTS-1:0] live_reg;
     reg [PTR_W-1:0] head_reg;
@@ -96,7 +99,7 @@ module brq_det_out #(
     reg committed_reg;
 
     wire [QUEUE_W-1:0] incoming = {
-        job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp
+        job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp, job_cd
     };
     wire [QUEUE_W-1:0] head_entry = head_entry_reg;
     wire [`BRQ_AREA_W-1:0] head_area = head_entry[Q_AREA+:`BRQ_AREA_W];
@@ -106,6 +109,7 @@ module brq_det_out #(
     wire [`BRQ_SAT_W:0] head_nsat = head_entry[Q_NSAT+:`BRQ_SAT_W+1];
     wire head_sat = head_entry[Q_SAT];
     wire [`BRQ_AEXP_W-1:0] head_aexp = head_entry[Q_AEXP+:`BRQ_AEXP_W];
+    wire head_cd = head_entry[Q_CD];
     wire head_valid = count_reg != {SPACE_W{1'b0}};
 
     reg [2:0] state_reg;
@@ -137,8 +141,9 @@ module brq_det_out #(
 
     // POP
     // The ready comes late from the scheduler, so the pop is formed for either value of it
-    // and the queue updates are chosen by it last.
-    wire pop_if_ready = (m_res_valid && word_last) || (drop_ready && !m_res_valid);
+    // and the queue updates are chosen by it last. The peaks of a CD job are not its commit
+    // point, so a kill stops them even between words, with valid low from the next cycle.
+    wire pop_if_ready = (m_res_valid && word_last) || (drop_ready && (!m_res_valid || head_cd));
     wire pop = m_res_ready ? pop_if_ready : drop_ready;
     wire [SPACE_W-1:0] count_up = count_reg + 1'b1;
     wire [SPACE_W-1:0] count_down = count_reg - 1'b1;
@@ -202,7 +207,7 @@ module brq_det_out #(
                 end
                 O_SUMMARY: begin
                     if (accept) begin
-                        committed_reg <= 1'b1;
+                        committed_reg <= !head_cd;
                         state_reg     <= O_READ;
                     end
                 end
@@ -263,6 +268,7 @@ module brq_det_out #(
     assign m_res_last  = state_reg == O_WORD1 && entry_reg == entry_last;
     assign m_res_ctx   = head_ctx;
     assign m_res_job   = head_job;
+    assign m_res_cd    = head_cd;
 
     // SPACE
     // Space counts the buffers less the queued jobs, dead ones included until they are dropped,

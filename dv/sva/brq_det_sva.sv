@@ -27,7 +27,14 @@ module brq_det_sva (
     input logic                     m_res_last,
     input logic [   `BRQ_CTX_W-1:0] m_res_ctx,
     input logic [   `BRQ_JOB_W-1:0] m_res_job,
+    input logic                     m_res_cd,
     input logic [`BRQ_RESBUF_W-1:0] res_space,
+
+    // CELL MEANS
+    input logic                  mean_valid,
+    input logic [`BRQ_CTX_W-1:0] mean_ctx,
+    input logic [`BRQ_JOB_W-1:0] mean_job,
+    input logic [`BRQ_SAT_W-1:0] mean_ord,
 
     // INTERNALS
     input logic                     event_valid,
@@ -58,6 +65,11 @@ module brq_det_sva (
     localparam int TAG_W = `BRQ_TAG_W;
     localparam int KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
     localparam int PAIRS = `BRQ_NCTX * `BRQ_NJOB;
+    // A CD cell's mean leaves this many cycles after the last word of its pass. The pass ends in
+    // cycle 15 of the slot after the block at the accumulator, so the mean is out by cycle 23,
+    // ahead of cd's deadline at cycle 40.
+    localparam int MEAN_LATENCY = 8;
+    localparam int MEAN_SPACING = 64;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -187,6 +199,31 @@ module brq_det_sva (
     assert property (m_res_valid && !committed |-> head_gen == gen[{m_res_ctx, m_res_job}])
     else $error("result offered for a job of an older generation");
 
+    a_cd_no_commit :
+    assert property (committed |-> !m_res_cd)
+    else $error("the peaks of a CD job were taken as its commit point");
+
+    // MEANS
+    a_mean_pass :
+    assert property (mean_valid |-> $past(s_valid && s_last && s_tag[`BRQ_TAG_CD], MEAN_LATENCY))
+    else $error("cell mean without the end of a CD pass %0d cycles before", MEAN_LATENCY);
+
+    a_mean_fields :
+    assert property (mean_valid |-> {mean_ctx, mean_job} == $past(
+        {s_tag[`BRQ_TAG_CTX], s_tag[`BRQ_TAG_JOB]}, MEAN_LATENCY
+    ) && {1'b0, mean_ord} == $past(
+        s_tag[`BRQ_TAG_ORD], MEAN_LATENCY
+    ))
+    else $error("cell mean names another cell than its pass");
+
+    a_mean_current :
+    assert property (mean_valid |-> $past(s_tag[`BRQ_TAG_GEN], MEAN_LATENCY) == gen[{mean_ctx, mean_job}])
+    else $error("cell mean of a killed job");
+
+    a_mean_spacing :
+    assert property (mean_valid |=> !mean_valid [* MEAN_SPACING - 1])
+    else $error("two cell means within %0d cycles", MEAN_SPACING);
+
     // KILLED JOBS
     a_reserve_live :
     assert property (reserve_valid |-> live(gen, kill, reserve_tag))
@@ -229,6 +266,10 @@ module brq_det_sva (
     c_stale_pass :
     cover property (s_valid && s_first
         && s_tag[`BRQ_TAG_GEN] != gen[{s_tag[`BRQ_TAG_CTX], s_tag[`BRQ_TAG_JOB]}]);
+    c_mean :
+    cover property (mean_valid);
+    c_cd_peaks :
+    cover property (m_res_valid && m_res_ready && m_res_cd);
     c_kill_at_finish :
     cover property (job_valid && hits(kill, job_ctx, job_job));
 
@@ -252,7 +293,12 @@ bind brq_det brq_det_sva u_sva (
     .m_res_last   (m_res_last),
     .m_res_ctx    (m_res_ctx),
     .m_res_job    (m_res_job),
+    .m_res_cd     (m_res_cd),
     .res_space    (res_space),
+    .mean_valid   (mean_valid),
+    .mean_ctx     (mean_ctx),
+    .mean_job     (mean_job),
+    .mean_ord     (mean_ord),
     .event_valid  (u_back.ev_valid),
     .back_idle    (u_back.idle),
     .event_start  (u_back.start),
