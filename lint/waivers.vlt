@@ -1,8 +1,10 @@
 `verilator_config
 // Every waiver below has the reason on the comment line right above it.
 
-// The geometry read client of the master has no user until the collective detection unit joins the top.
+// The base build has no collective detection unit, so its geometry client and bank reads have no user.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_top.v" -match "*'geo_rd_*"
+// The scheduler takes cd's events and results and det's CD flag once it runs CD jobs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_top.v" -match "*'cd_*"
 
 // The transform reads the fill first flag only in its bound checker, which checks its alignment.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_fft.v" -match "*'s_fill_first'*"

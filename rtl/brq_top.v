@@ -69,6 +69,9 @@ module brq_top #(
 );
 
     localparam NCTX = `BRQ_NCTX;
+    localparam SCAN_CELL_W = `BRQ_LANES * `BRQ_CELL_W;
+    localparam SCAN_ROW_W = `BRQ_LANES * (`BRQ_PHASE_W - 3);
+    localparam SCAN_DATA_W = `BRQ_LANES * 16 * `BRQ_ACC_W;
 
     // CAPTURE CONTROL
     wire                            cap_start;
@@ -293,11 +296,37 @@ module brq_top #(
     wire                            wr_done_valid;
     wire                            wr_done_err;
 
-    // No geometry client in this build
-    assign geo_rd_req_valid = 1'b0;
-    assign geo_rd_req_addr  = {`BRQ_AXI_AW{1'b0}};
-    assign geo_rd_req_len   = 4'd0;
-    assign geo_rd_ready     = 1'b1;
+    // COLLECTIVE DETECTION
+    wire                            cd_scan_first;
+    wire [          `BRQ_TAG_W-1:0] cd_scan_tag;
+    wire [          `BRQ_LANES-1:0] cd_bank_rd_valid;
+    wire [         SCAN_CELL_W-1:0] cd_bank_rd_cell;
+    wire [          SCAN_ROW_W-1:0] cd_bank_rd_row;
+    wire [         SCAN_DATA_W-1:0] cd_bank_rd_data;
+    wire                            cd_mean_valid;
+    wire [          `BRQ_CTX_W-1:0] cd_mean_ctx;
+    wire [          `BRQ_JOB_W-1:0] cd_mean_job;
+    wire [          `BRQ_SAT_W-1:0] cd_mean_ord;
+    wire [          `BRQ_ACC_W-1:0] cd_mean_value;
+    wire                            cd_res_peaks;
+    wire                            cd_job_valid;
+    wire [          `BRQ_CTX_W-1:0] cd_job_ctx;
+    wire [          `BRQ_JOB_W-1:0] cd_job_job;
+    wire                            cd_job_state;
+    wire [            `BRQ_SAT_W:0] cd_job_k;
+    wire [         `BRQ_CELL_W-1:0] cd_job_cell;
+    wire [       3*`BRQ_AXI_DW-1:0] cd_job_grid;
+    wire                            cd_geo_done_valid;
+    wire [          `BRQ_CTX_W-1:0] cd_geo_done_ctx;
+    wire                            cd_geo_done_state;
+    wire                            cd_geo_done_err;
+    wire [         2*`BRQ_NCTX-1:0] cd_state_busy;
+    wire                            cd_res_valid;
+    wire                            cd_res_ready;
+    wire [         `BRQ_AXI_DW-1:0] cd_res_data;
+    wire                            cd_res_last;
+    wire [          `BRQ_CTX_W-1:0] cd_res_ctx;
+    wire [          `BRQ_JOB_W-1:0] cd_res_job;
 
     // UNITS
     brq_regs #(
@@ -583,7 +612,13 @@ module brq_top #(
         .rd_rsp_valid  (det_rd_rsp_valid),
         .rd_rsp_data   (det_rd_rsp_data),
         .blk_done_valid(blk_done_valid),
-        .blk_done_tag  (blk_done_tag)
+        .blk_done_tag  (blk_done_tag),
+        .scan_first    (cd_scan_first),
+        .scan_tag      (cd_scan_tag),
+        .bank_rd_valid (cd_bank_rd_valid),
+        .bank_rd_cell  (cd_bank_rd_cell),
+        .bank_rd_row   (cd_bank_rd_row),
+        .bank_rd_data  (cd_bank_rd_data)
     );
 
     brq_det u_det (
@@ -611,8 +646,93 @@ module brq_top #(
         .m_res_last  (res_last),
         .m_res_ctx   (res_ctx),
         .m_res_job   (res_job),
-        .res_space   (res_space)
+        .m_res_cd    (cd_res_peaks),
+        .res_space   (res_space),
+        .mean_valid  (cd_mean_valid),
+        .mean_ctx    (cd_mean_ctx),
+        .mean_job    (cd_mean_job),
+        .mean_ord    (cd_mean_ord),
+        .mean_value  (cd_mean_value)
     );
+
+    // The scheduler does not start CD jobs or take cd's results yet, so a CD job runs as an
+    // ordinary search and cd stays idle.
+    assign cd_job_valid = 1'b0;
+    assign cd_job_ctx   = {`BRQ_CTX_W{1'b0}};
+    assign cd_job_job   = {`BRQ_JOB_W{1'b0}};
+    assign cd_job_state = 1'b0;
+    assign cd_job_k     = {(`BRQ_SAT_W + 1) {1'b0}};
+    assign cd_job_cell  = {`BRQ_CELL_W{1'b0}};
+    assign cd_job_grid  = {(3 * `BRQ_AXI_DW) {1'b0}};
+    assign cd_res_ready = 1'b0;
+
+    generate
+        if (CD_BUILD) begin : g_cd
+            brq_cd u_cd (
+                .clk             (clk),
+                .rst_n           (rst_n),
+                .job_valid       (cd_job_valid),
+                .job_ctx         (cd_job_ctx),
+                .job_job         (cd_job_job),
+                .job_state       (cd_job_state),
+                .job_k           (cd_job_k),
+                .job_cell        (cd_job_cell),
+                .job_grid        (cd_job_grid),
+                .geo_done_valid  (cd_geo_done_valid),
+                .geo_done_ctx    (cd_geo_done_ctx),
+                .geo_done_state  (cd_geo_done_state),
+                .geo_done_err    (cd_geo_done_err),
+                .state_busy      (cd_state_busy),
+                .mean_valid      (cd_mean_valid),
+                .mean_ctx        (cd_mean_ctx),
+                .mean_job        (cd_mean_job),
+                .mean_ord        (cd_mean_ord),
+                .mean_value      (cd_mean_value),
+                .scan_first      (cd_scan_first),
+                .scan_tag        (cd_scan_tag),
+                .bank_rd_valid   (cd_bank_rd_valid),
+                .bank_rd_cell    (cd_bank_rd_cell),
+                .bank_rd_row     (cd_bank_rd_row),
+                .bank_rd_data    (cd_bank_rd_data),
+                .geo_rd_req_valid(geo_rd_req_valid),
+                .geo_rd_req_ready(geo_rd_req_ready),
+                .geo_rd_req_addr (geo_rd_req_addr),
+                .geo_rd_req_len  (geo_rd_req_len),
+                .geo_rd_valid    (geo_rd_valid),
+                .geo_rd_ready    (geo_rd_ready),
+                .geo_rd_data     (geo_rd_data),
+                .geo_rd_last     (geo_rd_last),
+                .geo_rd_err      (geo_rd_err),
+                .kill_valid      (kill_valid),
+                .kill_ctx        (kill_ctx),
+                .kill_jobs       (kill_jobs),
+                .m_res_valid     (cd_res_valid),
+                .m_res_ready     (cd_res_ready),
+                .m_res_data      (cd_res_data),
+                .m_res_last      (cd_res_last),
+                .m_res_ctx       (cd_res_ctx),
+                .m_res_job       (cd_res_job)
+            );
+        end else begin : g_base
+            assign cd_bank_rd_valid  = {`BRQ_LANES{1'b0}};
+            assign cd_bank_rd_cell   = {SCAN_CELL_W{1'b0}};
+            assign cd_bank_rd_row    = {SCAN_ROW_W{1'b0}};
+            assign cd_geo_done_valid = 1'b0;
+            assign cd_geo_done_ctx   = {`BRQ_CTX_W{1'b0}};
+            assign cd_geo_done_state = 1'b0;
+            assign cd_geo_done_err   = 1'b0;
+            assign cd_state_busy     = {(2 * `BRQ_NCTX) {1'b0}};
+            assign cd_res_valid      = 1'b0;
+            assign cd_res_data       = {`BRQ_AXI_DW{1'b0}};
+            assign cd_res_last       = 1'b0;
+            assign cd_res_ctx        = {`BRQ_CTX_W{1'b0}};
+            assign cd_res_job        = {`BRQ_JOB_W{1'b0}};
+            assign geo_rd_req_valid  = 1'b0;
+            assign geo_rd_req_addr   = {`BRQ_AXI_AW{1'b0}};
+            assign geo_rd_req_len    = 4'd0;
+            assign geo_rd_ready      = 1'b1;
+        end
+    endgenerate
 
     brq_sched #(
         .CD_BUILD(CD_BUILD)
