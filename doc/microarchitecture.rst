@@ -299,8 +299,10 @@ ncacc
 * The stream of the slot before has written its last row by cycle 96, det's
   previous-cell reads are issued in cycles 29 to 32, and the slot after loads no row
   before cycle 512. The checker asserts that no stream access and no det read is asked
-  for in the budget and that cd reads only there. Should the stream ever ask, the scan
-  read takes the bank and the stream access waits, as it does behind a det read.
+  for in the budget and that cd reads only there. Scan reads are therefore not
+  arbitrated, which keeps them off the row caches' grant path. Should another access
+  ever meet a scan read, that access keeps the macro and the scan read returns
+  another row.
 
 det
 ~~~

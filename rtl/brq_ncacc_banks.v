@@ -43,15 +43,14 @@ module brq_ncacc_banks (
 
     // ARBITRATION
     // A detection read takes its macro, and the stream operation that wanted the same bank and
-    // parity waits a cycle. A scan read takes both parities of its bank. Neither meets the stream
-    // in normal operation, and the checker asserts that.
+    // parity waits a cycle. Scan reads are not arbitrated, because they come only in the scan
+    // budget, where neither of the others may come (the checker asserts that). Keeping them off
+    // the grant keeps the row caches' grant path as it was.
     wire [1:0] rd_bank = rd_cell[1:0];
     wire       rd_parity = rd_phase[3];
 
-    assign op_grant[0] = op_valid[0] && !(rd_valid && !rd_parity && rd_bank == op_bank[1:0]) &&
-        !scan_rd_valid[op_bank[1:0]];
-    assign op_grant[1] = op_valid[1] && !(rd_valid && rd_parity && rd_bank == op_bank[3:2]) &&
-        !scan_rd_valid[op_bank[3:2]];
+    assign op_grant[0] = op_valid[0] && !(rd_valid && !rd_parity && rd_bank == op_bank[1:0]);
+    assign op_grant[1] = op_valid[1] && !(rd_valid && rd_parity && rd_bank == op_bank[3:2]);
 
     // REGISTERED ACCESSES
     reg [ 1:0] access_valid_reg;
@@ -166,9 +165,9 @@ module brq_ncacc_banks (
                     wire scan_hit = scan_valid_reg[bank] &&
                         scan_quarter_reg[bank*4+parity*2+:2] == QUARTER_ID;
                     wire en = scan_hit || det_hit || stream_hit;
-                    wire we = stream_hit && access_we_reg[parity] && !scan_hit;
-                    wire [7:0] addr = scan_hit ? scan_addr_reg[bank*16+parity*8+:8] :
-                        det_hit ? det_addr_reg : access_addr_reg[parity*8+:8];
+                    wire we = stream_hit && access_we_reg[parity];
+                    wire [7:0] addr = det_hit ? det_addr_reg : stream_hit ?
+                        access_addr_reg[parity*8+:8] : scan_addr_reg[bank*16+parity*8+:8];
 
                     brq_ram_sp #(
                         .DEPTH(DEPTH),
