@@ -39,6 +39,7 @@ help:
 	@echo "make test             model checks, then the cocotb suites of dv/suites.txt on the simulator (TEST_ARGS for the runner)"
 	@echo "make test-model       the model checks against NumPy floating point alone"
 	@echo "make mutants          every row of dv/mutants/mutants.tsv, MUTANT_JOBS at once (4), judged by dv/mutants/results.tsv"
+	@echo "make formal           the formal proofs of dv/formal, each with its wall time"
 	@echo "make ci               lint, elab, test and mutants in one pool of CI_JOBS workers, as CI runs them"
 	@echo "make elab             synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make synth            synthesis of the base build at the slow corner, with a timing report in build/synth"
@@ -121,6 +122,29 @@ mutants:
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --build $(MUTANT_BUILD) --baseline \
 		--results dv/mutants/results.tsv
 
+# FORMAL
+# Each dv/formal/*.sby is one proof, run on one core in FORMAL_BUILD. A proof passes only when
+# it ends in PASS within the timeout of its .sby file, and its wall time is printed.
+FORMAL_BUILD ?= $(CURDIR)/build/formal
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@echo "formal passed: $(FORMAL_PROOFS)"
+
+formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@start=$$(date +%s); \
+	( cd dv/formal && sby -f -d $(FORMAL_BUILD)/$* $*.sby ) > $(FORMAL_BUILD)/$*.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$*.log; then \
+		echo "formal $*: PASS in $$seconds s"; \
+	else \
+		grep -E 'summary:|ERROR' $(FORMAL_BUILD)/$*.log | tail -n 20; \
+		echo "ERROR: formal $* did not pass (exit $$status) after $$seconds s, log in $(FORMAL_BUILD)/$*.log"; \
+		exit 1; \
+	fi
+
 # CI
 # Lint, elaboration, the model checks, the cocotb builds and the mutants share one pool of
 # CI_JOBS workers, and the costliest task that is ready starts first. The figures given with
@@ -131,7 +155,7 @@ CI_JOBS ?= $(TEST_JOBS)
 ci:
 	$(PYTHON) dv/run_tests.py -j $(CI_JOBS) --mutants --mutant-build $(MUTANT_BUILD) \
 		--make 10 'test-model PYTHON=$(PYTHON)' --make 75 'lint REQUIRE_TOP=$(REQUIRE_TOP)' \
-		--make 10 'elab REQUIRE_TOP=$(REQUIRE_TOP)'
+		--make 10 'elab REQUIRE_TOP=$(REQUIRE_TOP)' --make SECONDS 'formal'
 
 # FORMAT
 format:
