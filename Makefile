@@ -123,8 +123,10 @@ mutants:
 		--results dv/mutants/results.tsv
 
 # FORMAL
-# Each dv/formal/*.sby is one proof, run on one core in FORMAL_BUILD. A proof passes only when
-# it ends in PASS within the timeout of its .sby file, and its wall time is printed.
+# Each dv/formal/*.sby is one proof, run on one core in FORMAL_BUILD, and its wall time is
+# printed. A proof passes when it ends in PASS within the timeout of its .sby file. A proof
+# listed in dv/known_failures.txt as formal::NAME must instead end in FAIL with a
+# counterexample, and fails the target once it passes. An error or a timeout always fails.
 FORMAL_BUILD ?= $(CURDIR)/build/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
@@ -134,11 +136,19 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	@start=$$(date +%s); \
+	@known=$$(awk '$$1 == "formal::$*" { $$1 = ""; print substr($$0, 2) }' dv/known_failures.txt); \
+	start=$$(date +%s); \
 	( cd dv/formal && sby -f -d $(FORMAL_BUILD)/$* $*.sby ) > $(FORMAL_BUILD)/$*.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$*.log; then \
+		if [ -n "$$known" ]; then \
+			echo "ERROR: formal $* passed in $$seconds s but is listed as a known failure: remove it from the list"; \
+			exit 1; \
+		fi; \
 		echo "formal $*: PASS in $$seconds s"; \
+	elif [ -n "$$known" ] && grep -q 'DONE (FAIL, rc=2)' $(FORMAL_BUILD)/$*.log; then \
+		grep 'failed assertion' $(FORMAL_BUILD)/$*.log; \
+		echo "formal $*: known failure in $$seconds s ($$known)"; \
 	else \
 		grep -E 'summary:|ERROR' $(FORMAL_BUILD)/$*.log | tail -n 20; \
 		echo "ERROR: formal $* did not pass (exit $$status) after $$seconds s, log in $(FORMAL_BUILD)/$*.log"; \

@@ -1,7 +1,7 @@
 [options]
 mode prove
 timeout 600
-depth 8
+depth 12
 
 [engines]
 smtbmc bitwuzla

@@ -69,30 +69,27 @@ module brq_sched_release_formal #(
     logic [4:0] spent_next;
     assign spent_next = room ? 5'(push_count) : spent + 5'(push_count);
 
-    logic [5:0] in_count;
-    logic [5:0] out_count;
-    logic [5:0] in_count_past;
+    logic [5:0] held;  // pushed and not yet pulsed
+    logic [2:0] fresh;  // pushed in the cycle before
     logic       mark_sent;
     logic       mark_out;
     logic [5:0] ahead;  // releases to leave before the mark
 
     always_ff @(posedge clk) begin
         if (!rst_n) begin
-            in_count      <= '0;
-            out_count     <= '0;
-            in_count_past <= '0;
-            spent         <= '0;
-            mark_sent     <= 1'b0;
-            mark_out      <= 1'b0;
-            ahead         <= '0;
+            held      <= '0;
+            fresh     <= '0;
+            spent     <= '0;
+            mark_sent <= 1'b0;
+            mark_out  <= 1'b0;
+            ahead     <= '0;
         end else begin
-            in_count      <= in_count + 6'(push_count);
-            out_count     <= out_count + 6'(rel_sched_valid);
-            in_count_past <= in_count;
-            spent         <= spent_next;
+            held  <= held + 6'(push_count) - 6'(rel_sched_valid);
+            fresh <= push_count;
+            spent <= spent_next;
             if (mark_push != '0) begin
                 mark_sent <= 1'b1;
-                ahead     <= in_count - out_count - 6'(rel_sched_valid) + 6'(before_mark);
+                ahead     <= held - 6'(rel_sched_valid) + 6'(before_mark);
             end else if (mark_sent && rel_sched_valid) begin
                 if (ahead == 6'd0) mark_out <= 1'b1;
                 else ahead <= ahead - 6'd1;
@@ -108,19 +105,46 @@ module brq_sched_release_formal #(
     end
 
     // PROPERTIES
-    logic [5:0] held;
-    logic [5:0] overdue;
-    logic       mark_next;
-    assign held = in_count - out_count;
-    assign overdue = in_count_past - out_count;
+    // A release waits at most one cycle behind those ahead of it, so the queue pulses exactly
+    // when something was pushed before the last cycle and is not yet out.
+    logic mark_next;
     assign mark_next = mark_sent && !mark_out && ahead == 6'd0;
 
     a_order : assert property (@(posedge clk) !rst_n || !rel_sched_valid
         || (rel_sched_entry == MARK) == mark_next);
-    a_no_loss : assert property (@(posedge clk) !rst_n || overdue == 6'd0 || rel_sched_valid);
+    a_no_loss : assert property (@(posedge clk) !rst_n
+        || rel_sched_valid == (held != 6'(fresh)));
     a_held_bound : assert property (@(posedge clk) !rst_n || held <= 6'(DEPTH + 1));
     a_empty : assert property (@(posedge clk) !rst_n || empty == (held == 6'd0));
     a_room : assert property (@(posedge clk) !rst_n
         || room == (held - 6'(rel_sched_valid) <= 6'(ROOM_LIMIT)));
+
+    // QUEUE STATE
+    // The queue holds what the harness counts, within the room budget, with the mark at its
+    // place and zero in every other held slot. These hold the queue to the harness in the
+    // induction.
+    logic [5:0] mark_slot;
+    logic       mark_held;
+    logic       slots_match;
+    assign mark_slot = ahead - 6'(rel_sched_valid);
+    assign mark_held = mark_sent && !mark_out && !(ahead == 6'd0 && rel_sched_valid);
+
+    always_comb begin
+        slots_match = 1'b1;
+        for (int i = 0; i < DEPTH; i++) begin
+            if (6'(i) < 6'(dut.count_reg) && dut.fifo_reg[i*EW+:EW]
+                != (mark_held && mark_slot == 6'(i) ? MARK : EW'(0))) slots_match = 1'b0;
+        end
+    end
+
+    a_count : assert property (@(posedge clk) !rst_n
+        || 6'(dut.count_reg) == held - 6'(rel_sched_valid));
+    a_budget : assert property (@(posedge clk) !rst_n
+        || 6'(dut.count_reg) <= 6'(ROOM_LIMIT) + 6'(spent));
+    a_slots : assert property (@(posedge clk) !rst_n || slots_match);
+    a_mark : assert property (@(posedge clk) !rst_n || (mark_sent || !mark_out)
+        && (!mark_sent || mark_out || ahead < held));
+    a_output : assert property (@(posedge clk) !rst_n || !rel_sched_valid || mark_next
+        || rel_sched_entry == EW'(0));
 
 endmodule

@@ -348,6 +348,14 @@ module brq_code_sva (
             int'(count[6*e+:6]) >= int'(rel_mul_onehot[e]) + int'(rel_sched_onehot[e]));
         a_no_overflow: assert property (take_hit[e] |-> int'(count[6*e+:6]) < COUNT_MAX);
         a_pending_held: assert property (state_of(entry_state, 5'(e)) == PEND |-> referenced[e]);
+        // A referenced entry keeps its spectrum, and its pending fill unless a reload of its
+        // code makes it stale
+        a_valid_kept: assert property (referenced[e] && entry_valid[e] |=>
+            entry_valid[e] || !referenced[e]);
+        a_fill_kept: assert property (referenced[e] && entry_fillable[e]
+            && !(fill_grant_valid && fill_grant_entry == 5'(e))
+            && !(inval_valid && inval_code == tag_code[5*e+:5]) |=>
+            entry_fillable[e] || !referenced[e]);
     end
 
     // CACHE INVARIANTS

@@ -299,6 +299,102 @@ module brq_sched_ctx_sva (
 
 endmodule
 
+module brq_sched_arb_sva (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start,
+    input logic [`BRQ_NCTX-1:0]    backlog,
+    input logic [`BRQ_NCTX-1:0]    live,
+    input logic [`BRQ_NCTX*9-1:0]  quota,
+    input logic [`BRQ_NCTX*12-1:0] deficit,
+    input logic                    done,
+    input logic [`BRQ_CTX_W-1:0]   winner
+);
+
+    localparam int NCTX = `BRQ_NCTX;
+
+    // DECISION TIMING
+    logic [4:0] pending;
+    logic [NCTX-1:0] grantable;
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            pending   <= '0;
+            grantable <= '0;
+        end else begin
+            pending <= {pending[3:0], start};
+            if (start) grantable <= backlog & live;
+        end
+    end
+
+    a_arb_done :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) done == pending[4]);
+    a_arb_one_at_a_time :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |-> pending == '0);
+    a_arb_winner_grantable :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        done && grantable != '0 |-> grantable[winner]);
+
+    // TWO-CONTEXT LEDGER
+    // A run starts at a decision where exactly two contexts are backlogged, both with a slot
+    // to grant and both with deficit zero, and lasts while every decision sees the same two
+    // with the same quotas. Over a run the first context gains its quota at every decision
+    // and pays the sum S of both quotas at each grant. The formal proof of the arbiter shows
+    // that this ledger L stays in -S <= 2 L < S, so any S decisions grant exactly the quota.
+    logic            run;
+    logic [NCTX-1:0] run_pair;
+    logic [NCTX*9-1:0] run_quota;
+    int              ledger;
+    logic            pair_start;
+    logic            pair_zero;
+
+    always_comb begin
+        pair_zero = 1'b1;
+        for (int c = 0; c < NCTX; c++)
+            if (backlog[c] && deficit[12*c+:12] != 12'd0) pair_zero = 1'b0;
+    end
+    assign pair_start = start && backlog == live && $countones(backlog) == 2;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            run    <= 1'b0;
+            ledger <= 0;
+        end else begin
+            if (start) begin
+                if (run && pair_start && backlog == run_pair && quota == run_quota) begin
+                    run <= 1'b1;
+                end else if (pair_start && pair_zero) begin
+                    run       <= 1'b1;
+                    run_pair  <= backlog;
+                    run_quota <= quota;
+                    ledger    <= 0;
+                end else begin
+                    run <= 1'b0;
+                end
+            end
+            if (run && done) begin
+                ledger <= ledger + int'(run_quota[9*first_of(run_pair)+:9])
+                    - (int'(winner) == first_of(run_pair) ? pair_sum(run_pair, run_quota) : 0);
+            end
+        end
+    end
+
+    function automatic int first_of(input logic [NCTX-1:0] pair);
+        first_of = 0;
+        for (int c = NCTX - 1; c >= 0; c--) if (pair[c]) first_of = c;
+    endfunction
+
+    function automatic int pair_sum(input logic [NCTX-1:0] pair, input logic [NCTX*9-1:0] quotas);
+        pair_sum = 0;
+        for (int c = 0; c < NCTX; c++) if (pair[c]) pair_sum += int'(quotas[9*c+:9]);
+    endfunction
+
+    a_arb_ledger :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        run |-> 2 * ledger >= -pair_sum(run_pair, run_quota)
+            && 2 * ledger < pair_sum(run_pair, run_quota));
+
+endmodule
+
 bind brq_sched brq_sched_sva #(
     .SLOT_CYCLES(SLOT_CYCLES)
 ) u_sva (
@@ -364,4 +460,16 @@ bind brq_sched_ctx brq_sched_ctx_sva u_sva (
     .rring_log2(rring_log2),
     .rring_head(rring_head),
     .rring_tail(rring_tail)
+);
+
+bind brq_sched_arb brq_sched_arb_sva u_arb_sva (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .start  (start),
+    .backlog(backlog),
+    .live   (live),
+    .quota  (quota),
+    .deficit(deficit_reg),
+    .done   (done),
+    .winner (winner)
 );
