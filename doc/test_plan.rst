@@ -210,9 +210,9 @@ Targets
      - ``test_fairness`` (sched unit). At the top the windows are counted at the
        launch port in five cases (see `Launch port`_), and ``weights_one_block_jobs``
        and ``weights_many_block_jobs`` check a ratio of 2.0 to 4.5 between weights 3
-       and 1 from the records. The formal share bound for two contexts has not been
-       run.
-     - ``make test``. Formal has no make target yet.
+       and 1 from the records. ``arb`` proves the two-context ledger (see
+       `Formal`_).
+     - ``make test``, ``make formal``
    * - abort
      - no slot of an aborted job starts more than 1,024 cycles after the abort, and
        other contexts' grids are bit-identical to a run without it
@@ -844,6 +844,128 @@ Checkers
 
 The cover properties in these files are not yet collected.
 
+Formal
+------
+
+We prove the properties that simulation reaches least easily on four units, with
+SymbiYosys on one core each: the release queue of sched, the spectrum cache of code and
+its release order, and the deficit arbiter of sched. Each proof puts its unit in a harness in ``dv/formal/``
+that drives the inputs only as the neighbouring units may, and the same properties run
+in every simulation as concurrent assertions of the bound checkers. The Yosys frontend
+reads no SVA sequences or implications, so a formal property is an immediate assertion
+or a clocked assertion of one expression over harness state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - property
+     - engine and depth
+     - time
+   * - ``release``
+     - ``brq_sched_release``, 5 push ports and 16 entries as in sched
+     - every release leaves exactly once and in push order (port 0 first within a
+       cycle), the queue pulses exactly when a release pushed before the last cycle is
+       still held, ``empty`` holds exactly when nothing is held and ``room`` exactly
+       when at most 6 releases wait
+     - k-induction of depth 10 (bitwuzla), unbounded
+     - 67 s
+   * - ``cache``
+     - ``brq_code_cache`` with ``brq_code_lru``, 4 entries, 2-bit code and rate fields
+     - every answer comes 4 cycles after its request, a referenced entry is never given
+       to another satellite or given again after a reload of its code, and it keeps its
+       spectrum, or its pending fill, until its last release
+     - k-induction of depth 20 (bitwuzla), unbounded
+     - 56 s
+   * - ``cache_answer``
+     - as ``cache``
+     - the answered entry is valid, fillable or being filled, and a request for a
+       satellite whose entry is referenced is answered with that entry
+     - bounded, 24 cycles (bitwuzla)
+     - fails at cycle 18 (see `Known issues`_)
+   * - ``lru``
+     - ``brq_code_lru``, 8 entries
+     - the pick is the candidate released longest ago, where entries released in one
+       cycle keep their order and reset orders the entries by index, and none when
+       there is no candidate
+     - k-induction of depth 4 (bitwuzla), unbounded
+     - LRU_TIME
+   * - ``arb``
+     - ``brq_sched_arb``, 8 contexts
+     - with two member contexts backlogged and a slot to grant at every decision, the
+       first context's ledger (below) stays in [-128, 128), and every decision ends 5
+       cycles after its start and names one of the two
+     - k-induction of depth 12 (bitwuzla), unbounded
+     - 78 s
+
+The release harness lets the neighbours push on any ports, but after a cycle with
+``room`` only two cycles of pushes on every port until ``room`` is seen again, which is
+what a kill and the drops of its cycle need. One release of the run, picked freely,
+carries a marked entry and every other release zero. The queue moves entries without
+reading them, so the marked one stands for every release and every entry value.
+
+The cache harness lets sched hold a request until it is taken and release only a
+referenced entry (one entry in both ports of a cycle only with two references). A fill
+is granted by a holder to a fillable entry and ends on a granted one. A reload never
+names the code of a request in flight, because that code is in use. At each request the
+referenced entries, the entries with a fill running and the requests in flight number
+fewer than the entries, which is the spectrum entry bound of the microarchitecture
+description scaled to 4 entries. One entry, picked freely at reset, is watched. The
+cache logic is the same at any number of entries, and 4 entries with 16 tags already
+reach a full cache, hits, misses, replacement by release order, reloads and stale
+entries. The same proof at 8 entries, 3-bit codes and 4-bit rates (``cache8``, k-induction
+of depth 12) passes in 49 s.
+
+The inductions carry invariants that tie the unit to the harness: the queue's count
+and slots against the releases held, the cache's counts, states, tags, compare stage
+and release order against the references answered and released, and the order matrix
+of ``brq_code_lru`` against a ranked list of the entries. The list model needs no
+reduction in principle, but at 16 and 32 entries the induction gave no answer within
+five minutes, so the ``lru`` proof runs at 8. The arbiter
+proof picks both contexts and the first quota freely (each quota at least 1, the two
+summing to 256) and ties the two deficits to the ledger and its negation between
+decisions.
+
+The ledger gives the share rule of the specification. Each decision adds the first
+quota ``q`` to the ledger and each grant to the first context takes off 256. Over any
+256 consecutive decisions the ledger changes by 256 times ``q`` less 256 times the
+grants, and as it stays in a range of 256 the change is zero, so every such window
+grants exactly ``q``. The arbiter checker asserts the same ledger in simulation, where
+other members may be idle: there each grant takes off the sum ``S`` of the two quotas
+and twice the ledger stays in [-S, S). We did not
+prove that the quota unit gives quotas within one slot of the weighted share: a bounded
+run from reset to its first quotas (about 62 cycles of division with free weights) gave
+no answer within ten minutes with either solver. ``a_quota_sum`` and
+``a_quota_positive`` check the quotas in simulation, and ``test_fairness`` counts the
+windows.
+
+A fault planted in a scratch copy of each unit makes its proof fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - planted fault
+     - result
+   * - ``release``
+     - ``empty`` without the pending output pulse
+     - ``a_empty`` fails at cycle 4
+   * - ``cache``
+     - the release-order pick takes referenced valid entries too
+     - ``a_counts`` fails at cycle 18, where a referenced entry is taken again
+   * - ``lru``
+     - entries released in one cycle lose their order
+     - ``a_oldest`` fails at cycle 3
+   * - ``arb``
+     - ties go to the higher context index
+     - ``a_ledger`` fails at cycle 8
+
+``make formal`` runs every proof and prints the result and wall time of each. It fails
+on an error, a time-out of 600 s or any result other than PASS, except for a proof
+listed in ``dv/known_failures.txt`` as ``formal::NAME``, which must end with a
+counterexample.
+
 Mutants
 -------
 
@@ -1167,7 +1289,7 @@ Not yet tested
   `Collective detection at the top`_ are written and have run only against a CD build
   that does not yet connect ``brq_cd``.
 * line, branch and cover-point coverage (no coverage run yet)
-* the formal share bound and any other formal proof (no formal run yet)
+* the share bound of the quota unit by a formal proof (see `Formal`_)
 * a failed job (a span refused after acceptance) whose blocks are already folded.
   Sched discards them without a fold error, which the fold checker forbids, and no
   test reaches this path yet.
@@ -1219,7 +1341,14 @@ Weaknesses of the RTL:
   the same job is folded.
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
-* No coverage or formal run has been made yet.
+* No coverage run has been made yet.
+* A reservation that takes an unreferenced valid entry in the cycle in which a reload
+  of that entry's old code is applied marks the new entry stale. The entry is answered
+  pending but is never fillable, so a block on it would read a spectrum that was never
+  written, and a later request for the same satellite takes a second entry. The
+  ``cache_answer`` proof finds it within 24 cycles and is listed in
+  ``dv/known_failures.txt``. In simulation the code checker's ``a_res_rsp_entry``
+  would report it, and no test has reached it.
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
   enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
   runs only near the nominal rate.

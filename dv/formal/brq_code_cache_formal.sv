@@ -141,14 +141,11 @@ module brq_code_cache_formal (
     end
 
     // NEIGHBOUR RULES
-    // A request holds until taken, and a release names a referenced entry. A fill is granted
-    // by a holder to a fillable entry and ends on a granted one. A reload never names the code of a
-    // request in flight, because that code is in use. Sched keeps the busy entries, which
-    // are the referenced ones and those with a fill running, below the entries a request
-    // could need.
-    logic [EW-1:0] both_entry;
-    assign both_entry = rel_sched_entry;
-
+    // A request holds until taken, and a release names a referenced entry. A fill is
+    // granted by a holder to a fillable entry and ends on a granted one. A reload never
+    // names the code of a request in flight, because that code is in use. Sched keeps the
+    // busy entries, which are the referenced ones and those with a fill running, below the
+    // entries a request could need.
     always_comb begin
         if (!rst_n) begin
             assume (!res_req_valid && !fill_grant_valid && !fill_done_valid);
@@ -158,8 +155,9 @@ module brq_code_cache_formal (
             if (rel_sched_valid) assume (held[rel_sched_entry]);
             if (rel_mul_valid) assume (held[rel_mul_entry]);
             if (rel_sched_valid && rel_mul_valid && rel_sched_entry == rel_mul_entry)
-                assume (refs[both_entry] >= 6'd2);
-            if (fill_grant_valid) assume (entry_fillable[fill_grant_entry] && held[fill_grant_entry]);
+                assume (refs[rel_sched_entry] >= 6'd2);
+            if (fill_grant_valid)
+                assume (entry_fillable[fill_grant_entry] && held[fill_grant_entry]);
             if (fill_done_valid) assume (filling[fill_done_entry]);
             if (fill_grant_valid && fill_done_valid) assume (fill_grant_entry != fill_done_entry);
             if (take) assume (32'(busy_count) + 32'(in_flight) < NENTRY);
@@ -170,12 +168,33 @@ module brq_code_cache_formal (
         end
     end
 
-    // CACHE STATE
-    // Each count is the harness count plus the releases still in the decode registers and
-    // an answer in its response cycle. A referenced entry is live, a pending or stale entry
-    // is referenced, no count nears its limit, and live entries that are not stale have
-    // distinct tags. The release order is transitive. The watched entry holds the tag of its satellite and is stale after a
-    // reload of its code. These hold the cache to the harness in the induction.
+    // PROPERTIES
+    // A referenced entry is never given to another satellite, never given again after a
+    // reload of its code, and never loses its spectrum or its pending fill.
+    a_rsp_latency : assert property (@(posedge clk) !rst_n || res_rsp_valid == take_pipe[3]);
+    a_owner_kept : assert property (@(posedge clk) !rst_n || !rsp_watch || !held[watch]
+        || (rsp_tag == watch_tag && !watch_reloaded));
+    a_valid_kept : assert property (@(posedge clk) !rst_n || !held[watch] || !was_valid
+        || entry_valid[watch]);
+    a_fill_kept : assert property (@(posedge clk) !rst_n || !held[watch] || !was_fillable
+        || entry_fillable[watch]);
+
+    // An answer names a live entry, and the referenced entry of its satellite if there is one
+    a_shared : assert property (@(posedge clk) !rst_n || !res_rsp_valid || !held[watch]
+        || watch_reloaded || rsp_tag != watch_tag || res_rsp_entry == watch);
+    a_rsp_live : assert property (@(posedge clk) !rst_n || !res_rsp_valid
+        || entry_valid[res_rsp_entry] || entry_fillable[res_rsp_entry] || filling[res_rsp_entry]);
+
+    // INDUCTION INVARIANTS
+    // These tie the cache to the harness. Each count is the harness count plus the releases
+    // still in the decode registers and an answer in its response cycle. A referenced entry
+    // is live, a pending or stale entry is referenced, and no count nears its limit. Live
+    // entries that are not stale have distinct tags, and the release order is transitive.
+    // The watched entry holds the tag of its satellite and is stale after a reload of its
+    // code.
+    localparam logic [2:0] GRANT = 3'd2;
+    localparam logic [2:0] DEAD = 3'd4;
+
     logic [NENTRY-1:0] count_match;
     logic [NENTRY-1:0] referenced_live;
     logic [NENTRY-1:0] filling_state;
@@ -212,13 +231,14 @@ module brq_code_cache_formal (
         end
         req_held = take_pipe[0] ? tag_pipe[0] : take_pipe[1] ? tag_pipe[1] : tag_pipe[2];
         for (int e = 0; e < NENTRY; e++) begin
-            filling_state[e] = dut.state_reg[3*e+:3] == 3'd2 || dut.state_reg[3*e+:3] == 3'd4;
+            filling_state[e] = dut.state_reg[3*e+:3] == GRANT || dut.state_reg[3*e+:3] == DEAD;
             count_match[e] = dut.count_reg[6*e+:6] == refs[e]
                 + 6'(dut.rel_mul_reg[e]) + 6'(dut.rel_sched_reg[e])
                 + 6'(res_rsp_valid && res_rsp_entry == EW'(e));
             referenced_live[e] = (dut.count_reg[6*e+:6] == 6'd0 || dut.is_live[e])
                 && (dut.count_reg[6*e+:6] != 6'd0 || !dut.is_pend[e] && !dut.stale_reg[e])
-                && dut.state_reg[3*e+:3] <= 3'd4 && 7'(refs[e]) + 7'(in_flight) <= 7'(REF_LIMIT + 1);
+                && dut.state_reg[3*e+:3] <= DEAD
+                && 7'(refs[e]) + 7'(in_flight) <= 7'(REF_LIMIT + 1);
         end
     end
 
@@ -235,20 +255,5 @@ module brq_code_cache_formal (
     a_watch_stale : assert property (@(posedge clk) !rst_n || !held[watch] || !watch_reloaded
         || dut.stale_reg[watch]);
     a_filling : assert property (@(posedge clk) !rst_n || filling == filling_state);
-
-    // PROPERTIES
-    // A referenced entry is never given to another satellite, never given again after a
-    // reload of its code, and never loses its spectrum or its pending fill.
-    a_rsp_latency : assert property (@(posedge clk) !rst_n || res_rsp_valid == take_pipe[3]);
-    a_owner_kept : assert property (@(posedge clk) !rst_n || !rsp_watch || !held[watch]
-        || (rsp_tag == watch_tag && !watch_reloaded));
-    a_shared : assert property (@(posedge clk) !rst_n || !res_rsp_valid || !held[watch]
-        || watch_reloaded || rsp_tag != watch_tag || res_rsp_entry == watch);
-    a_valid_kept : assert property (@(posedge clk) !rst_n || !held[watch] || !was_valid
-        || entry_valid[watch]);
-    a_fill_kept : assert property (@(posedge clk) !rst_n || !held[watch] || !was_fillable
-        || entry_fillable[watch]);
-    a_rsp_live : assert property (@(posedge clk) !rst_n || !res_rsp_valid
-        || entry_valid[res_rsp_entry] || entry_fillable[res_rsp_entry] || filling[res_rsp_entry]);
 
 endmodule

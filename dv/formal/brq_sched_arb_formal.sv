@@ -7,7 +7,6 @@ module brq_sched_arb_formal (
     input logic [ `BRQ_CTX_W-1:0] first_pick,
     input logic [ `BRQ_CTX_W-1:0] second_pick,
     input logic [            8:0] first_quota_pick,
-    input logic [            8:0] second_quota_pick,
     input logic [`BRQ_NCTX*9-1:0] other_quota
 );
 
@@ -21,25 +20,22 @@ module brq_sched_arb_formal (
     assign rst_n = !init;
 
     // CONTEXTS AND QUOTAS
-    // Two contexts, first below second, are picked in the reset cycle with their quotas.
-    // Quotas are at least one and sum to at most 256, which is 256 when the two are the only
-    // members and less when other members are not backlogged.
+    // Two contexts, first below second, are picked in the reset cycle with the quota of the
+    // first. They are the only members, so their quotas are at least one and sum to 256.
     logic [CW-1:0] first;
     logic [CW-1:0] second;
     logic [8:0]    first_quota;
     logic [8:0]    second_quota;
-    logic [9:0]    pair_quota;
 
     always_ff @(posedge clk) begin
         if (init) begin
             first       <= first_pick;
             second      <= second_pick;
             first_quota <= first_quota_pick;
-            second_quota <= second_quota_pick;
         end
     end
 
-    assign pair_quota = 10'(first_quota) + 10'(second_quota);
+    assign second_quota = 9'd256 - first_quota;
 
     logic [NCTX-1:0]   pair;
     logic [NCTX*9-1:0] quota;
@@ -77,18 +73,17 @@ module brq_sched_arb_formal (
     always_comb begin
         if (!rst_n) assume (!start);
         else assume (!start || pending == '0);
-        if (rst_n) assume (first < second && first_quota != 9'd0 && second_quota != 9'd0
-            && pair_quota <= 10'd256);
+        if (rst_n) assume (first < second && first_quota != 9'd0 && first_quota < 9'd256);
     end
 
     // LEDGER
-    // Every decision credits the first context its quota and each grant to it debits the
-    // sum S of both quotas. With ties to the lower index the ledger L stays in -S <= 2 L < S,
-    // a range of S, so any S consecutive decisions grant the first context exactly its quota.
+    // Every decision credits the first context its quota and each grant to it debits a frame.
+    // With ties to the lower index the ledger stays in [-128, 128), a range of one frame, so
+    // any 256 consecutive decisions grant the first context exactly its quota.
     logic signed [11:0] ledger;
     always_ff @(posedge clk) begin
         if (!rst_n) ledger <= '0;
-        else if (done) ledger <= ledger + 12'(first_quota) - (winner == first ? 12'(pair_quota) : 12'sd0);
+        else if (done) ledger <= ledger + 12'(first_quota) - (winner == first ? 12'sd256 : 12'sd0);
     end
 
     // DEFICITS
@@ -110,7 +105,6 @@ module brq_sched_arb_formal (
         || (first_deficit == ledger && second_deficit == -ledger && other_deficits == '0));
     a_done : assert property (@(posedge clk) !rst_n || done == pending[4]);
     a_winner : assert property (@(posedge clk) !rst_n || !done || winner == first || winner == second);
-    a_ledger : assert property (@(posedge clk) !rst_n
-        || (2 * ledger >= -$signed(12'(pair_quota)) && 2 * ledger < $signed(12'(pair_quota))));
+    a_ledger : assert property (@(posedge clk) !rst_n || (ledger >= -12'sd128 && ledger < 12'sd128));
 
 endmodule

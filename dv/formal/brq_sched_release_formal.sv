@@ -2,16 +2,14 @@
 `include "brq_defs.vh"
 
 module brq_sched_release_formal #(
-    parameter int PORTS_F = 5,
-    parameter int DEPTH_F = 16
+    parameter int PORTS = 5,
+    parameter int DEPTH = 16
 ) (
-    input logic       clk,
-    input logic [PORTS_F-1:0] push_valid,
-    input logic [PORTS_F-1:0] mark_push
+    input logic             clk,
+    input logic [PORTS-1:0] push_valid,
+    input logic [PORTS-1:0] mark_push
 );
 
-    localparam int PORTS = PORTS_F;
-    localparam int DEPTH = DEPTH_F;
     localparam int EW = `BRQ_ENTRY_W;
     localparam int ROOM_LIMIT = DEPTH - 2 * PORTS;
 

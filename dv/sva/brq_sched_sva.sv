@@ -338,8 +338,9 @@ module brq_sched_arb_sva (
     // A run starts at a decision where exactly two contexts are backlogged, both with a slot
     // to grant and both with deficit zero, and lasts while every decision sees the same two
     // with the same quotas. Over a run the first context gains its quota at every decision
-    // and pays the sum S of both quotas at each grant. The formal proof of the arbiter shows
-    // that this ledger L stays in -S <= 2 L < S, so any S decisions grant exactly the quota.
+    // and pays the sum S of both quotas at each grant. The ledger L stays in -S <= 2 L < S,
+    // so any S decisions grant exactly the quota. The formal proof of the arbiter covers two
+    // members, where S is 256.
     logic            run;
     logic [NCTX-1:0] run_pair;
     logic [NCTX*9-1:0] run_quota;

@@ -125,4 +125,4 @@ in `tools/README.rst`.
 - `.ci/run` took 39 minutes on eight cores with 210 minutes of CPU, so a two-core
   machine would need well over the 60-minute aim. The equivalence proof of mutant M22
   alone took 1,166 s.
-- Line and branch coverage, the formal proofs and place and route are not run yet.
+- Line and branch coverage and place and route are not run yet.
