@@ -165,7 +165,7 @@ CI_JOBS ?= $(TEST_JOBS)
 ci:
 	$(PYTHON) dv/run_tests.py -j $(CI_JOBS) --mutants --mutant-build $(MUTANT_BUILD) \
 		--make 10 'test-model PYTHON=$(PYTHON)' --make 75 'lint REQUIRE_TOP=$(REQUIRE_TOP)' \
-		--make 10 'elab REQUIRE_TOP=$(REQUIRE_TOP)' --make 130 'formal'
+		--make 10 'elab REQUIRE_TOP=$(REQUIRE_TOP)' --make 135 'formal'
 
 # FORMAT
 format:

@@ -849,11 +849,12 @@ Formal
 
 We prove the properties that simulation reaches least easily on four units, with
 SymbiYosys on one core each: the release queue of sched, the spectrum cache of code and
-its release order, and the deficit arbiter of sched. Each proof puts its unit in a harness in ``dv/formal/``
-that drives the inputs only as the neighbouring units may, and the same properties run
-in every simulation as concurrent assertions of the bound checkers. The Yosys frontend
-reads no SVA sequences or implications, so a formal property is an immediate assertion
-or a clocked assertion of one expression over harness state.
+its release order, and the deficit arbiter of sched. Each proof puts its unit in a
+harness in ``dv/formal/`` that drives the inputs only as the neighbouring units may, and
+the same properties run in every simulation as concurrent assertions of the bound
+checkers. The Yosys frontend reads no SVA sequences or implications, so a formal
+property is an immediate assertion or a clocked assertion of one expression over harness
+state.
 
 .. list-table::
    :header-rows: 1
@@ -870,34 +871,34 @@ or a clocked assertion of one expression over harness state.
        still held, ``empty`` holds exactly when nothing is held and ``room`` exactly
        when at most 6 releases wait
      - k-induction of depth 10 (bitwuzla), unbounded
-     - 67 s
+     - 31 s
    * - ``cache``
      - ``brq_code_cache`` with ``brq_code_lru``, 4 entries, 2-bit code and rate fields
      - every answer comes 4 cycles after its request, a referenced entry is never given
        to another satellite or given again after a reload of its code, and it keeps its
        spectrum, or its pending fill, until its last release
      - k-induction of depth 20 (bitwuzla), unbounded
-     - 56 s
+     - 30 s
    * - ``cache_answer``
      - as ``cache``
      - the answered entry is valid, fillable or being filled, and a request for a
        satellite whose entry is referenced is answered with that entry
      - bounded, 24 cycles (bitwuzla)
-     - fails at cycle 18 (see `Known issues`_)
+     - fails at cycle 18 in 47 s (see `Known issues`_)
    * - ``lru``
      - ``brq_code_lru``, 8 entries
      - the pick is the candidate released longest ago, where entries released in one
        cycle keep their order and reset orders the entries by index, and none when
        there is no candidate
      - k-induction of depth 4 (bitwuzla), unbounded
-     - LRU_TIME
+     - 54 s
    * - ``arb``
      - ``brq_sched_arb``, 8 contexts
      - with two member contexts backlogged and a slot to grant at every decision, the
        first context's ledger (below) stays in [-128, 128), and every decision ends 5
        cycles after its start and names one of the two
      - k-induction of depth 12 (bitwuzla), unbounded
-     - 78 s
+     - 28 s
 
 The release harness lets the neighbours push on any ports, but after a cycle with
 ``room`` only two cycles of pushes on every port until ``room`` is seen again, which is
@@ -914,31 +915,29 @@ fewer than the entries, which is the spectrum entry bound of the microarchitectu
 description scaled to 4 entries. One entry, picked freely at reset, is watched. The
 cache logic is the same at any number of entries, and 4 entries with 16 tags already
 reach a full cache, hits, misses, replacement by release order, reloads and stale
-entries. The same proof at 8 entries, 3-bit codes and 4-bit rates (``cache8``, k-induction
-of depth 12) passes in 49 s.
+entries. The same proof at 8 entries, 3-bit codes and 4-bit rates (``cache8``,
+k-induction of depth 12) passes in 28 s.
 
-The inductions carry invariants that tie the unit to the harness: the queue's count
-and slots against the releases held, the cache's counts, states, tags, compare stage
-and release order against the references answered and released, and the order matrix
-of ``brq_code_lru`` against a ranked list of the entries. The list model needs no
-reduction in principle, but at 16 and 32 entries the induction gave no answer within
-five minutes, so the ``lru`` proof runs at 8. The arbiter
-proof picks both contexts and the first quota freely (each quota at least 1, the two
-summing to 256) and ties the two deficits to the ledger and its negation between
-decisions.
+The inductions carry invariants that tie the unit to the harness: the queue's count and
+slots against the releases held, the cache's counts, states, tags, compare stage and
+release order against the references answered and released, and the order matrix of
+``brq_code_lru`` against a ranked list of the entries. The list model needs no reduction
+in principle, but at 16 and 32 entries the induction gave no answer within five minutes,
+so the ``lru`` proof runs at 8. The arbiter proof picks both contexts and the first
+quota freely (each quota at least 1, the two summing to 256) and ties the two deficits
+to the ledger and its negation between decisions.
 
-The ledger gives the share rule of the specification. Each decision adds the first
-quota ``q`` to the ledger and each grant to the first context takes off 256. Over any
-256 consecutive decisions the ledger changes by 256 times ``q`` less 256 times the
-grants, and as it stays in a range of 256 the change is zero, so every such window
-grants exactly ``q``. The arbiter checker asserts the same ledger in simulation, where
-other members may be idle: there each grant takes off the sum ``S`` of the two quotas
-and twice the ledger stays in [-S, S). We did not
-prove that the quota unit gives quotas within one slot of the weighted share: a bounded
-run from reset to its first quotas (about 62 cycles of division with free weights) gave
-no answer within ten minutes with either solver. ``a_quota_sum`` and
-``a_quota_positive`` check the quotas in simulation, and ``test_fairness`` counts the
-windows.
+The ledger gives the share rule of the specification. Each decision adds the first quota
+``q`` to the ledger and each grant to the first context takes off 256. Over any 256
+consecutive decisions the ledger changes by 256 times ``q`` less 256 times the grants,
+and as it stays in a range of 256 the change is zero, so every such window grants
+exactly ``q``. The arbiter checker asserts the same ledger in simulation, where other
+members may be idle: there each grant takes off the sum ``S`` of the two quotas and
+twice the ledger stays in [-S, S). We did not prove that the quota unit gives quotas
+within one slot of the weighted share: a bounded run from reset to its first quotas
+(about 62 cycles of division with free weights) gave no answer within four minutes with
+either solver. ``a_quota_sum`` and ``a_quota_positive`` check the quotas in simulation,
+and ``test_fairness`` counts the windows.
 
 A fault planted in a scratch copy of each unit makes its proof fail:
 
@@ -961,10 +960,10 @@ A fault planted in a scratch copy of each unit makes its proof fail:
      - ties go to the higher context index
      - ``a_ledger`` fails at cycle 8
 
-``make formal`` runs every proof and prints the result and wall time of each. It fails
-on an error, a time-out of 600 s or any result other than PASS, except for a proof
-listed in ``dv/known_failures.txt`` as ``formal::NAME``, which must end with a
-counterexample.
+``make formal`` runs every proof and prints the result and wall time of each (the times
+above, 3 min 38 s and 134 CPU seconds in all). It fails on an error, a time-out of 600 s
+or any result other than PASS, except for a proof listed in ``dv/known_failures.txt`` as
+``formal::NAME``, which must end with a counterexample.
 
 Mutants
 -------
