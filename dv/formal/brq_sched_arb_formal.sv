@@ -22,6 +22,7 @@ module brq_sched_arb_formal (
     // CONTEXTS AND QUOTAS
     // Two contexts, first below second, are picked in the reset cycle with the quota of the
     // first. They are the only members, so their quotas are at least one and sum to 256.
+    // The quotas of the other contexts are left free, because they are never backlogged.
     logic [CW-1:0] first;
     logic [CW-1:0] second;
     logic [8:0]    first_quota;
