@@ -646,9 +646,14 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
        cells, so the jobs are cut to the ten cells that each context can hold.
      - as above
    * - ``fairness_disable_and_drain`` (``test_contexts.py``)
-     - four contexts at weights 2, 1, 1 and 1 with four-block jobs. 192 slots into
-       the counted slots context 2 is disabled and context 3 set to drain, and both keep
-       their quota while their fetched jobs have slots left.
+     - four contexts at weights 2, 1, 1 and 1. Contexts 0 and 1 run four-block jobs,
+       contexts 2 and 3 jobs of three cells and six blocks. 192 slots into the counted
+       slots context 2 is disabled and context 3 set to drain, and both keep their quota
+       while their fetched jobs have slots left. A context holds the slots of at most
+       its current job and the next, so each still holds at least 18 blocks at the stop,
+       which at its quota of 51 lasts past the end of the first counted windows. The
+       window rule stays as it is, because the share bound only holds while every
+       context is backlogged, so the stop lies inside every counted window.
      - as above, or a fetched block of the two is not launched within 256 slots of
        the stop, or a fetched job has no record
    * - ``search_rate_one_ms``

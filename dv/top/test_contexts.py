@@ -24,6 +24,12 @@ HELD_HOST_STALL = 0.999
 HOLD_SLOTS = 40
 # Slot after the warm-up at which two contexts stop fetching
 STOP_SLOT = 192
+# Jobs of the two contexts that stop. A context holds at most its current job and the next
+# one with slots left, so it keeps at least one job of 18 blocks at the stop, which lasts
+# about 90 slots at a quota of 51 and so outlives the counted windows. Two such jobs still
+# end within 256 slots of the stop.
+STOPPED_JOB_CELLS = 3
+STOPPED_JOB_BLOCKS = 6
 
 # Generous bound: the last slot of an aborted job starts within 1,024 cycles of the write,
 # and eight slots cover the chain behind it and the record write.
@@ -618,21 +624,26 @@ async def fairness_disable_and_drain(dut):
               latency=HOST_LATENCY)
     await env.start()
     epoch = 900
+    milliseconds = STOPPED_JOB_BLOCKS
     regions = {c: (8 * c, 8) for c in range(4)}
     weights = {0: 2, 1: 1, 2: 1, 3: 1}
     disabled, drained = 2, 3
     text = "context 2 disabled and context 3 draining"
     specs = [SatelliteSpec(code=20 + k, delay=150.0 + 333.0 * k, doppler=1000.0 * k - 1500.0,
                            amplitude=0.35) for k in range(4)]
-    await captured(env, "contexts/fairness disable scene", epoch, 4, specs)
+    await captured(env, "contexts/fairness disable scene", epoch, milliseconds, specs)
     for c, region in regions.items():
-        await env.setup_context(c, region=region, window=(epoch, 4), dring_log2=4,
+        await env.setup_context(c, region=region, window=(epoch, milliseconds), dring_log2=4,
                                 rring_log2=4, weight=weights[c])
     await env.write(rm.IRQ_ENABLE, IRQ_RECORDS | IRQ_ERRORS)
 
     def jobs(c):
-        return search_job(env.rng, specs, regions[c], epoch, 4, sats=(1, 2), cells=(2, 2),
-                          blocks=(2, 2))
+        if c in (disabled, drained):
+            return search_job(env.rng, specs, regions[c], epoch, milliseconds, sats=(1, 2),
+                              cells=(STOPPED_JOB_CELLS, STOPPED_JOB_CELLS),
+                              blocks=(STOPPED_JOB_BLOCKS, STOPPED_JOB_BLOCKS))
+        return search_job(env.rng, specs, regions[c], epoch, milliseconds, sats=(1, 2),
+                          cells=(2, 2), blocks=(2, 2))
     contexts = list(regions)
     monitor = env.watch_launches()
     host = HostRings(env, contexts, jobs)
