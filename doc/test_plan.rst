@@ -375,7 +375,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
      - job tests above for completed records, ``reject_causes`` for rejected ones,
        ``result_write_error`` in ``test_bus_errors.py`` for a failed record
        (RESULT), ``test_failures`` (sched unit) for failed records (SPAN and
-       RESULT), ``abort_beside_running_context`` in ``test_contexts.py`` and
+       RESULT), ``span_refused_behind_folded_block`` in ``test_spans.py`` (SPAN at the
+       top), ``abort_beside_running_context`` in ``test_contexts.py`` and
        ``test_abort`` (sched unit) for aborted records. Full record rings:
        ``two_record_slots_slow_host`` in ``test_records.py``;
        ``test_record_ring_one_slot``, ``test_record_ring_of_two``,
@@ -725,6 +726,14 @@ Corner cases
    * - an abort beside another running context
      - ``abort_beside_running_context`` in ``test_contexts.py``; ``test_abort``
        (sched unit)
+   * - a span refused for a later satellite of a job while an earlier block of the job
+       is folded and not yet accumulated
+     - ``span_refused_behind_folded_block`` in ``test_spans.py``. The span of an
+       accepted job is pinned, so the test forces the epoch of that one read out of the
+       window between fold and snap. It passes when the job gets a failed record with
+       cause SPAN in ring order and no result block, the context's next job and another
+       context's two jobs match the model bit for bit, and snap answered exactly one read
+       with an error while a block of the job was folded and not yet reported done.
    * - enable cleared as a descriptor fetch starts
      - ``test_disable_at_fetch_start`` (sched unit), over nine offsets on both
        sides of the fetch start
@@ -1173,9 +1182,6 @@ Not yet tested
   that does not yet connect ``brq_cd``.
 * line, branch and cover-point coverage (no coverage run yet)
 * the formal share bound and any other formal proof (no formal run yet)
-* a failed job (a span refused after acceptance) whose blocks are already folded.
-  Sched discards them without a fold error, which the fold checker forbids, and no
-  test reaches this path yet.
 
 Defects found by these tests
 ----------------------------
@@ -1219,9 +1225,10 @@ Weaknesses of the RTL:
   CD build of the top does not instantiate it yet, and the scheduler has no CD job
   flow (validation of the grid words, scan slots, geometry reads, the collective
   hand-off).
-* A failed job's other folded blocks are now dropped by a kill of that job, which the
-  fold checker allows. No top test yet reaches a span failure while a later block of
-  the same job is folded.
+* A failed job's other folded blocks are dropped by a kill of that job, which the fold
+  checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
+  only by moving one read out of the window, because no port sequence refuses the
+  span of an accepted job.
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage or formal run has been made yet.
