@@ -640,6 +640,10 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
      - eight contexts of four cells at random weights from 1 to 32, jobs of 1 to 4
        satellites on 1 to 4 cells with 1 to 3 blocks
      - as above
+   * - ``fairness_light_context_first``
+     - two contexts of one-block jobs at weights 1 and 10, the lighter one rung first,
+       so that it takes the first decisions alone (see `Start-up debt`_)
+     - as above
    * - ``fairness_many_satellite_jobs`` (``test_contexts.py``)
      - three contexts of ten cells running ten-satellite jobs, each satellite at a new
        rate word so that it takes a new entry and a fill, beside a context of
@@ -697,6 +701,55 @@ so far run only against the RTL that holds two, with this result:
   only six blocks when they stop fetching, and in ``last_blocks_held_by_slow_host``
   the short contexts never hold a fetched job during the hold, so the case does not
   run.
+
+Against the RTL that holds eight jobs:
+
+* ``fairness_disable_and_drain`` passes with 88 windows counted, every count at its
+  quota and the worst deviation 0.60 slots. The stopped contexts held 31 and 32 blocks
+  at the stop.
+* ``fairness_windows`` fails with 9 of 144 counts outside the share, the worst 52
+  slots against 50.53. All of them lie in the five windows that start 16 to 20 slots
+  after the doorbell, and every window from slot 21 on holds exactly each quota.
+  ``fairness_light_context_first`` fails the same way in the window from slot 16
+  alone, with 22 slots against 23.27 for the lighter context and 234 against 232.73.
+* ``span_refused_behind_folded_block`` passes. The read was refused while both blocks
+  of satellite 0 were folded and not yet reported done.
+
+Start-up debt
+~~~~~~~~~~~~~
+
+We replayed the deficit rule (``Deficits`` in the model) with the contexts that had a
+slot to grant at each decision, taken from the descriptor reads on the AXI master. A job can be granted about 50
+cycles after the last beat of its descriptor read, and a decision is taken whenever
+the launch queue holds fewer than two grants. The replay gives the launched owner of
+all 288 slots of ``fairness_windows`` and of ``fairness_light_context_first``, so the
+scheduler follows the rule and the counts are those of the rule. In both runs a backlogged
+context had nothing to grant only at the first eight decisions or fewer.
+
+All contexts are rung together, but their first descriptors are fetched one at a time,
+so they become grantable 200 to 400 cycles apart, and the empty launch queue takes two
+decisions at once. A context that wins while the others are backlogged with nothing to
+grant pays the sum of the quotas added, 256, against its own quota ``q``. It repays the
+difference at ``q`` per decision, so for up to ``(256 - q) / q`` decisions after each
+such win it is granted less than on the steady sequence and the others more:
+
+* In ``fairness_light_context_first`` context 0 (quota 23) wins the first two decisions
+  alone and stands at -466 against +466 for context 1. Its next slot is slot 27 instead
+  of about slot 12, and the window from slot 16 holds 22 of its slots.
+* In ``fairness_windows`` context 2 (quota 5) wins the decision for slot 5, with five
+  contexts still waiting for their descriptors, and drops to -231. It takes 46 decisions to
+  repay that.
+
+A window that starts while such a debt is repaid holds the quota plus or minus one, even
+though every context has a slot to grant at every decision inside it. This is more than
+one slot from the share when the quota was rounded the other way, as 52 against 50.53
+for a quota of 51, or 4 against 5.05 for a quota of 5. The fairness target therefore
+cannot hold under this rule for windows that begin within about ``(256 - q) / q``
+decisions of the start-up. The statement of the specification that every window holds
+exactly each quota when every backlogged context has a slot to grant needs that
+condition to have held since the deficits last settled. The two tests keep counting from
+slot 16 and stay listed in ``dv/known_failures.txt`` until the rule or the bound is
+changed.
 
 The bound of ``disable_with_second_job_accepted`` is derived from slot counts. With
 both contexts backlogged at weight 1 the deficit rule grants the ``n`` blocks left at

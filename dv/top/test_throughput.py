@@ -262,6 +262,23 @@ async def fairness_two_contexts_thirty_two_to_one(dut):
     env.finish()
 
 
+# The lighter context is rung first, so its first descriptor is fetched first and it takes
+# the first decisions alone while the heavier one waits for its own descriptor.
+@cocotb.test()
+async def fairness_light_context_first(dut):
+    started = time.monotonic()
+    env = host_env(dut, "throughput/fairness light first")
+    await env.start()
+    regions = {0: (0, 16), 1: (16, 16)}
+    weights = {0: 1, 1: 10}
+    await prepare(env, "throughput/fairness light first scene", 2, POOL[:2])
+    await setup_contexts(env, regions, weights, 2)
+    await fairness_run(env, "one-block jobs at 1:10", weights,
+                       OneBlockJobs(regions, {0: 0, 1: 1}))
+    wall_time(env, started)
+    env.finish()
+
+
 @cocotb.test()
 async def fairness_windows(dut):
     started = time.monotonic()
