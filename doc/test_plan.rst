@@ -719,12 +719,13 @@ Start-up debt
 ~~~~~~~~~~~~~
 
 We replayed the deficit rule (``Deficits`` in the model) with the contexts that had a
-slot to grant at each decision, taken from the descriptor reads on the AXI master. A job can be granted about 50
-cycles after the last beat of its descriptor read, and a decision is taken whenever
-the launch queue holds fewer than two grants. The replay gives the launched owner of
-all 288 slots of ``fairness_windows`` and of ``fairness_light_context_first``, so the
-scheduler follows the rule and the counts are those of the rule. In both runs a backlogged
-context had nothing to grant only at the first eight decisions or fewer.
+slot to grant at each decision, taken from the descriptor reads on the AXI master. A
+job can be granted about 50 cycles after the last beat of its descriptor read, and a
+decision is taken whenever the launch queue holds fewer than two grants. The replay
+gives the launched owner of all 288 slots of ``fairness_windows`` and of
+``fairness_light_context_first``, so the scheduler follows the rule and the counts are
+those of the rule. In both runs a backlogged context had nothing to grant only at the
+first eight decisions or fewer.
 
 All contexts are rung together, but their first descriptors are fetched one at a time,
 so they become grantable 200 to 400 cycles apart, and the empty launch queue takes two
