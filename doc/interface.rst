@@ -1119,9 +1119,14 @@ Weighted deficit round robin. At each decision:
 A backlogged context with nothing to grant therefore gains its quota without paying,
 and takes the slots it saved once it can be granted again, up to one frame of
 credit. A decision at which no context has a slot to grant changes no deficit and
-the slot is idle. When every backlogged context has a slot to grant at every
-decision, every window of 256 consecutive slots holds exactly each context's quota,
-which is within one slot of its weighted share ``256 w / W``. A context of one-block
+the slot is idle. When every backlogged context has had a slot to grant at every
+decision since the deficits last settled, every window of 256 consecutive slots holds
+exactly each context's quota, which is within one slot of its weighted share
+``256 w / W``. A context that wins while others are backlogged with nothing to grant,
+as at start-up while their first descriptors are read, pays the whole quota sum for one
+slot and repays the difference at its quota per decision. A window that begins during
+that repayment holds the quota plus or minus one, which can lie more than one slot
+from the share. A context of one-block
 jobs fills its share as long as the host keeps its descriptor ring ahead and takes
 its records, because a context holds up to eight jobs from fetch to record.
 
