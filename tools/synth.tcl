@@ -109,6 +109,7 @@ synthesize
 report_results > $out/results.rpt
 report_checks -path_count 1 > $out/timing.rpt
 report_checks -path_count 20 -format end > $out/endpoints.rpt
+report_checks -path_count 1000000 -slack_max 0 -format end > $out/failing.rpt
 report_estimate > $out/estimate.rpt
 report_cell_usage -flat > $out/cells.rpt
 report_memories > $out/memories.rpt
@@ -217,6 +218,35 @@ foreach line [split [read_text $out/memories.rpt] "\n"] {
     }
 }
 
+# FAILING ENDPOINTS
+# Rows read: Endpoint PIN, slack S, from PIN. An endpoint counts for the instance that its name
+# begins with, and a register or port of the top itself for the top.
+array set fail_count {}
+array set fail_worst {}
+array set fail_start {}
+set fail_total 0
+foreach line [split [read_text $out/failing.rpt] "\n"] {
+    if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> pin slack from]
+            || ![string is double -strict $slack] || $slack >= 0} {
+        continue
+    }
+    set unit [lindex [split $pin .] 0]
+    if {$unit eq $pin || [string first / $unit] >= 0} {
+        set unit $opt(-top)
+    }
+    incr fail_total
+    if {![info exists fail_count($unit)]} {
+        set fail_count($unit) 0
+        set fail_worst($unit) $slack
+        set fail_start($unit) [list $from $pin]
+    }
+    incr fail_count($unit)
+    if {$slack < $fail_worst($unit)} {
+        set fail_worst($unit) $slack
+        set fail_start($unit) [list $from $pin]
+    }
+}
+
 # SUMMARY
 proc verdict {slack} {
     return [expr {$slack < 0 ? "VIOLATED" : "met"}]
@@ -246,6 +276,17 @@ append summary [format "%-22s %s ps (%s before buffering)\n" "netlist slack" \
 append summary [path_lines $netlist_path]
 if {[info exists result(total_negative_slack)]} {
     append summary [format "%-22s %s ps\n" "netlist TNS" $result(total_negative_slack)]
+}
+append summary [format "%-22s %d\n" "failing endpoints" $fail_total]
+set fail_units {}
+foreach unit [array names fail_count] {
+    lappend fail_units [list $fail_worst($unit) $unit]
+}
+foreach pair [lsort -real -index 0 $fail_units] {
+    set unit [lindex $pair 1]
+    lassign $fail_start($unit) from pin
+    append summary [format "%-22s %d, worst %s ps, %s to %s\n" "  $unit" $fail_count($unit) \
+        $fail_worst($unit) $from $pin]
 }
 if {$largest_bits} {
     append summary [format "%-22s %s bits (%s), limit %s\n" "largest memory" $largest_bits \
