@@ -325,8 +325,11 @@ module brq_regs #(
     wire wr_cap_slips = wr_apply && wr_code == R_CAP_SLIPS;
     wire wr_code_addr = wr_apply && wr_code == R_CODE_ADDR;
     wire wr_code_cmd = wr_apply && wr_code == R_CODE_CMD;
-    wire wr_irq_enable = wr_apply && wr_code == R_IRQ_ENABLE;
-    wire wr_irq_status = wr_apply && wr_code == R_IRQ_STATUS;
+
+    // The interrupt registers are never refused, so their strobes skip the checks above and
+    // only the decoded code lies ahead of irq_reg.
+    wire wr_irq_enable = wr_exec && wr_code == R_IRQ_ENABLE;
+    wire wr_irq_status = wr_exec && wr_code == R_IRQ_STATUS;
 
     // WRITE CHANNEL
     always @(posedge clk) begin
