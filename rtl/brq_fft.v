@@ -150,32 +150,15 @@ module brq_fft (
     end
 
     // STAGE PHASES
-    reg     [PHASE_W-1:0] fwd_phase_reg     [0:NPAIR-1];
-    reg                   radix2_phase0_reg;
-    reg     [PHASE_W-1:0] spec_phase_reg;
-    reg     [PHASE_W-1:0] norm_phase_reg;
-    reg     [PHASE_W-1:0] inv_phase_reg     [0:NPAIR-1];
-    integer               stage;
+    // The pairs take the phase of the next cycle and register what they need of it.
+    reg [PHASE_W-1:0] spec_phase_reg;
+    reg [PHASE_W-1:0] norm_phase_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            for (stage = 0; stage < NPAIR; stage = stage + 1) begin
-                fwd_phase_reg[stage] <= {PHASE_W{1'b0}};
-            end
-            for (stage = 0; stage < NPAIR; stage = stage + 1) begin
-                inv_phase_reg[stage] <= {PHASE_W{1'b0}};
-            end
-            radix2_phase0_reg <= 1'b0;
             spec_phase_reg <= {PHASE_W{1'b0}};
             norm_phase_reg <= {PHASE_W{1'b0}};
         end else begin
-            for (stage = 0; stage < NPAIR; stage = stage + 1) begin
-                fwd_phase_reg[stage] <= phase_at(phase_next, fwd_offset(stage));
-            end
-            for (stage = 0; stage < NPAIR; stage = stage + 1) begin
-                inv_phase_reg[stage] <= phase_at(phase_next, inv_offset(stage));
-            end
-            radix2_phase0_reg <= phase_next[0] ^ OFF_RADIX2[0];
             spec_phase_reg <= phase_at(phase_next, OFF_Y);
             norm_phase_reg <= phase_at(phase_next, OFF_P);
         end
@@ -192,15 +175,17 @@ module brq_fft (
     genvar g;
     generate
         for (g = 0; g < NPAIR; g = g + 1) begin : g_fwd
+            wire [PHASE_W-1:0] pair_phase_next = phase_at(phase_next, fwd_offset(g));
+
             brq_fft_pair #(
                 .LOG2L  (11 - 2 * g),
                 .INVERSE(0)
             ) u_pair (
-                .clk  (clk),
+                .clk(clk),
                 .rst_n(rst_n),
-                .phase(fwd_phase_reg[g]),
-                .din  (fwd_data[g]),
-                .dout (fwd_data[g+1])
+                .phase_next(pair_phase_next),
+                .din(fwd_data[g]),
+                .dout(fwd_data[g+1])
             );
         end
     endgenerate
@@ -210,7 +195,7 @@ module brq_fft (
     ) u_fwd_radix2 (
         .clk(clk),
         .rst_n(rst_n),
-        .phase0(radix2_phase0_reg),
+        .phase0_next(phase_next[0] ^ OFF_RADIX2[0]),
         .din(fwd_data[NPAIR]),
         .dout(y_data)
     );
@@ -353,22 +338,24 @@ module brq_fft (
     ) u_inv_radix2 (
         .clk(clk),
         .rst_n(rst_n),
-        .phase0(1'b0),
+        .phase0_next(1'b0),
         .din(x_data),
         .dout(inv_data[0])
     );
 
     generate
         for (g = 0; g < NPAIR; g = g + 1) begin : g_inv
+            wire [PHASE_W-1:0] pair_phase_next = phase_at(phase_next, inv_offset(g));
+
             brq_fft_pair #(
                 .LOG2L  (3 + 2 * g),
                 .INVERSE(1)
             ) u_pair (
-                .clk  (clk),
+                .clk(clk),
                 .rst_n(rst_n),
-                .phase(inv_phase_reg[g]),
-                .din  (inv_data[g]),
-                .dout (inv_data[g+1])
+                .phase_next(pair_phase_next),
+                .din(inv_data[g]),
+                .dout(inv_data[g+1])
             );
         end
     endgenerate

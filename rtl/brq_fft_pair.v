@@ -7,8 +7,8 @@ module brq_fft_pair #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
-    input  wire [     `BRQ_SLOT_W-1:0] phase,  // local phase of din
-    input  wire [`BRQ_LANE_DATA_W-1:0] din,    // lane l in bits [32 l +: 32]
+    input  wire [     `BRQ_SLOT_W-1:0] phase_next,  // local phase of din in the next cycle
+    input  wire [`BRQ_LANE_DATA_W-1:0] din,         // lane l in bits [32 l +: 32]
     output wire [`BRQ_LANE_DATA_W-1:0] dout
 );
 
@@ -17,6 +17,7 @@ module brq_fft_pair #(
     localparam ROT_PLUS_J = 2;
     localparam INDEX_W = LOG2L - 2;
     localparam C = `BRQ_CPLX_W;  // one lane of complex data
+    localparam PHASE_W = `BRQ_SLOT_W;
 
     // Inside the pair, lane bits 1 and 0 hold element bits LOG2L-1 and LOG2L-2, so the lane
     // of an element is its quarter q, and j1 is the low phase bits. The forward pair gets
@@ -31,9 +32,15 @@ module brq_fft_pair #(
     // The twiddle registers load with the data entering the multiplier input register.
     localparam ROM_OFFSET = INVERSE ? SWAP_DELAY : SWAP_DELAY + 1;
 
+    // The swap selects and the table indexes are registered here from the phase of the next
+    // cycle, and take the values of phase 0 in reset.
+    localparam [PHASE_W-1:0] SECOND_PHASE_RESET = ((1 << PHASE_W) - FIRST_DEPTH) % (1 << PHASE_W);
+    localparam [INDEX_W-1:0] ROM_INDEX_RESET =
+        ((1 << INDEX_W) - ROM_OFFSET % (1 << INDEX_W)) % (1 << INDEX_W);
+
     wire [4*C-1:0] mul_in;
     wire [4*C-1:0] mul_out;
-    wire [INDEX_W-1:0] rom_index = phase[INDEX_W-1:0] - ROM_OFFSET[INDEX_W-1:0];
+    wire [INDEX_W-1:0] rom_index_next = phase_next[INDEX_W-1:0] - ROM_OFFSET[INDEX_W-1:0];
 
     generate
         if (!INVERSE) begin : g_forward
@@ -43,10 +50,8 @@ module brq_fft_pair #(
 
             if (LOG2L == 11) begin : g_no_swap
                 assign swapped = din;
-
-                wire unused_inputs = rst_n ^ (^phase);
             end else begin : g_swap
-                wire [`BRQ_SLOT_W-1:0] second_phase = phase - FIRST_DEPTH[`BRQ_SLOT_W-1:0];
+                wire [PHASE_W-1:0] second_phase_next = phase_next - FIRST_DEPTH[PHASE_W-1:0];
                 wire [2*C-1:0] high_out_low;
                 wire [2*C-1:0] high_out_high;
                 wire [2*C-1:0] low_out_low;
@@ -54,12 +59,13 @@ module brq_fft_pair #(
 
                 // lane bit 1 pairs lanes 0-2 and 1-3
                 brq_fft_swap #(
-                    .DEPTH(FIRST_DEPTH),
-                    .WIDTH(64)
+                    .DEPTH    (FIRST_DEPTH),
+                    .WIDTH    (64),
+                    .SEL_RESET(0)
                 ) u_swap_high (
                     .clk     (clk),
                     .rst_n   (rst_n),
-                    .sel     (phase[LOG2L-1]),
+                    .sel_next(phase_next[LOG2L-1]),
                     .in_low  (din[0+:2*C]),
                     .in_high (din[2*C+:2*C]),
                     .out_low (high_out_low),
@@ -68,12 +74,13 @@ module brq_fft_pair #(
 
                 // lane bit 0 pairs lanes 0-1 and 2-3
                 brq_fft_swap #(
-                    .DEPTH(SECOND_DEPTH),
-                    .WIDTH(64)
+                    .DEPTH    (SECOND_DEPTH),
+                    .WIDTH    (64),
+                    .SEL_RESET(SECOND_PHASE_RESET[LOG2L-2])
                 ) u_swap_low (
                     .clk     (clk),
                     .rst_n   (rst_n),
-                    .sel     (second_phase[LOG2L-2]),
+                    .sel_next(second_phase_next[LOG2L-2]),
                     .in_low  ({high_out_high[0+:C], high_out_low[0+:C]}),
                     .in_high ({high_out_high[C+:C], high_out_low[C+:C]}),
                     .out_low (low_out_low),
@@ -140,12 +147,13 @@ module brq_fft_pair #(
             wire [4*C-1:0] after_low;
 
             brq_fft_swap #(
-                .DEPTH(FIRST_DEPTH),
-                .WIDTH(64)
+                .DEPTH    (FIRST_DEPTH),
+                .WIDTH    (64),
+                .SEL_RESET(0)
             ) u_swap_low (
                 .clk     (clk),
                 .rst_n   (rst_n),
-                .sel     (phase[$clog2(FIRST_DEPTH)]),
+                .sel_next(phase_next[$clog2(FIRST_DEPTH)]),
                 .in_low  ({din[2*C+:C], din[0+:C]}),
                 .in_high ({din[3*C+:C], din[C+:C]}),
                 .out_low (low_out_low),
@@ -159,17 +167,18 @@ module brq_fft_pair #(
             if (LOG2L == 3) begin : g_one_swap
                 assign swapped = after_low;
             end else begin : g_two_swaps
-                wire [`BRQ_SLOT_W-1:0] second_phase = phase - FIRST_DEPTH[`BRQ_SLOT_W-1:0];
+                wire [PHASE_W-1:0] second_phase_next = phase_next - FIRST_DEPTH[PHASE_W-1:0];
                 wire [2*C-1:0] high_out_low;
                 wire [2*C-1:0] high_out_high;
 
                 brq_fft_swap #(
-                    .DEPTH(SECOND_DEPTH),
-                    .WIDTH(64)
+                    .DEPTH    (SECOND_DEPTH),
+                    .WIDTH    (64),
+                    .SEL_RESET(SECOND_PHASE_RESET[LOG2L-3])
                 ) u_swap_high (
                     .clk     (clk),
                     .rst_n   (rst_n),
-                    .sel     (second_phase[LOG2L-3]),
+                    .sel_next(second_phase_next[LOG2L-3]),
                     .in_low  (after_low[0+:2*C]),
                     .in_high (after_low[2*C+:2*C]),
                     .out_low (high_out_low),
@@ -247,26 +256,38 @@ module brq_fft_pair #(
 
     assign mul_out[0+:C] = lane0_delay_reg[2];
 
-    wire unity = rom_index == {INDEX_W{1'b0}};
-
     genvar lane;
     for (lane = 1; lane < 4; lane = lane + 1) begin : g_twiddle
         localparam MQ = lane == 1 ? 2 : lane == 2 ? 1 : 3;
 
+        // Each table has its own index register. The block is marked keep so that synthesis
+        // does not merge the index registers with each other or with the phase registers.
+        reg [INDEX_W-1:0] rom_index_reg;
+
+        (* keep *)
+        always @(posedge clk) begin
+            if (!rst_n) begin
+                rom_index_reg <= ROM_INDEX_RESET;
+            end else begin
+                rom_index_reg <= rom_index_next;
+            end
+        end
+
+        wire unity = rom_index_reg == {INDEX_W{1'b0}};
         wire [15:0] rom_re;
         wire [15:0] rom_im;
-        reg  [ 8:0] w_re_high_reg;
-        reg  [ 7:0] w_re_low_reg;
-        reg  [ 8:0] w_im_high_reg;
-        reg  [ 7:0] w_im_low_reg;
-        reg  [50:0] w_re_copies_reg;
-        reg  [50:0] w_im_copies_reg;
+        reg [8:0] w_re_high_reg;
+        reg [7:0] w_re_low_reg;
+        reg [8:0] w_im_high_reg;
+        reg [7:0] w_im_low_reg;
+        reg [50:0] w_re_copies_reg;
+        reg [50:0] w_im_copies_reg;
 
         brq_fft_twiddle #(
             .LOG2L(LOG2L),
             .MQ   (MQ)
         ) u_rom (
-            .index(rom_index),
+            .index(rom_index_reg),
             .w_re (rom_re),
             .w_im (rom_im)
         );

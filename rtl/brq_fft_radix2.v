@@ -4,7 +4,7 @@ module brq_fft_radix2 #(
 ) (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire         phase0,  // time bit 0 of the local phase of din
+    input  wire         phase0_next,  // time bit 0 of the local phase of din in the next cycle
     input  wire [127:0] din,
     output wire [127:0] dout
 );
@@ -20,12 +20,13 @@ module brq_fft_radix2 #(
 
             // lane bit 0 takes time bit 0
             brq_fft_swap #(
-                .DEPTH(1),
-                .WIDTH(64)
+                .DEPTH    (1),
+                .WIDTH    (64),
+                .SEL_RESET(0)
             ) u_swap (
                 .clk     (clk),
                 .rst_n   (rst_n),
-                .sel     (phase0),
+                .sel_next(phase0_next),
                 .in_low  ({din[95:64], din[31:0]}),
                 .in_high ({din[127:96], din[63:32]}),
                 .out_low (out_low),
@@ -36,7 +37,7 @@ module brq_fft_radix2 #(
         end else begin : g_direct
             assign pairs = din;
 
-            wire unused_inputs = rst_n ^ phase0;
+            wire unused_inputs = rst_n ^ phase0_next;
         end
     endgenerate
 
