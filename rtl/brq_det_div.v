@@ -18,7 +18,8 @@ module brq_det_div #(
 
     // With x = b - a > 0 and y = b - c >= 0 the result is floor((129 x + y) / (2 (x + y))) - 32,
     // whose quotient lies in 0 to 64, so seven restoring steps suffice. Each step spends two
-    // stages on a 32-bit compare, half of it in each.
+    // stages on a 32-bit compare. The first subtracts both halves, the upper one for either
+    // borrow of the lower, and the second picks the upper difference by that borrow.
     localparam ACC_W = `BRQ_ACC_W;
     localparam HALF_W = ACC_W / 2;
     localparam BITS = 7;
@@ -171,8 +172,10 @@ module brq_det_div #(
             wire [     31:0] rem_in = step_rem[step*32+:32];
             wire [     31:0] shifted = {6'd0, step_div[step*26+:26]} << SHIFT;
             wire [     16:0] diff_low = {1'b0, rem_in[15:0]} - {1'b0, shifted[15:0]};
+            wire [     16:0] diff_high_plain = {1'b0, rem_in[31:16]} - {1'b0, shifted[31:16]};
+            wire [     16:0] diff_high_borrow = {1'b0, rem_in[31:16]} + {1'b1, ~shifted[31:16]};
 
-            // Low half first, with its borrow held for the high half.
+            // Both halves, with the borrow of the low half held for the select.
             reg              low_valid_reg;
             reg  [TAG_W-1:0] low_tag_reg;
             reg  [     31:0] low_rem_reg;
@@ -180,7 +183,8 @@ module brq_det_div #(
             reg  [ BITS-1:0] low_quot_reg;
             reg  [     15:0] low_diff_reg;
             reg              low_borrow_reg;
-            reg  [     15:0] low_shifted_reg;
+            reg  [     16:0] low_high_plain_reg;
+            reg  [     16:0] low_high_borrow_reg;
 
             always @(posedge clk) begin
                 low_tag_reg    <= step_tag[step*TAG_W+:TAG_W];
@@ -189,11 +193,11 @@ module brq_det_div #(
                 low_quot_reg   <= step_quot[step*BITS+:BITS];
                 low_diff_reg   <= diff_low[15:0];
                 low_borrow_reg <= diff_low[16];
-                low_shifted_reg <= shifted[31:16];
+                low_high_plain_reg <= diff_high_plain;
+                low_high_borrow_reg <= diff_high_borrow;
             end
 
-            wire [16:0] diff_high = {1'b0, low_rem_reg[31:16]} - {1'b0, low_shifted_reg} -
-                {16'd0, low_borrow_reg};
+            wire [16:0] diff_high = low_borrow_reg ? low_high_borrow_reg : low_high_plain_reg;
             wire fits = !diff_high[16];
 
             reg high_valid_reg;
