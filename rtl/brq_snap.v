@@ -356,12 +356,17 @@ module brq_snap (
     // PIN LOOK-AHEAD
     // The pin reads four stamps from the start slot while a start waits in the input delay,
     // and else from the slot of the next epoch. Each read slot is a register of its own,
-    // because it selects among all the stamps.
+    // because it selects among all the stamps. The epoch select of each read takes four more
+    // copies, one for each four bits, which are marked keep so that synthesis does not merge
+    // them.
+    localparam PIN_COPIES = 4;
+
     wire [DELAY-2:0] start_queue_next = {pipe_start_reg[DELAY-3:0], cap_start};
     wire [RING_W-1:0] start_slot_next = cap_start ? cap_epoch[RING_W-1:0]
                                                   : pend_epoch_reg[RING_W-1:0];
     wire [RING_W-1:0] read_slot_next = |start_queue_next ? start_slot_next : look_next[RING_W-1:0];
     reg [4*RING_W-1:0] pin_slot_reg;
+    reg [4*PIN_COPIES*RING_W-1:0] pin_copy_reg;
 
     genvar read_index;
     generate
@@ -374,13 +379,27 @@ module brq_snap (
                         + read_index[RING_W-1:0];
                 end
             end
+
+            (* keep *)
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    pin_copy_reg[read_index*PIN_COPIES*RING_W+:PIN_COPIES*RING_W] <=
+                        {PIN_COPIES{read_index[RING_W-1:0]}};
+                end else begin
+                    pin_copy_reg[read_index*PIN_COPIES*RING_W+:PIN_COPIES*RING_W] <=
+                        {PIN_COPIES{read_slot_next + read_index[RING_W-1:0]}};
+                end
+            end
         end
     endgenerate
 
-    brq_snap_pin u_pin (
+    brq_snap_pin #(
+        .COPIES(PIN_COPIES)
+    ) u_pin (
         .clk          (clk),
         .rst_n        (rst_n),
         .read_slots   (pin_slot_reg),
+        .read_copies  (pin_copy_reg),
         .shift        (begin_ms),
         .jump         (start_jump),
         .start_queue  (pipe_start_reg[DELAY-2:0]),

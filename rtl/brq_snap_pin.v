@@ -1,12 +1,15 @@
 // Pin look-ahead over the next three epochs of the capture
 `include "brq_defs.vh"
 
-module brq_snap_pin (
+module brq_snap_pin #(
+    parameter COPIES = 4
+) (
     input wire clk,
     input wire rst_n,
 
     // STAMP READ SLOT AND STAGE TURNOVER
     input wire [4*`BRQ_RING_MS_W-1:0] read_slots,  // entry k: first read slot plus k
+    input wire [4*COPIES*`BRQ_RING_MS_W-1:0] read_copies,  // COPIES of each, for the epoch bits
     input wire shift,  // the next epoch steps by one at this edge
     input wire jump,  // the stages no longer match the next epoch after this edge
     input wire [2:0] start_queue,  // bit k: the start reaches the capture in 3 - k cycles
@@ -33,6 +36,7 @@ module brq_snap_pin (
     localparam EPOCH_W = `BRQ_EPOCH_W;
     localparam RING_W = `BRQ_RING_MS_W;
     localparam STAMP_W = EPOCH_W + 1;
+    localparam COPY_W = EPOCH_W / COPIES;  // epoch bits of one slot copy
     localparam AHEAD = 3;  // epochs held in the stamp stage
     localparam ACTIVE_DELAY = 3;  // capture input delay less one
     localparam [RING_W-1:0] ONE_SLOT = 1;
@@ -65,12 +69,24 @@ module brq_snap_pin (
     wire [(AHEAD+1)*STAMP_W-1:0] stamp_read;
 
     genvar ahead_index;
+    genvar copy_index;
     generate
         for (ahead_index = 0; ahead_index <= AHEAD; ahead_index = ahead_index + 1) begin : g_read
-            wire [RING_W-1:0] slot = read_slots[ahead_index*RING_W+:RING_W];
-            wire              rewrite = write_valid && write_slot == slot;
+            wire [ RING_W-1:0] slot = read_slots[ahead_index*RING_W+:RING_W];
+            wire               rewrite = write_valid && write_slot == slot;
+            wire [EPOCH_W-1:0] epoch;
+
+            for (copy_index = 0; copy_index < COPIES; copy_index = copy_index + 1) begin : g_copy
+                localparam COPY_LSB = copy_index * COPY_W;
+
+                wire [RING_W-1:0] copy_slot =
+                    read_copies[(ahead_index*COPIES+copy_index)*RING_W+:RING_W];
+
+                assign epoch[COPY_LSB+:COPY_W] = stamp_epoch[copy_slot*EPOCH_W+COPY_LSB+:COPY_W];
+            end
+
             assign stamp_read[ahead_index*STAMP_W+:STAMP_W] = {
-                rewrite ? write_written : stamp_written[slot], stamp_epoch[slot*EPOCH_W+:EPOCH_W]
+                rewrite ? write_written : stamp_written[slot], epoch
             };
         end
     endgenerate
