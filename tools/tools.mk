@@ -65,8 +65,13 @@ endef
 # The rules keep the default goal of the including Makefile.
 synth_saved_goal := $(.DEFAULT_GOAL)
 
+.PHONY: synth-cd
+
 synth:
 	$(call synth_run,brq_top,CD_BUILD=$(CD_base),$(SYNTH_OUT)/brq_top,$(RTL_base),)
+
+synth-cd:
+	$(call synth_run,brq_top,CD_BUILD=$(CD_cd),$(SYNTH_OUT)/brq_top_cd,$(RTL_cd),)
 
 synth-unit:
 	@test -n "$(UNIT)" && test -f rtl/$(UNIT).v \
