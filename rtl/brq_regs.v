@@ -276,58 +276,60 @@ module brq_regs #(
     assign s_axil_rresp   = rresp_reg;
 
     // WRITE DECODE
-    wire                    wr_exec = aw_full_reg && w_full_reg && !bvalid_reg;
-    wire [       REG_W-1:0] wr_code = aw_code_reg;
-    wire [       CTX_W-1:0] wr_ctx = aw_ctx_reg;
+    wire wr_exec = aw_full_reg && w_full_reg && !bvalid_reg;
+    wire [REG_W-1:0] wr_code = aw_code_reg;
+    wire [CTX_W-1:0] wr_ctx = aw_ctx_reg;
     wire [`BRQ_AXIL_DW-1:0] wr_data = w_data_reg;
-    wire                    wr_ctx_idle = !ctx_enable[wr_ctx] && !ctx_busy[wr_ctx];
+    wire wr_ctx_idle = !ctx_enable[wr_ctx] && !ctx_busy[wr_ctx];
 
-    wire [      CELL_W-1:0] wr_first = wr_data[CELL_W-1:0];
-    wire [     COUNT_W-1:0] wr_count = wr_data[REGION_COUNT_LSB+:COUNT_W];
-    wire [       COUNT_W:0] wr_end = {2'd0, wr_first} + {1'b0, wr_count};
-    wire [    WEIGHT_W-1:0] wr_weight = wr_data[WEIGHT_W-1:0];
+    wire [CELL_W-1:0] wr_first = wr_data[CELL_W-1:0];
+    wire [COUNT_W-1:0] wr_count = wr_data[REGION_COUNT_LSB+:COUNT_W];
+    wire [COUNT_W:0] wr_end = {2'd0, wr_first} + {1'b0, wr_count};
+    wire [WEIGHT_W-1:0] wr_weight = wr_data[WEIGHT_W-1:0];
 
     // REGION OVERLAP
     // Two regions overlap when each starts before the other ends and neither is empty. An empty
     // region that lies inside another passes the two compares, so the counts are tested too.
-    wire [      CELL_W-1:0] own_first = ctx_region_first[wr_ctx*CELL_W+:CELL_W];
-    wire [     COUNT_W-1:0] own_end = region_end[wr_ctx*COUNT_W+:COUNT_W];
-    wire                    own_empty = ctx_region_count[wr_ctx*COUNT_W+:COUNT_W] == 0;
-    wire [        NCTX-1:0] overlap;
+    wire [CELL_W-1:0] own_first = ctx_region_first[wr_ctx*CELL_W+:CELL_W];
+    wire [COUNT_W-1:0] own_end = region_end[wr_ctx*COUNT_W+:COUNT_W];
+    wire own_empty = ctx_region_count[wr_ctx*COUNT_W+:COUNT_W] == 0;
+    wire [NCTX-1:0] overlap;
 
     // WRITE CHECKS
-    reg                     wr_refuse;
+    // Each strobe below takes the check of its own register, so that no strobe waits for the
+    // select among all the checks, which only the response needs.
+    wire refuse_code_cmd = wr_data[CODE_GO_BIT] && (code_busy || code_go_reg);
+    wire refuse_ctx_ctrl = wr_data[CTX_ENABLE_BIT] && !ctx_enable[wr_ctx] && |overlap;
+    wire refuse_weight = !wr_ctx_idle || wr_weight == 0 || wr_weight > WEIGHT_MAX;
+    wire refuse_region = !wr_ctx_idle || wr_end > REGION_MAX;
+    wire refuse_window = !wr_ctx_idle || wr_data[WINDOW_LEN_LSB+:WIN_LEN_W] > WIN_LEN_MAX;
+    wire refuse_ring_log2 = !wr_ctx_idle || wr_data[RING_LOG2_W-1:0] > RING_LOG2_MAX;
+    reg wr_refuse;
 
     always @(*) begin
         case (wr_code)
             R_NONE: wr_refuse = 1'b1;
-            R_CODE_CMD: wr_refuse = wr_data[CODE_GO_BIT] && (code_busy || code_go_reg);
-            R_CTX_CTRL: wr_refuse = wr_data[CTX_ENABLE_BIT] && !ctx_enable[wr_ctx] && |overlap;
-            R_CTX_WEIGHT: wr_refuse = !wr_ctx_idle || wr_weight == 0 || wr_weight > WEIGHT_MAX;
-            R_CTX_REGION: wr_refuse = !wr_ctx_idle || wr_end > REGION_MAX;
-            R_CTX_WINDOW:
-            wr_refuse = !wr_ctx_idle || wr_data[WINDOW_LEN_LSB+:WIN_LEN_W] > WIN_LEN_MAX;
+            R_CODE_CMD: wr_refuse = refuse_code_cmd;
+            R_CTX_CTRL: wr_refuse = refuse_ctx_ctrl;
+            R_CTX_WEIGHT: wr_refuse = refuse_weight;
+            R_CTX_REGION: wr_refuse = refuse_region;
+            R_CTX_WINDOW: wr_refuse = refuse_window;
             R_DRING_BASE: wr_refuse = !wr_ctx_idle;
-            R_DRING_LOG2: wr_refuse = !wr_ctx_idle || wr_data[RING_LOG2_W-1:0] > RING_LOG2_MAX;
+            R_DRING_LOG2: wr_refuse = refuse_ring_log2;
             R_RRING_BASE: wr_refuse = !wr_ctx_idle;
-            R_RRING_LOG2: wr_refuse = !wr_ctx_idle || wr_data[RING_LOG2_W-1:0] > RING_LOG2_MAX;
+            R_RRING_LOG2: wr_refuse = refuse_ring_log2;
             default: wr_refuse = 1'b0;
         endcase
     end
 
-    wire wr_apply = wr_exec && !wr_refuse;
-
     // WRITE STROBES
-    wire wr_cap_count = wr_apply && wr_code == R_CAP_COUNT;
-    wire wr_cap_ctrl = wr_apply && wr_code == R_CAP_CTRL;
-    wire wr_cap_dropped = wr_apply && wr_code == R_CAP_DROPPED;
-    wire wr_cap_epoch = wr_apply && wr_code == R_CAP_EPOCH;
-    wire wr_cap_slips = wr_apply && wr_code == R_CAP_SLIPS;
-    wire wr_code_addr = wr_apply && wr_code == R_CODE_ADDR;
-    wire wr_code_cmd = wr_apply && wr_code == R_CODE_CMD;
-
-    // The interrupt registers are never refused, so their strobes skip the checks above and
-    // only the decoded code lies ahead of irq_reg.
+    wire wr_cap_count = wr_exec && wr_code == R_CAP_COUNT;
+    wire wr_cap_ctrl = wr_exec && wr_code == R_CAP_CTRL;
+    wire wr_cap_dropped = wr_exec && wr_code == R_CAP_DROPPED;
+    wire wr_cap_epoch = wr_exec && wr_code == R_CAP_EPOCH;
+    wire wr_cap_slips = wr_exec && wr_code == R_CAP_SLIPS;
+    wire wr_code_addr = wr_exec && wr_code == R_CODE_ADDR;
+    wire wr_code_cmd = wr_exec && wr_code == R_CODE_CMD && !refuse_code_cmd;
     wire wr_irq_enable = wr_exec && wr_code == R_IRQ_ENABLE;
     wire wr_irq_status = wr_exec && wr_code == R_IRQ_STATUS;
 
@@ -410,16 +412,16 @@ module brq_regs #(
     end
 
     // CONTEXT REGISTERS
-    wire wr_ctx_ctrl = wr_apply && wr_code == R_CTX_CTRL;
-    wire wr_ctx_weight = wr_apply && wr_code == R_CTX_WEIGHT;
-    wire wr_ctx_region = wr_apply && wr_code == R_CTX_REGION;
-    wire wr_ctx_window = wr_apply && wr_code == R_CTX_WINDOW;
-    wire wr_dring_base = wr_apply && wr_code == R_DRING_BASE;
-    wire wr_dring_log2 = wr_apply && wr_code == R_DRING_LOG2;
-    wire wr_dring_head = wr_apply && wr_code == R_DRING_HEAD;
-    wire wr_rring_base = wr_apply && wr_code == R_RRING_BASE;
-    wire wr_rring_log2 = wr_apply && wr_code == R_RRING_LOG2;
-    wire wr_rring_tail = wr_apply && wr_code == R_RRING_TAIL;
+    wire wr_ctx_ctrl = wr_exec && wr_code == R_CTX_CTRL && !refuse_ctx_ctrl;
+    wire wr_ctx_weight = wr_exec && wr_code == R_CTX_WEIGHT && !refuse_weight;
+    wire wr_ctx_region = wr_exec && wr_code == R_CTX_REGION && !refuse_region;
+    wire wr_ctx_window = wr_exec && wr_code == R_CTX_WINDOW && !refuse_window;
+    wire wr_dring_base = wr_exec && wr_code == R_DRING_BASE && wr_ctx_idle;
+    wire wr_dring_log2 = wr_exec && wr_code == R_DRING_LOG2 && !refuse_ring_log2;
+    wire wr_dring_head = wr_exec && wr_code == R_DRING_HEAD;
+    wire wr_rring_base = wr_exec && wr_code == R_RRING_BASE && wr_ctx_idle;
+    wire wr_rring_log2 = wr_exec && wr_code == R_RRING_LOG2 && !refuse_ring_log2;
+    wire wr_rring_tail = wr_exec && wr_code == R_RRING_TAIL;
 
     genvar c;
     generate
