@@ -29,8 +29,10 @@ module brq_fft_pair #(
         (LOG2L == 11 ? 0 : 1 << (LOG2L - 2));
     localparam SWAP_DELAY = FIRST_DEPTH + SECOND_DEPTH;
 
-    // The twiddle registers load with the data entering the multiplier input register.
+    // The twiddle registers load with the data entering the multiplier input register, and
+    // the tables are read a cycle before that.
     localparam ROM_OFFSET = INVERSE ? SWAP_DELAY : SWAP_DELAY + 1;
+    localparam ROM_AHEAD = ROM_OFFSET - 1;
 
     // The swap selects and the table indexes are registered here from the phase of the next
     // cycle, and take the values of phase 0 in reset.
@@ -40,7 +42,7 @@ module brq_fft_pair #(
 
     wire [4*C-1:0] mul_in;
     wire [4*C-1:0] mul_out;
-    wire [INDEX_W-1:0] rom_index_next = phase_next[INDEX_W-1:0] - ROM_OFFSET[INDEX_W-1:0];
+    wire [INDEX_W-1:0] rom_index_next = phase_next[INDEX_W-1:0] - ROM_AHEAD[INDEX_W-1:0];
 
     generate
         if (!INVERSE) begin : g_forward
@@ -260,8 +262,11 @@ module brq_fft_pair #(
     for (lane = 1; lane < 4; lane = lane + 1) begin : g_twiddle
         localparam MQ = lane == 1 ? 2 : lane == 2 ? 1 : 3;
 
-        // Each table has its own index register. The block is marked keep so that synthesis
-        // does not merge the index registers with each other or with the phase registers.
+        // Each table has its own index register and a register of its own on its output. The
+        // index is that of the phase two cycles ahead, taken as the next phase plus one. That
+        // is wrong only in the cycle after a start that breaks the count of the phase, and
+        // there only for data that entered before the start. The index block is marked keep
+        // so that synthesis does not merge the index registers.
         reg [INDEX_W-1:0] rom_index_reg;
 
         (* keep *)
@@ -273,15 +278,17 @@ module brq_fft_pair #(
             end
         end
 
-        wire unity = rom_index_reg == {INDEX_W{1'b0}};
         wire [15:0] rom_re;
         wire [15:0] rom_im;
-        reg [8:0] w_re_high_reg;
-        reg [7:0] w_re_low_reg;
-        reg [8:0] w_im_high_reg;
-        reg [7:0] w_im_low_reg;
-        reg [50:0] w_re_copies_reg;
-        reg [50:0] w_im_copies_reg;
+        reg  [15:0] rom_re_reg;
+        reg  [15:0] rom_im_reg;
+        reg         unity_reg;
+        reg  [ 8:0] w_re_high_reg;
+        reg  [ 7:0] w_re_low_reg;
+        reg  [ 8:0] w_im_high_reg;
+        reg  [ 7:0] w_im_low_reg;
+        reg  [50:0] w_re_copies_reg;
+        reg  [50:0] w_im_copies_reg;
 
         brq_fft_twiddle #(
             .LOG2L(LOG2L),
@@ -292,10 +299,16 @@ module brq_fft_pair #(
             .w_im (rom_im)
         );
 
+        always @(posedge clk) begin
+            rom_re_reg <= rom_re;
+            rom_im_reg <= rom_im;
+            unity_reg  <= rom_index_reg == {INDEX_W{1'b0}};
+        end
+
         // m = 0 bypasses the rounding multiply, which a factor of 2^15 reproduces exactly. The
         // imaginary part needs no bypass, because every table holds zero there.
-        wire [16:0] w_re = unity ? 17'h08000 : {rom_re[15], rom_re};
-        wire [16:0] w_im = {rom_im[15], rom_im};
+        wire [16:0] w_re = unity_reg ? 17'h08000 : {rom_re_reg[15], rom_re_reg};
+        wire [16:0] w_im = {rom_im_reg[15], rom_im_reg};
 
         always @(posedge clk) begin
             {w_re_high_reg, w_re_low_reg} <= w_re;
