@@ -116,7 +116,6 @@ module brq_det_out #(
     reg [ENTRY_AW-1:0] entry_reg;
     reg [`BRQ_PEAK_DATA_W-1:0] words_reg;
 
-    wire accept = m_res_valid && m_res_ready;
     wire [`BRQ_SAT_W-1:0] sat_last = head_nsat[`BRQ_SAT_W-1:0] - 1'b1;
     wire [ENTRY_AW-1:0] entry_last = {sat_last, 2'b11};
     wire word_last = state_reg == O_WORD1 && entry_reg == entry_last;
@@ -147,6 +146,10 @@ module brq_det_out #(
     wire pop = m_res_ready ? pop_if_ready : drop_ready;
     wire [SPACE_W-1:0] count_up = count_reg + 1'b1;
     wire [SPACE_W-1:0] count_down = count_reg - 1'b1;
+    wire [SPACE_W-1:0] count_if_ready = pop_if_ready == job_valid ? count_reg :
+        pop_if_ready ? count_down : count_up;
+    wire [SPACE_W-1:0] count_if_idle = drop_ready == job_valid ? count_reg :
+        drop_ready ? count_down : count_up;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -163,9 +166,7 @@ module brq_det_out #(
             if (pop) begin
                 head_reg <= head_reg + 1'b1;
             end
-            if (pop != job_valid) begin
-                count_reg <= pop ? count_down : count_up;
-            end
+            count_reg <= m_res_ready ? count_if_ready : count_if_idle;
         end
     end
 
@@ -189,51 +190,79 @@ module brq_det_out #(
     assign free_area  = head_area;
 
     // STREAMING
+    // As for the pop, the next state is formed for either value of the ready. Summary and words
+    // are offered only in their states, so there an accept is the ready itself.
+    reg [         2:0] state_if_idle;
+    reg [         2:0] state_if_ready;
+    reg [ENTRY_AW-1:0] entry_if_idle;
+    reg [ENTRY_AW-1:0] entry_if_ready;
+    reg                committed_if_idle;
+    reg                committed_if_ready;
+
+    always @(*) begin
+        state_if_idle     = state_reg;
+        entry_if_idle     = entry_reg;
+        committed_if_idle = committed_reg;
+        case (state_reg)
+            O_IDLE: begin
+                entry_if_idle = {ENTRY_AW{1'b0}};
+                if (head_valid) begin
+                    state_if_idle = O_SUMMARY;
+                end
+            end
+            O_SUMMARY, O_WORD0, O_WORD1: ;
+            O_READ: begin
+                if (area_rd_grant) begin
+                    state_if_idle = O_DATA;
+                end
+            end
+            O_DATA: begin
+                state_if_idle = O_WORD0;
+            end
+            default: begin
+                state_if_idle = O_IDLE;
+            end
+        endcase
+
+        state_if_ready     = state_if_idle;
+        entry_if_ready     = entry_if_idle;
+        committed_if_ready = committed_if_idle;
+        case (state_reg)
+            O_SUMMARY: begin
+                committed_if_ready = !head_cd;
+                state_if_ready     = O_READ;
+            end
+            O_WORD0: begin
+                state_if_ready = O_WORD1;
+            end
+            O_WORD1: begin
+                entry_if_ready = entry_reg + 1'b1;
+                state_if_ready = O_READ;
+            end
+            default: ;
+        endcase
+
+        if (drop_ready) begin
+            state_if_idle     = O_IDLE;
+            entry_if_idle     = entry_reg;
+            committed_if_idle = 1'b0;
+        end
+        if (pop_if_ready) begin
+            state_if_ready     = O_IDLE;
+            entry_if_ready     = entry_reg;
+            committed_if_ready = 1'b0;
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg     <= O_IDLE;
             entry_reg     <= {ENTRY_AW{1'b0}};
             committed_reg <= 1'b0;
-        end else if (pop) begin
-            state_reg     <= O_IDLE;
-            committed_reg <= 1'b0;
         end else begin
-            case (state_reg)
-                O_IDLE: begin
-                    entry_reg <= {ENTRY_AW{1'b0}};
-                    if (head_valid) begin
-                        state_reg <= O_SUMMARY;
-                    end
-                end
-                O_SUMMARY: begin
-                    if (accept) begin
-                        committed_reg <= !head_cd;
-                        state_reg     <= O_READ;
-                    end
-                end
-                O_READ: begin
-                    if (area_rd_grant) begin
-                        state_reg <= O_DATA;
-                    end
-                end
-                O_DATA: begin
-                    state_reg <= O_WORD0;
-                end
-                O_WORD0: begin
-                    if (accept) begin
-                        state_reg <= O_WORD1;
-                    end
-                end
-                O_WORD1: begin
-                    if (accept) begin
-                        entry_reg <= entry_reg + 1'b1;
-                        state_reg <= O_READ;
-                    end
-                end
-                default: begin
-                    state_reg <= O_IDLE;
-                end
-            endcase
+            state_reg     <= m_res_ready ? state_if_ready : state_if_idle;
+            entry_reg     <= m_res_ready ? entry_if_ready : entry_if_idle;
+            committed_reg <= m_res_ready ? committed_if_ready : committed_if_idle;
         end
     end
 
