@@ -258,28 +258,53 @@ module brq_fft_pair #(
 
     assign mul_out[0+:C] = lane0_delay_reg[2];
 
+    localparam ROM_COPIES = 4;
+
     genvar lane;
+    genvar copy;
     for (lane = 1; lane < 4; lane = lane + 1) begin : g_twiddle
         localparam MQ = lane == 1 ? 2 : lane == 2 ? 1 : 3;
 
-        // Each table has its own index register and a register of its own on its output. The
-        // index is that of the phase two cycles ahead, taken as the next phase plus one. That
+        // The table is read into registers of its own a cycle ahead of the twiddle registers,
+        // from the index of the phase two cycles ahead, taken as the next phase plus one. That
         // is wrong only in the cycle after a start that breaks the count of the phase, and
-        // there only for data that entered before the start. The index block is marked keep
-        // so that synthesis does not merge the index registers.
-        reg [INDEX_W-1:0] rom_index_reg;
+        // there only for data that entered before the start. Each byte of the table output
+        // has its own copy of the index and of the table, so that no index register drives
+        // the decode of all 32 bits. The index block is marked keep so that synthesis does not
+        // merge the copies.
+        reg  [ROM_COPIES*INDEX_W-1:0] rom_index_reg;
+        wire [                  31:0] rom_word;  // {w_im, w_re}
 
         (* keep *)
         always @(posedge clk) begin
             if (!rst_n) begin
-                rom_index_reg <= ROM_INDEX_RESET;
+                rom_index_reg <= {ROM_COPIES{ROM_INDEX_RESET}};
             end else begin
-                rom_index_reg <= rom_index_next;
+                rom_index_reg <= {ROM_COPIES{rom_index_next}};
             end
         end
 
-        wire [15:0] rom_re;
-        wire [15:0] rom_im;
+        for (copy = 0; copy < ROM_COPIES; copy = copy + 1) begin : g_rom
+            wire [15:0] copy_re;
+            wire [15:0] copy_im;
+            wire [31:0] copy_word = {copy_im, copy_re};
+
+            brq_fft_twiddle #(
+                .LOG2L(LOG2L),
+                .MQ   (MQ)
+            ) u_rom (
+                .index(rom_index_reg[copy*INDEX_W+:INDEX_W]),
+                .w_re (copy_re),
+                .w_im (copy_im)
+            );
+
+            assign rom_word[8*copy+:8] = copy_word[8*copy+:8];
+
+            wire unused_word = ^(copy_word & ~(32'hff << (8 * copy)));
+        end
+
+        wire [15:0] rom_re = rom_word[15:0];
+        wire [15:0] rom_im = rom_word[31:16];
         reg  [15:0] rom_re_reg;
         reg  [15:0] rom_im_reg;
         reg         unity_reg;
@@ -290,19 +315,10 @@ module brq_fft_pair #(
         reg  [50:0] w_re_copies_reg;
         reg  [50:0] w_im_copies_reg;
 
-        brq_fft_twiddle #(
-            .LOG2L(LOG2L),
-            .MQ   (MQ)
-        ) u_rom (
-            .index(rom_index_reg),
-            .w_re (rom_re),
-            .w_im (rom_im)
-        );
-
         always @(posedge clk) begin
             rom_re_reg <= rom_re;
             rom_im_reg <= rom_im;
-            unity_reg  <= rom_index_reg == {INDEX_W{1'b0}};
+            unity_reg  <= rom_index_reg[INDEX_W-1:0] == {INDEX_W{1'b0}};
         end
 
         // m = 0 bypasses the rounding multiply, which a factor of 2^15 reproduces exactly. The
