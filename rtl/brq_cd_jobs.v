@@ -302,9 +302,13 @@ module brq_cd_jobs (
     // The head's kill is decoded on its own so that kill_jobs meets the pop late.
     wire [JW-1:0] head_job = occ_job_now[head_state];
     wire head_hit = kill_valid && kill_ctx == head_state[3:1] && kill_jobs[head_job];
-    wire head_live = occ_valid_reg[head_state] && occ_alive_reg[head_state] && !head_hit &&
+    wire head_queued = occ_valid_reg[head_state] && occ_alive_reg[head_state] &&
         occ_geo_reg[head_state] == QUEUED;
+    wire head_live = head_queued && !head_hit;
 
+    // The geometry state is read only while its state holds a job, so it is written without
+    // regard to a kill in the same cycle, which keeps kill_jobs off these registers. A job
+    // killed as it is promoted, popped or sent its last beat leaves its state free.
     always @(posedge clk) begin
         if (!rst_n) begin
             occ_valid_reg  <= 16'd0;
@@ -312,6 +316,9 @@ module brq_cd_jobs (
             pend_valid_reg <= 16'd0;
         end else begin
             for (index = 0; index < 16; index = index + 1) begin
+                if (!occ_valid_reg[index] && pend_valid_reg[index]) begin
+                    occ_geo_reg[index] <= QUEUED;
+                end
                 if (occ_hit[index]) begin
                     occ_alive_reg[index] <= 1'b0;
                 end
@@ -323,10 +330,9 @@ module brq_cd_jobs (
                     occ_alive_reg[index] <= 1'b0;
                 end
                 if (promote[index]) begin
-                    occ_valid_reg[index] <= 1'b1;
-                    occ_alive_reg[index] <= 1'b1;
+                    occ_valid_reg[index]  <= 1'b1;
+                    occ_alive_reg[index]  <= 1'b1;
                     pend_valid_reg[index] <= 1'b0;
-                    occ_geo_reg[index] <= QUEUED;
                 end
             end
             if (take_now) begin
@@ -337,10 +343,10 @@ module brq_cd_jobs (
             if (wait_now) begin
                 pend_valid_reg[new_state] <= 1'b1;
             end
-            if (pop && head_live) begin
+            if (pop && head_queued) begin
                 occ_geo_reg[head_state] <= READING;
             end
-            if (read_end && occ_valid_reg[rd_state_reg] && !freed[rd_state_reg]) begin
+            if (read_end && occ_valid_reg[rd_state_reg]) begin
                 occ_geo_reg[rd_state_reg] <= (rd_err_reg || geo_rd_err) ? FAILED : ARRIVED;
             end
         end
