@@ -638,7 +638,9 @@ module brq_cd_scan (
 
     // LANE VECTORS
     // Lane l serves satellite 4 q + ((l - c0) mod 4) in cycle q of a pair. Only the tau bases
-    // change during a budget, so the other vectors are registered.
+    // change during a budget, so the other vectors are registered. The tau bases are picked by
+    // a one-hot copy of the offset for each lane and cycle, so that no register selects more
+    // than one base. The copies are marked keep so that synthesis does not merge them.
     reg [15:0] active_reg;
     reg [16*`BRQ_CELL_W-1:0] cell_reg;
     reg [16*`BRQ_CD_W_W-1:0] lane_weight_reg;
@@ -651,6 +653,18 @@ module brq_cd_scan (
             wire [1:0] offset = lane[1:0] - job_cell[1:0];
             for (cycle = 0; cycle < 4; cycle = cycle + 1) begin : g_cycle
                 wire [SAT_W-1:0] k = {cycle[1:0], offset};
+                reg  [      3:0] pick_reg;  // bit j: offset j
+                wire [TAU_W-1:0] base_by_offset               [0:3];
+
+                (* keep *)
+                always @(posedge clk) begin
+                    pick_reg <= 4'd1 << offset;
+                end
+
+                assign base_by_offset[0] = lane_base_by_sat[(4*cycle+0)*TAU_W+:TAU_W];
+                assign base_by_offset[1] = lane_base_by_sat[(4*cycle+1)*TAU_W+:TAU_W];
+                assign base_by_offset[2] = lane_base_by_sat[(4*cycle+2)*TAU_W+:TAU_W];
+                assign base_by_offset[3] = lane_base_by_sat[(4*cycle+3)*TAU_W+:TAU_W];
                 always @(posedge clk) begin
                     active_reg[lane*4+cycle] <= {1'b0, k} < job_k;
                     cell_reg[(lane*4+cycle)*`BRQ_CELL_W+:`BRQ_CELL_W] <= job_cell + {1'b0, k};
@@ -659,7 +673,11 @@ module brq_cd_scan (
                     lane_shift_reg[(lane*4+cycle)*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W] <=
                         shift_reg[k*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
                 end
-                assign lane_base[(lane*4+cycle)*TAU_W+:TAU_W] = lane_base_by_sat[k*TAU_W+:TAU_W];
+                assign lane_base[(lane*4+cycle)*TAU_W+:TAU_W] =
+                    {TAU_W{pick_reg[0]}} & base_by_offset[0] |
+                    {TAU_W{pick_reg[1]}} & base_by_offset[1] |
+                    {TAU_W{pick_reg[2]}} & base_by_offset[2] |
+                    {TAU_W{pick_reg[3]}} & base_by_offset[3];
             end
         end
     endgenerate
