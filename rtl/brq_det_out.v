@@ -146,8 +146,13 @@ module brq_det_out #(
     wire pop = m_res_ready ? pop_if_ready : drop_ready;
     wire [SPACE_W-1:0] count_up = count_reg + 1'b1;
     wire [SPACE_W-1:0] count_down = count_reg - 1'b1;
+
+    // Both counts are kept as wires, so that synthesis does not fold the ready back into an
+    // add of the count.
+    (* keep *)
     wire [SPACE_W-1:0] count_if_ready = pop_if_ready == job_valid ? count_reg :
         pop_if_ready ? count_down : count_up;
+    (* keep *)
     wire [SPACE_W-1:0] count_if_idle = drop_ready == job_valid ? count_reg :
         drop_ready ? count_down : count_up;
 
