@@ -171,7 +171,6 @@ module brq_cd_lane (
             reg [ACC_W-1:0] low2_reg;
             reg [ACC_W-1:0] low3_reg;
             reg [7:0] frac2_reg;
-            reg [7:0] frac3_reg;
 
             always @(posedge clk) begin
                 diff_low_reg <= {1'b0, high_reg[11:0]} - {1'b0, low_reg[11:0]};
@@ -188,8 +187,22 @@ module brq_cd_lane (
                 );
                 diff_low2_reg <= diff_low_reg[11:0];
                 low3_reg <= low2_reg;
-                frac3_reg <= frac2_reg;
             end
+
+            // Each product below takes the fraction from a copy of its own. The low bits of the
+            // fraction are equal in both candidates, so the block is marked keep to stop
+            // synthesis from merging the copies of both with each other and with the phase.
+            reg [4*8-1:0] frac_copies_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                frac_copies_reg <= {4{frac2_reg}};
+            end
+
+            wire [7:0] frac_low_byte = frac_copies_reg[0+:8];
+            wire [7:0] frac_low_top = frac_copies_reg[8+:8];
+            wire [7:0] frac_high_byte = frac_copies_reg[16+:8];
+            wire [7:0] frac_high_top = frac_copies_reg[24+:8];
 
             // INTERPOLATION PRODUCT
             // Both differences are split at bit 8. The low product is rounded at bit 7 as its
@@ -202,13 +215,17 @@ module brq_cd_lane (
             reg [ACC_W-1:0] low5_reg;
             reg [ACC_W-1:0] low6_reg;
 
-            wire signed [13:0] high_top = $signed({1'b0, frac3_reg}) * $signed(diff_high_reg[12:8]);
+            wire signed [13:0] high_top = $signed(
+                {1'b0, frac_high_top}
+            ) * $signed(
+                diff_high_reg[12:8]
+            );
             wire unused_high_top = high_top[13];
 
             always @(posedge clk) begin
-                low_byte_reg <= frac3_reg * diff_low2_reg[7:0];
-                low_top_product_reg <= frac3_reg * diff_low2_reg[11:8];
-                high_byte_reg <= frac3_reg * diff_high_reg[7:0];
+                low_byte_reg <= frac_low_byte * diff_low2_reg[7:0];
+                low_top_product_reg <= frac_low_top * diff_low2_reg[11:8];
+                high_byte_reg <= frac_high_byte * diff_high_reg[7:0];
                 high_top_product_reg <= high_top[12:0];
                 low4_reg <= low3_reg;
             end
@@ -253,13 +270,34 @@ module brq_cd_lane (
             end
 
             // WEIGHT PRODUCT
-            // The weight is picked a stage ahead, once per candidate, to keep the select and
-            // its fanout out of the multiply.
-            reg [`BRQ_CD_W_W-1:0] weight_reg;
+            // The weight is picked a stage ahead, to keep the select out of the multiply. Each
+            // value byte takes the weight from a copy of its own, so that no register drives
+            // more than one byte product. Both candidates pick the same weight, so the block is
+            // marked keep to stop synthesis from merging the copies of both.
+            wire [`BRQ_CD_W_W-1:0] weight_pick =
+                sat_weight[control_reg[12][1:0]*`BRQ_CD_W_W+:`BRQ_CD_W_W];
+            reg [3*`BRQ_CD_W_W-1:0] weight_copies_reg;
 
+            (* keep *)
             always @(posedge clk) begin
-                weight_reg <= sat_weight[control_reg[12][1:0]*`BRQ_CD_W_W+:`BRQ_CD_W_W];
+                weight_copies_reg <= {3{weight_pick}};
             end
+
+            // The value takes a second copy, so that each value byte drives one product per
+            // copy, marked keep for the same reason.
+            reg [ACC_W-1:0] value_copy_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                value_copy_reg <= {
+                    low_top_reg + {top_reg, mid_high_reg} + {7'd0, value_low_reg[16]},
+                    value_low_reg[15:0]
+                };
+            end
+
+            wire [`BRQ_CD_W_W-1:0] weight0 = weight_copies_reg[0+:`BRQ_CD_W_W];
+            wire [`BRQ_CD_W_W-1:0] weight1 = weight_copies_reg[`BRQ_CD_W_W+:`BRQ_CD_W_W];
+            wire [`BRQ_CD_W_W-1:0] weight2 = weight_copies_reg[2*`BRQ_CD_W_W+:`BRQ_CD_W_W];
 
             // Eight-bit partial products, summed by position in the next four stages: bytes
             // v0 to v2 of the value against bytes w0 and w1 of the weight.
@@ -272,12 +310,12 @@ module brq_cd_lane (
             reg [ACC_W-1:0] value2_reg;
 
             always @(posedge clk) begin
-                v0w0_reg   <= value_reg[7:0] * weight_reg[7:0];
-                v0w1_reg   <= value_reg[7:0] * weight_reg[15:8];
-                v1w0_reg   <= value_reg[15:8] * weight_reg[7:0];
-                v1w1_reg   <= value_reg[15:8] * weight_reg[15:8];
-                v2w0_reg   <= value_reg[23:16] * weight_reg[7:0];
-                v2w1_reg   <= value_reg[23:16] * weight_reg[15:8];
+                v0w0_reg   <= value_reg[7:0] * weight0[7:0];
+                v0w1_reg   <= value_copy_reg[7:0] * weight0[15:8];
+                v1w0_reg   <= value_reg[15:8] * weight1[7:0];
+                v1w1_reg   <= value_copy_reg[15:8] * weight1[15:8];
+                v2w0_reg   <= value_reg[23:16] * weight2[7:0];
+                v2w1_reg   <= value_copy_reg[23:16] * weight2[15:8];
                 value2_reg <= value_reg;
             end
 
