@@ -65,8 +65,8 @@ module brq_cd_proj (
     reg [8:0] sin_index_reg;
     reg [8:0] cos_index_reg;
     reg [1:0] sign_reg;
-    reg [RHO_W-1:0] rho_reg[1:8];
-    reg [15:0] step_reg[1:8];
+    reg [RHO_W-1:0] rho_reg[1:7];
+    reg [15:0] step_reg[1:7];
     reg [`BRQ_CD_PROJ_W-1:0] tauref_reg[1:12];
     reg signed [15:0] hn_reg[1:3];
     reg signed [15:0] he_reg[1:3];
@@ -88,7 +88,7 @@ module brq_cd_proj (
                 tauref_reg[stage] <= tauref_reg[stage-1];
             end
         end
-        for (stage = 2; stage <= 8; stage = stage + 1) begin : g_operands
+        for (stage = 2; stage <= 7; stage = stage + 1) begin : g_operands
             always @(posedge clk) begin
                 rho_reg[stage]  <= rho_reg[stage-1];
                 step_reg[stage] <= step_reg[stage-1];
@@ -118,30 +118,44 @@ module brq_cd_proj (
 
     reg [14:0] sin_magnitude_reg;
     reg [14:0] cos_magnitude_reg;
-    reg [1:0] sign2_reg;
-    reg signed [15:0] sin_reg;
-    reg signed [15:0] cos_reg;
-
+    reg [ 1:0] sign2_reg;
     always @(posedge clk) begin
         sin_magnitude_reg <= sin_magnitude;
         cos_magnitude_reg <= cos_magnitude;
         sign2_reg <= sign_reg;
-        sin_reg <= sign2_reg[0] ? -$signed(
-            {1'b0, sin_magnitude_reg}
-        ) : $signed(
-            {1'b0, sin_magnitude_reg}
-        );
-        cos_reg <= sign2_reg[1] ? -$signed(
-            {1'b0, cos_magnitude_reg}
-        ) : $signed(
-            {1'b0, cos_magnitude_reg}
-        );
     end
 
+    wire signed [15:0] sin_next = sign2_reg[0] ? -$signed(
+        {1'b0, sin_magnitude_reg}
+    ) : $signed(
+        {1'b0, sin_magnitude_reg}
+    );
+    wire signed [15:0] cos_next = sign2_reg[1] ? -$signed(
+        {1'b0, cos_magnitude_reg}
+    ) : $signed(
+        {1'b0, cos_magnitude_reg}
+    );
+
     // COEFFICIENT PRODUCTS
-    // Each 16x16 product is formed from four byte products. The upper bytes are signed.
+    // Each 16x16 product is formed from four byte products. The upper bytes are signed. The
+    // table values take two copies, one for each byte of the coefficient, so that no register
+    // drives more than one byte product. The block is marked keep so that synthesis does not
+    // merge the copies.
+    reg [31:0] sin_copies_reg;  // for he[7:0], he[15:8]
+    reg [31:0] cos_copies_reg;  // for hn[7:0], hn[15:8]
+
+    (* keep *)
+    always @(posedge clk) begin
+        sin_copies_reg <= {2{sin_next}};
+        cos_copies_reg <= {2{cos_next}};
+    end
+
     wire signed [15:0] hn = hn_reg[3];
     wire signed [15:0] he = he_reg[3];
+    wire signed [15:0] cos_low = cos_copies_reg[15:0];
+    wire signed [15:0] cos_high = cos_copies_reg[31:16];
+    wire signed [15:0] sin_low = sin_copies_reg[15:0];
+    wire signed [15:0] sin_high = sin_copies_reg[31:16];
 
     reg [15:0] north_00_reg;
     reg signed [15:0] north_10_reg;
@@ -152,21 +166,21 @@ module brq_cd_proj (
     reg signed [15:0] east_01_reg;
     reg signed [15:0] east_11_reg;
 
-    wire signed [17:0] north_10 = $signed(hn[15:8]) * $signed({1'b0, cos_reg[7:0]});
-    wire signed [17:0] north_01 = $signed({1'b0, hn[7:0]}) * $signed(cos_reg[15:8]);
-    wire signed [17:0] east_10 = $signed(he[15:8]) * $signed({1'b0, sin_reg[7:0]});
-    wire signed [17:0] east_01 = $signed({1'b0, he[7:0]}) * $signed(sin_reg[15:8]);
+    wire signed [17:0] north_10 = $signed(hn[15:8]) * $signed({1'b0, cos_high[7:0]});
+    wire signed [17:0] north_01 = $signed({1'b0, hn[7:0]}) * $signed(cos_low[15:8]);
+    wire signed [17:0] east_10 = $signed(he[15:8]) * $signed({1'b0, sin_high[7:0]});
+    wire signed [17:0] east_01 = $signed({1'b0, he[7:0]}) * $signed(sin_low[15:8]);
     wire unused_cross = ^{north_10[17:16], north_01[17:16], east_10[17:16], east_01[17:16]};
 
     always @(posedge clk) begin
-        north_00_reg <= hn[7:0] * cos_reg[7:0];
+        north_00_reg <= hn[7:0] * cos_low[7:0];
         north_10_reg <= north_10[15:0];
         north_01_reg <= north_01[15:0];
-        north_11_reg <= $signed(hn[15:8]) * $signed(cos_reg[15:8]);
-        east_00_reg  <= he[7:0] * sin_reg[7:0];
+        north_11_reg <= $signed(hn[15:8]) * $signed(cos_high[15:8]);
+        east_00_reg  <= he[7:0] * sin_low[7:0];
         east_10_reg  <= east_10[15:0];
         east_01_reg  <= east_01[15:0];
-        east_11_reg  <= $signed(he[15:8]) * $signed(sin_reg[15:8]);
+        east_11_reg  <= $signed(he[15:8]) * $signed(sin_high[15:8]);
     end
 
     // ROUNDED PROJECTION
@@ -203,32 +217,74 @@ module brq_cd_proj (
             {15'd0, low_round_reg[16]};
     end
 
-    reg [`BRQ_CD_PROJ_W-1:0] proj_reg;
+    // OPERAND COPIES
+    // The projection is held once for each byte of the step and rho that it meets (s0, s1,
+    // r0, r1, r2), and the step and rho once for each byte of the projection, so that no
+    // register drives more than one byte product. The block is marked keep so that
+    // synthesis does not merge the copies.
+    localparam PROJ_W = `BRQ_CD_PROJ_W;
 
+    wire [PROJ_W-1:0] proj_next = {proj_upper_reg + {15'd0, proj_byte_reg[8]}, proj_byte_reg[7:0]};
+    reg [5*PROJ_W-1:0] proj_copies_reg;
+    reg [3*RHO_W-1:0] rho_copies_reg;
+    reg [3*16-1:0] step_copies_reg;
+
+    (* keep *)
     always @(posedge clk) begin
-        proj_reg <= {proj_upper_reg + {15'd0, proj_byte_reg[8]}, proj_byte_reg[7:0]};
+        proj_copies_reg <= {5{proj_next}};
+        rho_copies_reg  <= {3{rho_reg[7]}};
+        step_copies_reg <= {3{step_reg[7]}};
     end
 
     // STEP AND ROW START PRODUCTS
-    // Byte products of the step (s), rho (r) and the projection (p). Bytes p2 and r2 are
-    // signed, and terms that only reach bits 31:16 keep their low 16 bits.
-    wire [7:0] p0 = proj_reg[7:0];
-    wire [7:0] p1 = proj_reg[15:8];
-    wire signed [7:0] p2 = proj_reg[23:16];
-    wire [7:0] s0 = step_reg[8][7:0];
-    wire [7:0] s1 = step_reg[8][15:8];
-    wire [7:0] r0 = rho_reg[8][7:0];
-    wire [7:0] r1 = rho_reg[8][15:8];
-    wire signed [7:0] r2 = rho_reg[8][23:16];
+    // Byte products of the step (s), rho (r) and the projection (p), named by partner: p0_s1
+    // is byte 0 of the projection's copy for s1, and s1_p0 byte 1 of the step's copy for p0.
+    // Bytes p2 and r2 are signed, and terms that only reach bits 31:16 keep their low 16 bits.
+    wire [7:0] p0_s0 = proj_copies_reg[0*PROJ_W+0+:8];
+    wire [7:0] p1_s0 = proj_copies_reg[0*PROJ_W+8+:8];
+    wire signed [7:0] p2_s0 = proj_copies_reg[0*PROJ_W+16+:8];
+    wire [7:0] p0_s1 = proj_copies_reg[1*PROJ_W+0+:8];
+    wire [7:0] p1_s1 = proj_copies_reg[1*PROJ_W+8+:8];
+    wire signed [7:0] p2_s1 = proj_copies_reg[1*PROJ_W+16+:8];
+    wire [7:0] p0_r0 = proj_copies_reg[2*PROJ_W+0+:8];
+    wire [7:0] p1_r0 = proj_copies_reg[2*PROJ_W+8+:8];
+    wire signed [7:0] p2_r0 = proj_copies_reg[2*PROJ_W+16+:8];
+    wire [7:0] p0_r1 = proj_copies_reg[3*PROJ_W+0+:8];
+    wire [7:0] p1_r1 = proj_copies_reg[3*PROJ_W+8+:8];
+    wire signed [7:0] p2_r1 = proj_copies_reg[3*PROJ_W+16+:8];
+    wire [7:0] p0_r2 = proj_copies_reg[4*PROJ_W+0+:8];
+    wire [7:0] p1_r2 = proj_copies_reg[4*PROJ_W+8+:8];
+    wire [7:0] s0_p0 = step_copies_reg[0*16+0+:8];
+    wire [7:0] s1_p0 = step_copies_reg[0*16+8+:8];
+    wire [7:0] s0_p1 = step_copies_reg[1*16+0+:8];
+    wire [7:0] s1_p1 = step_copies_reg[1*16+8+:8];
+    wire [7:0] s0_p2 = step_copies_reg[2*16+0+:8];
+    wire [7:0] s1_p2 = step_copies_reg[2*16+8+:8];
+    wire [7:0] r0_p0 = rho_copies_reg[0*RHO_W+0+:8];
+    wire [7:0] r1_p0 = rho_copies_reg[0*RHO_W+8+:8];
+    wire signed [7:0] r2_p0 = rho_copies_reg[0*RHO_W+16+:8];
+    wire [7:0] r0_p1 = rho_copies_reg[1*RHO_W+0+:8];
+    wire [7:0] r1_p1 = rho_copies_reg[1*RHO_W+8+:8];
+    wire signed [7:0] r2_p1 = rho_copies_reg[1*RHO_W+16+:8];
+    wire [7:0] r0_p2 = rho_copies_reg[2*RHO_W+0+:8];
+    wire [7:0] r1_p2 = rho_copies_reg[2*RHO_W+8+:8];
 
-    wire signed [16:0] s0p2 = $signed({1'b0, s0}) * p2;
-    wire signed [16:0] s1p2 = $signed({1'b0, s1}) * p2;
-    wire signed [16:0] r0p2 = $signed({1'b0, r0}) * p2;
-    wire signed [16:0] r1p2 = $signed({1'b0, r1}) * p2;
-    wire signed [16:0] r2p0 = r2 * $signed({1'b0, p0});
-    wire signed [16:0] r2p1 = r2 * $signed({1'b0, p1});
+    wire signed [16:0] s0p2 = $signed({1'b0, s0_p2}) * p2_s0;
+    wire signed [16:0] s1p2 = $signed({1'b0, s1_p2}) * p2_s1;
+    wire signed [16:0] r0p2 = $signed({1'b0, r0_p2}) * p2_r0;
+    wire signed [16:0] r1p2 = $signed({1'b0, r1_p2}) * p2_r1;
+    wire signed [16:0] r2p0 = r2_p0 * $signed({1'b0, p0_r2});
+    wire signed [16:0] r2p1 = r2_p1 * $signed({1'b0, p1_r2});
     wire unused_products = ^{
-        s0p2[16], s1p2[16:8], r0p2[16], r1p2[16:8], r2p0[16], r2p1[16:8], low_round_reg[7:0]
+        s0p2[16],
+        s1p2[16:8],
+        r0p2[16],
+        r1p2[16:8],
+        r2p0[16],
+        r2p1[16:8],
+        low_round_reg[7:0],
+        proj_copies_reg[4*PROJ_W+16+:8],
+        rho_copies_reg[2*RHO_W+16+:8]
     };
 
     reg [15:0] s0p0_reg;
@@ -247,16 +303,16 @@ module brq_cd_proj (
     reg [7:0] r2p1_reg;
 
     always @(posedge clk) begin
-        s0p0_reg <= s0 * p0;
-        s1p0_reg <= s1 * p0;
-        s0p1_reg <= s0 * p1;
-        s1p1_reg <= s1 * p1;
+        s0p0_reg <= s0_p0 * p0_s0;
+        s1p0_reg <= s1_p0 * p0_s1;
+        s0p1_reg <= s0_p1 * p1_s0;
+        s1p1_reg <= s1_p1 * p1_s1;
         s0p2_reg <= s0p2[15:0];
         s1p2_reg <= s1p2[7:0];
-        r0p0_reg <= r0 * p0;
-        r1p0_reg <= r1 * p0;
-        r0p1_reg <= r0 * p1;
-        r1p1_reg <= r1 * p1;
+        r0p0_reg <= r0_p0 * p0_r0;
+        r1p0_reg <= r1_p0 * p0_r1;
+        r0p1_reg <= r0_p1 * p1_r0;
+        r1p1_reg <= r1_p1 * p1_r1;
         r0p2_reg <= r0p2[15:0];
         r1p2_reg <= r1p2[7:0];
         r2p0_reg <= r2p0[15:0];
