@@ -140,11 +140,8 @@ module brq_cd_lane (
     wire active_out = control_reg[19][2];
 
     // SHIFT OF THE SATELLITE
-    reg [`BRQ_CD_MEXP_W-1:0] shift_reg;
-
-    always @(posedge clk) begin
-        shift_reg <= sat_shift[control_reg[17][1:0]*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
-    end
+    wire [`BRQ_CD_MEXP_W-1:0] shift_pick =
+        sat_shift[control_reg[17][1:0]*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
 
     generate
         for (cand = 0; cand < 2; cand = cand + 1) begin : g_cand
@@ -362,8 +359,16 @@ module brq_cd_lane (
             end
 
             // SHIFT, ROUND AND CLAMP
-            wire [`BRQ_CD_MEXP_W-1:0] shift = shift_reg;
-            wire [39:0] shifted = p_reg >> (shift - 5'd1);
+            // Each candidate shifts by a copy of its own of s - 1, marked keep so that
+            // synthesis does not merge the copies of both.
+            reg [`BRQ_CD_MEXP_W-1:0] shift_less_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                shift_less_reg <= shift_pick - 5'd1;
+            end
+
+            wire [39:0] shifted = p_reg >> shift_less_reg;
 
             reg [16:0] scaled_reg;
             reg over_reg;

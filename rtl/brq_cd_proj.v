@@ -68,8 +68,8 @@ module brq_cd_proj (
     reg [RHO_W-1:0] rho_reg[1:7];
     reg [15:0] step_reg[1:7];
     reg [`BRQ_CD_PROJ_W-1:0] tauref_reg[1:12];
-    reg signed [15:0] hn_reg[1:3];
-    reg signed [15:0] he_reg[1:3];
+    reg signed [15:0] hn_reg[1:2];
+    reg signed [15:0] he_reg[1:2];
 
     always @(posedge clk) begin
         sin_index_reg <= sin_quadrant[0] ? mirror : {1'b0, in_theta[7:0]};
@@ -94,7 +94,7 @@ module brq_cd_proj (
                 step_reg[stage] <= step_reg[stage-1];
             end
         end
-        for (stage = 2; stage <= 3; stage = stage + 1) begin : g_coefficients
+        for (stage = 2; stage <= 2; stage = stage + 1) begin : g_coefficients
             always @(posedge clk) begin
                 hn_reg[stage] <= hn_reg[stage-1];
                 he_reg[stage] <= he_reg[stage-1];
@@ -140,18 +140,25 @@ module brq_cd_proj (
     // Each 16x16 product is formed from four byte products. The upper bytes are signed. The
     // table values take two copies, one for each byte of the coefficient, so that no register
     // drives more than one byte product. The block is marked keep so that synthesis does not
-    // merge the copies.
+    // merge the copies. The coefficients take two copies in the same way, one for each byte of
+    // the table value.
     reg [31:0] sin_copies_reg;  // for he[7:0], he[15:8]
     reg [31:0] cos_copies_reg;  // for hn[7:0], hn[15:8]
+    reg [31:0] hn_copies_reg;  // for cos[7:0], cos[15:8]
+    reg [31:0] he_copies_reg;  // for sin[7:0], sin[15:8]
 
     (* keep *)
     always @(posedge clk) begin
         sin_copies_reg <= {2{sin_next}};
         cos_copies_reg <= {2{cos_next}};
+        hn_copies_reg  <= {2{hn_reg[2]}};
+        he_copies_reg  <= {2{he_reg[2]}};
     end
 
-    wire signed [15:0] hn = hn_reg[3];
-    wire signed [15:0] he = he_reg[3];
+    wire signed [15:0] hn_low = hn_copies_reg[15:0];
+    wire signed [15:0] hn_high = hn_copies_reg[31:16];
+    wire signed [15:0] he_low = he_copies_reg[15:0];
+    wire signed [15:0] he_high = he_copies_reg[31:16];
     wire signed [15:0] cos_low = cos_copies_reg[15:0];
     wire signed [15:0] cos_high = cos_copies_reg[31:16];
     wire signed [15:0] sin_low = sin_copies_reg[15:0];
@@ -166,21 +173,21 @@ module brq_cd_proj (
     reg signed [15:0] east_01_reg;
     reg signed [15:0] east_11_reg;
 
-    wire signed [17:0] north_10 = $signed(hn[15:8]) * $signed({1'b0, cos_high[7:0]});
-    wire signed [17:0] north_01 = $signed({1'b0, hn[7:0]}) * $signed(cos_low[15:8]);
-    wire signed [17:0] east_10 = $signed(he[15:8]) * $signed({1'b0, sin_high[7:0]});
-    wire signed [17:0] east_01 = $signed({1'b0, he[7:0]}) * $signed(sin_low[15:8]);
+    wire signed [17:0] north_10 = $signed(hn_low[15:8]) * $signed({1'b0, cos_high[7:0]});
+    wire signed [17:0] north_01 = $signed({1'b0, hn_high[7:0]}) * $signed(cos_low[15:8]);
+    wire signed [17:0] east_10 = $signed(he_low[15:8]) * $signed({1'b0, sin_high[7:0]});
+    wire signed [17:0] east_01 = $signed({1'b0, he_high[7:0]}) * $signed(sin_low[15:8]);
     wire unused_cross = ^{north_10[17:16], north_01[17:16], east_10[17:16], east_01[17:16]};
 
     always @(posedge clk) begin
-        north_00_reg <= hn[7:0] * cos_low[7:0];
+        north_00_reg <= hn_low[7:0] * cos_low[7:0];
         north_10_reg <= north_10[15:0];
         north_01_reg <= north_01[15:0];
-        north_11_reg <= $signed(hn[15:8]) * $signed(cos_high[15:8]);
-        east_00_reg  <= he[7:0] * sin_low[7:0];
+        north_11_reg <= $signed(hn_high[15:8]) * $signed(cos_high[15:8]);
+        east_00_reg  <= he_low[7:0] * sin_low[7:0];
         east_10_reg  <= east_10[15:0];
         east_01_reg  <= east_01[15:0];
-        east_11_reg  <= $signed(he[15:8]) * $signed(sin_high[15:8]);
+        east_11_reg  <= $signed(he_high[15:8]) * $signed(sin_high[15:8]);
     end
 
     // ROUNDED PROJECTION
