@@ -375,7 +375,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
      - job tests above for completed records, ``reject_causes`` for rejected ones,
        ``result_write_error`` in ``test_bus_errors.py`` for a failed record
        (RESULT), ``test_failures`` (sched unit) for failed records (SPAN and
-       RESULT), ``abort_beside_running_context`` in ``test_contexts.py`` and
+       RESULT), ``span_refused_behind_folded_block`` in ``test_spans.py`` (SPAN at the
+       top), ``abort_beside_running_context`` in ``test_contexts.py`` and
        ``test_abort`` (sched unit) for aborted records. Full record rings:
        ``two_record_slots_slow_host`` in ``test_records.py``;
        ``test_record_ring_one_slot``, ``test_record_ring_of_two``,
@@ -639,6 +640,10 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
      - eight contexts of four cells at random weights from 1 to 32, jobs of 1 to 4
        satellites on 1 to 4 cells with 1 to 3 blocks
      - as above
+   * - ``fairness_light_context_first``
+     - two contexts of one-block jobs at weights 1 and 10, the lighter one rung first,
+       so that it takes the first decisions alone (see `Start-up debt`_)
+     - as above
    * - ``fairness_many_satellite_jobs`` (``test_contexts.py``)
      - three contexts of ten cells running ten-satellite jobs, each satellite at a new
        rate word so that it takes a new entry and a fill, beside a context of
@@ -646,9 +651,14 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
        cells, so the jobs are cut to the ten cells that each context can hold.
      - as above
    * - ``fairness_disable_and_drain`` (``test_contexts.py``)
-     - four contexts at weights 2, 1, 1 and 1 with four-block jobs. 192 slots into
-       the counted slots context 2 is disabled and context 3 set to drain, and both keep
-       their quota while their fetched jobs have slots left.
+     - four contexts at weights 2, 1, 1 and 1. Contexts 0 and 1 run four-block jobs,
+       contexts 2 and 3 jobs of three cells and six blocks. 192 slots into the counted
+       slots context 2 is disabled and context 3 set to drain, and both keep their quota
+       while their fetched jobs have slots left. A context holds the slots of at most
+       its current job and the next, so each still holds at least 18 blocks at the stop,
+       which at its quota of 51 lasts past the end of the first counted windows. The
+       window rule stays as it is, because the share bound only holds while every
+       context is backlogged, so the stop lies inside every counted window.
      - as above, or a fetched block of the two is not launched within 256 slots of
        the stop, or a fetched job has no record
    * - ``search_rate_one_ms``
@@ -692,6 +702,56 @@ so far run only against the RTL that holds two, with this result:
   the short contexts never hold a fetched job during the hold, so the case does not
   run.
 
+Against the RTL that holds eight jobs:
+
+* ``fairness_disable_and_drain`` passes with 88 windows counted, every count at its
+  quota and the worst deviation 0.60 slots. The stopped contexts held 31 and 32 blocks
+  at the stop.
+* ``fairness_windows`` fails with 9 of 144 counts outside the share, the worst 52
+  slots against 50.53. All of them lie in the five windows that start 16 to 20 slots
+  after the doorbell, and every window from slot 21 on holds exactly each quota.
+  ``fairness_light_context_first`` fails the same way in the window from slot 16
+  alone, with 22 slots against 23.27 for the lighter context and 234 against 232.73.
+* ``span_refused_behind_folded_block`` passes. The read was refused while both blocks
+  of satellite 0 were folded and not yet reported done.
+
+Start-up debt
+~~~~~~~~~~~~~
+
+We replayed the deficit rule (``Deficits`` in the model) with the contexts that had a
+slot to grant at each decision, taken from the descriptor reads on the AXI master. A
+job can be granted about 50 cycles after the last beat of its descriptor read, and a
+decision is taken whenever the launch queue holds fewer than two grants. The replay
+gives the launched owner of all 288 slots of ``fairness_windows`` and of
+``fairness_light_context_first``, so the scheduler follows the rule and the counts are
+those of the rule. In both runs a backlogged context had nothing to grant only at the
+first eight decisions or fewer.
+
+All contexts are rung together, but their first descriptors are fetched one at a time,
+so they become grantable 200 to 400 cycles apart, and the empty launch queue takes two
+decisions at once. A context that wins while the others are backlogged with nothing to
+grant pays the sum of the quotas added, 256, against its own quota ``q``. It repays the
+difference at ``q`` per decision, so for up to ``(256 - q) / q`` decisions after each
+such win it is granted less than on the steady sequence and the others more:
+
+* In ``fairness_light_context_first`` context 0 (quota 23) wins the first two decisions
+  alone and stands at -466 against +466 for context 1. Its next slot is slot 27 instead
+  of about slot 12, and the window from slot 16 holds 22 of its slots.
+* In ``fairness_windows`` context 2 (quota 5) wins the decision for slot 5, with five
+  contexts still waiting for their descriptors, and drops to -231. It takes 46 decisions to
+  repay that.
+
+A window that starts while such a debt is repaid holds the quota plus or minus one, even
+though every context has a slot to grant at every decision inside it. This is more than
+one slot from the share when the quota was rounded the other way, as 52 against 50.53
+for a quota of 51, or 4 against 5.05 for a quota of 5. The fairness target therefore
+cannot hold under this rule for windows that begin within about ``(256 - q) / q``
+decisions of the start-up. The statement of the specification that every window holds
+exactly each quota when every backlogged context has a slot to grant needs that
+condition to have held since the deficits last settled. The two tests keep counting from
+slot 16 and stay listed in ``dv/known_failures.txt`` until the rule or the bound is
+changed.
+
 The bound of ``disable_with_second_job_accepted`` is derived from slot counts. With
 both contexts backlogged at weight 1 the deficit rule grants the ``n`` blocks left at
 the disable within ``S(n)`` slots from any phase of its 256-slot sequence, where
@@ -720,6 +780,14 @@ Corner cases
    * - an abort beside another running context
      - ``abort_beside_running_context`` in ``test_contexts.py``; ``test_abort``
        (sched unit)
+   * - a span refused for a later satellite of a job while an earlier block of the job
+       is folded and not yet accumulated
+     - ``span_refused_behind_folded_block`` in ``test_spans.py``. The span of an
+       accepted job is pinned, so the test forces the epoch of that one read out of the
+       window between fold and snap. It passes when the job gets a failed record with
+       cause SPAN in ring order and no result block, the context's next job and another
+       context's two jobs match the model bit for bit, and snap answered exactly one read
+       with an error while a block of the job was folded and not yet reported done.
    * - enable cleared as a descriptor fetch starts
      - ``test_disable_at_fetch_start`` (sched unit), over nine offsets on both
        sides of the fetch start
@@ -1289,9 +1357,6 @@ Not yet tested
   that does not yet connect ``brq_cd``.
 * line, branch and cover-point coverage (no coverage run yet)
 * the share bound of the quota unit by a formal proof (see `Formal`_)
-* a failed job (a span refused after acceptance) whose blocks are already folded.
-  Sched discards them without a fold error, which the fold checker forbids, and no
-  test reaches this path yet.
 
 Defects found by these tests
 ----------------------------
@@ -1335,9 +1400,10 @@ Weaknesses of the RTL:
   CD build of the top does not instantiate it yet, and the scheduler has no CD job
   flow (validation of the grid words, scan slots, geometry reads, the collective
   hand-off).
-* A failed job's other folded blocks are now dropped by a kill of that job, which the
-  fold checker allows. No top test yet reaches a span failure while a later block of
-  the same job is folded.
+* A failed job's other folded blocks are dropped by a kill of that job, which the fold
+  checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
+  only by moving one read out of the window, because no port sequence refuses the
+  span of an accepted job.
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage run has been made yet.
