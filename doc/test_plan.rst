@@ -952,7 +952,10 @@ state.
      - the answered entry is valid, fillable or being filled, and a request for a
        satellite whose entry is referenced is answered with that entry
      - bounded, 24 cycles (bitwuzla)
-     - fails at cycle 18 in 47 s (see `Known issues`_)
+     - 32 s. Before the fix of the stale mark it failed at cycle 18: a reservation
+       that took an unreferenced valid entry in the cycle in which a reload of that
+       entry's old code was applied marked the new entry stale, so the entry was
+       answered pending but never became fillable
    * - ``lru``
      - ``brq_code_lru``, 8 entries
      - the pick is the candidate released longest ago, where entries released in one
@@ -1407,13 +1410,6 @@ Weaknesses of the RTL:
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage run has been made yet.
-* A reservation that takes an unreferenced valid entry in the cycle in which a reload
-  of that entry's old code is applied marks the new entry stale. The entry is answered
-  pending but is never fillable, so a block on it would read a spectrum that was never
-  written, and a later request for the same satellite takes a second entry. The
-  ``cache_answer`` proof finds it within 24 cycles and is listed in
-  ``dv/known_failures.txt``. In simulation the code checker's ``a_res_rsp_entry``
-  would report it, and no test has reached it.
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
   enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
   runs only near the nominal rate.

@@ -198,8 +198,10 @@ module brq_code_cache (
     // of a reloaded code that is still held then is marked stale, is never shared
     // again and is dropped at its last release.
     reg [NENTRY-1:0] stale_reg;
+    // A reload that meets the taking of an entry names the entry's old code, so the new
+    // holder never inherits the mark.
     wire [NENTRY-1:0] stale_next = (stale_reg | ({NENTRY{inval_valid}} & code_match & is_live))
-        & held_next;
+        & held_next & ~take_new;
 
     always @(posedge clk) begin
         if (!rst_n) begin
