@@ -359,24 +359,41 @@ module brq_snap (
     // because it selects among all the stamps. The epoch select of each read takes four more
     // copies, one for each four bits, which are marked keep so that synthesis does not merge
     // them.
+    //
+    // Both candidates of each read slot are formed ahead, and the millisecond start picks one
+    // at the registers. Each read decides the step from a copy of the pin of its own, which
+    // keeps the 28 selects off begin_ms.
     localparam PIN_COPIES = 4;
 
     wire [DELAY-2:0] start_queue_next = {pipe_start_reg[DELAY-3:0], cap_start};
     wire [RING_W-1:0] start_slot_next = cap_start ? cap_epoch[RING_W-1:0]
                                                   : pend_epoch_reg[RING_W-1:0];
-    wire [RING_W-1:0] read_slot_next = |start_queue_next ? start_slot_next : look_next[RING_W-1:0];
+    wire restart_next = |start_queue_next || start_next;
+    wire [RING_W-1:0] hold_slot_next = |start_queue_next ? start_slot_next
+        : (start_next ? pend_epoch_reg[RING_W-1:0] : look_epoch_reg[RING_W-1:0]);
+    wire [3:0] pin_pinned_copies;
+    reg [4*RING_W-1:0] read_slot_next;
     reg [4*RING_W-1:0] pin_slot_reg;
     reg [4*PIN_COPIES*RING_W-1:0] pin_copy_reg;
 
     genvar read_index;
     generate
         for (read_index = 0; read_index < 4; read_index = read_index + 1) begin : g_pin_slot
+            wire [RING_W-1:0] hold_slot = hold_slot_next + read_index[RING_W-1:0];
+            wire [RING_W-1:0] step_slot = look_epoch_reg[RING_W-1:0] + read_index[RING_W-1:0]
+                + 1'b1;
+            wire step = start_ms && !pin_pinned_copies[read_index] && !restart_next;
+
+            always @(*) begin
+                read_slot_next[read_index*RING_W+:RING_W] = step ? step_slot : hold_slot;
+            end
+
             always @(posedge clk) begin
                 if (!rst_n) begin
                     pin_slot_reg[read_index*RING_W+:RING_W] <= read_index[RING_W-1:0];
                 end else begin
-                    pin_slot_reg[read_index*RING_W+:RING_W] <= read_slot_next
-                        + read_index[RING_W-1:0];
+                    pin_slot_reg[read_index*RING_W+:RING_W] <=
+                        read_slot_next[read_index*RING_W+:RING_W];
                 end
             end
 
@@ -387,7 +404,7 @@ module brq_snap (
                         {PIN_COPIES{read_index[RING_W-1:0]}};
                 end else begin
                     pin_copy_reg[read_index*PIN_COPIES*RING_W+:PIN_COPIES*RING_W] <=
-                        {PIN_COPIES{read_slot_next + read_index[RING_W-1:0]}};
+                        {PIN_COPIES{read_slot_next[read_index*RING_W+:RING_W]}};
                 end
             end
         end
@@ -413,6 +430,7 @@ module brq_snap (
         .stamp_written(stamp_written_reg),
         .stamp_epoch  (stamp_epoch_reg),
         .pinned       (pin_pinned),
+        .pinned_copies(pin_pinned_copies),
         .fresh        (pin_fresh)
     );
 

@@ -28,8 +28,9 @@ module brq_snap_pin #(
     input wire [`BRQ_RING_MS*`BRQ_EPOCH_W-1:0] stamp_epoch,
 
     // PIN OF THE NEXT EPOCH
-    output wire pinned,
-    output wire fresh
+    output wire       pinned,
+    output wire [3:0] pinned_copies,  // one for each read slot select of the capture
+    output wire       fresh
 );
 
     localparam NCTX = `BRQ_NCTX;
@@ -129,6 +130,7 @@ module brq_snap_pin #(
     wire [  NCTX-1:0] head_window = shift_pinned ? window_stage_reg[NCTX+:NCTX]
                                                  : window_stage_reg[0+:NCTX];
     wire [NCTX-1:0] active_then = active_delay_reg[(ACTIVE_DELAY-1)*NCTX+:NCTX];
+    wire pinned_next = head_written && |(head_window & active_then);
 
     always @(posedge clk) begin
         stamp_stage_reg   <= stamp_next;
@@ -145,7 +147,7 @@ module brq_snap_pin #(
             active_delay_reg <= {(ACTIVE_DELAY * NCTX) {1'b0}};
             age_reg          <= 2'd0;
         end else begin
-            pinned_reg       <= head_written && |(head_window & active_then);
+            pinned_reg       <= pinned_next;
             active_delay_reg <= {active_delay_reg[0+:(ACTIVE_DELAY-1)*NCTX], ctx_active};
             if (jump) begin
                 age_reg <= 2'd0;
@@ -155,7 +157,20 @@ module brq_snap_pin #(
         end
     end
 
-    assign pinned = pinned_reg;
-    assign fresh  = age_reg == 2'd3;
+    // The copies are marked keep so that synthesis does not merge them with pinned_reg.
+    reg [3:0] pinned_copies_reg;
+
+    (* keep *)
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pinned_copies_reg <= 4'd0;
+        end else begin
+            pinned_copies_reg <= {4{pinned_next}};
+        end
+    end
+
+    assign pinned        = pinned_reg;
+    assign pinned_copies = pinned_copies_reg;
+    assign fresh         = age_reg == 2'd3;
 
 endmodule
