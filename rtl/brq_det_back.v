@@ -134,7 +134,7 @@ module brq_det_back #(
     reg                         dlo_reg;
     reg                         dhi_reg;
     reg                         jlast_reg;
-    reg  [      `BRQ_THR_W-1:0] thr_reg;
+    reg  [    2*`BRQ_THR_W-1:0] thr_copies_reg;  // one for each half of the mean
     reg  [     `BRQ_AEXP_W-1:0] aexp_reg;
     reg                         job_sat_reg;
     reg                         cd_reg;
@@ -197,7 +197,6 @@ module brq_det_back #(
             dlo_reg        <= tag_dlo;
             dhi_reg        <= ev_tag[`BRQ_TAG_DHI];
             jlast_reg      <= ev_tag[`BRQ_TAG_JLAST];
-            thr_reg        <= ev_tag[`BRQ_TAG_THR];
             aexp_reg       <= ev_aexp;
             job_sat_reg    <= ev_sat;
             cd_reg         <= ev_tag[`BRQ_TAG_CD];
@@ -214,6 +213,14 @@ module brq_det_back #(
                 kept_below_reg[index*ACC_W+:ACC_W] <= ev_data[index*2*ACC_W+:ACC_W];
                 kept_after_reg[index*ACC_W+:ACC_W] <= ev_data[index*2*ACC_W+ACC_W+:ACC_W];
             end
+        end
+    end
+
+    // The copies are marked keep so that synthesis does not merge them.
+    (* keep *)
+    always @(posedge clk) begin
+        if (start) begin
+            thr_copies_reg <= {2{ev_tag[`BRQ_TAG_THR]}};
         end
     end
 
@@ -404,7 +411,7 @@ module brq_det_back #(
     brq_det_test u_test (
         .clk       (clk),
         .mean      (mean_reg),
-        .thr       (thr_reg),
+        .thr       (thr_copies_reg),
         .compare   (state_reg == S_TEST && step_reg == 4'd0),
         .decide    (state_reg == S_TEST && step_reg == 4'd1),
         .kept_valid(kept_valid_reg),

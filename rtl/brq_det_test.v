@@ -5,8 +5,8 @@ module brq_det_test (
     input wire clk,
 
     // CELL
-    input wire [`BRQ_ACC_W-1:0] mean,  // held from the cell's start until its tests are done
-    input wire [`BRQ_THR_W-1:0] thr,
+    input wire [  `BRQ_ACC_W-1:0] mean,  // held from the cell's start until its tests are done
+    input wire [2*`BRQ_THR_W-1:0] thr,   // a copy for each half of the mean
 
     // STEPS
     input wire compare,  // compare the halves
@@ -74,8 +74,8 @@ module brq_det_test (
     always @(posedge clk) begin
         thr_part_reg[0] <= mean[11:0] * thr[3:0];
         thr_part_reg[1] <= mean[11:0] * thr[7:4];
-        thr_part_reg[2] <= mean[23:12] * thr[3:0];
-        thr_part_reg[3] <= mean[23:12] * thr[7:4];
+        thr_part_reg[2] <= mean[23:12] * thr[11:8];
+        thr_part_reg[3] <= mean[23:12] * thr[15:12];
         thr_low_reg <= {thr_part_reg[1] + {4'd0, thr_part_reg[0][15:4]}, thr_part_reg[0][3:0]};
         thr_high_reg <= {thr_part_reg[3] + {4'd0, thr_part_reg[2][15:4]}, thr_part_reg[2][3:0]};
         thr_sum_low_reg <= thr_low_reg[11:0];
