@@ -417,6 +417,7 @@ module brq_snap (
         .rst_n        (rst_n),
         .read_slots   (pin_slot_reg),
         .read_copies  (pin_copy_reg),
+        .start        (start_ms),
         .shift        (begin_ms),
         .jump         (start_jump),
         .start_queue  (pipe_start_reg[DELAY-2:0]),

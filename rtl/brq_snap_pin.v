@@ -10,6 +10,7 @@ module brq_snap_pin #(
     // STAMP READ SLOT AND STAGE TURNOVER
     input wire [4*`BRQ_RING_MS_W-1:0] read_slots,  // entry k: first read slot plus k
     input wire [4*COPIES*`BRQ_RING_MS_W-1:0] read_copies,  // COPIES of each, for the epoch bits
+    input wire start,  // a millisecond starts at this edge unless pinned is set
     input wire shift,  // the next epoch steps by one at this edge
     input wire jump,  // the stages no longer match the next epoch after this edge
     input wire [2:0] start_queue,  // bit k: the start reaches the capture in 3 - k cycles
@@ -49,20 +50,30 @@ module brq_snap_pin #(
     // While a start waits in the input delay the stages refill from the start slot, each one in
     // the cycle after the running capture last needs it, and ignore that capture's shifts. A
     // first mark right at the start then finds its pin ready.
-    reg  [    AHEAD*STAMP_W-1:0] stamp_stage_reg;
-    reg  [           RING_W-1:0] stamp_slot_reg;  // slot of entry 0
-    reg  [           2*NCTX-1:0] window_stage_reg;
-    reg  [                  1:0] written_stage_reg;
-    reg  [           RING_W-1:0] window_slot_reg;  // slot of entry 0
-    reg                          pinned_reg;
-    reg  [ACTIVE_DELAY*NCTX-1:0] active_delay_reg;
-    reg  [                  1:0] age_reg;
+    reg [    AHEAD*STAMP_W-1:0] stamp_stage_reg;
+    reg [           RING_W-1:0] stamp_slot_reg;  // slot of entry 0
+    reg [           2*NCTX-1:0] window_stage_reg;
+    reg [                  1:0] written_stage_reg;
+    reg [           RING_W-1:0] window_slot_reg;  // slot of entry 0
+    reg                         pinned_reg;
+    reg [ACTIVE_DELAY*NCTX-1:0] active_delay_reg;
+    reg [                  1:0] age_reg;
 
     // STAGE TURNOVER
-    wire                         read_start = |start_queue;
-    wire                         shift_stamp = shift && !read_start;
-    wire                         shift_window = shift && !(|start_queue[2:1]);
-    wire                         shift_pinned = shift && !start_queue[2];
+    // The stamp and window stages take their shifts from start and copies of the pin, one
+    // for each entry and slot, so that no shift selects more than 17 bits. The head keeps the
+    // shift of the capture.
+    localparam STAMP_COPY = 4;  // first copy of the stamp stage, after those of the capture
+    localparam WINDOW_COPY = STAMP_COPY + AHEAD + 1;
+    localparam PINNED_COPIES = WINDOW_COPY + 2;
+
+    reg [PINNED_COPIES-1:0] pinned_copies_reg;
+    wire read_start = |start_queue;
+    wire window_start = |start_queue[2:1];
+    wire shift_slot = start && !pinned_copies_reg[WINDOW_COPY-1] && !read_start;
+    wire shift_window = start && !pinned_copies_reg[WINDOW_COPY] && !window_start;
+    wire shift_window_slot = start && !pinned_copies_reg[WINDOW_COPY+1] && !window_start;
+    wire shift_pinned = shift && !start_queue[2];
 
     // STAMP READS
     // A stamp that the capture writes at this edge is taken from the write, here and in the
@@ -92,10 +103,19 @@ module brq_snap_pin #(
         end
     endgenerate
 
-    wire [AHEAD*STAMP_W-1:0] stamp_next = shift_stamp ? stamp_read[STAMP_W+:AHEAD*STAMP_W]
-                                                      : stamp_read[0+:AHEAD*STAMP_W];
-    wire [RING_W-1:0] stamp_slot_next = shift_stamp ? read_slots[RING_W+:RING_W]
-                                                    : read_slots[0+:RING_W];
+    wire [AHEAD*STAMP_W-1:0] stamp_next;
+
+    generate
+        for (ahead_index = 0; ahead_index < AHEAD; ahead_index = ahead_index + 1) begin : g_shift
+            wire shift_entry = start && !pinned_copies_reg[STAMP_COPY+ahead_index] && !read_start;
+            assign stamp_next[ahead_index*STAMP_W+:STAMP_W] = shift_entry
+                ? stamp_read[(ahead_index+1)*STAMP_W+:STAMP_W]
+                : stamp_read[ahead_index*STAMP_W+:STAMP_W];
+        end
+    endgenerate
+
+    wire [RING_W-1:0] stamp_slot_next = shift_slot ? read_slots[RING_W+:RING_W]
+                                                   : read_slots[0+:RING_W];
 
     // WINDOW COMPARES
     wire [AHEAD*NCTX-1:0] in_window;
@@ -120,8 +140,9 @@ module brq_snap_pin #(
     endgenerate
 
     wire [2*NCTX-1:0] window_next = shift_window ? in_window[NCTX+:2*NCTX] : in_window[0+:2*NCTX];
-    wire [1:0] written_next = shift_window ? written[2:1] : written[1:0];
-    wire [RING_W-1:0] window_slot_next = shift_window ? stamp_slot_reg + ONE_SLOT : stamp_slot_reg;
+    wire [1:0] written_next = shift_window_slot ? written[2:1] : written[1:0];
+    wire [RING_W-1:0] window_slot_next = shift_window_slot ? stamp_slot_reg + ONE_SLOT
+                                                           : stamp_slot_reg;
 
     // HEAD ENTRY
     wire [RING_W-1:0] head_slot = shift_pinned ? window_slot_reg + ONE_SLOT : window_slot_reg;
@@ -158,19 +179,17 @@ module brq_snap_pin #(
     end
 
     // The copies are marked keep so that synthesis does not merge them with pinned_reg.
-    reg [3:0] pinned_copies_reg;
-
     (* keep *)
     always @(posedge clk) begin
         if (!rst_n) begin
-            pinned_copies_reg <= 4'd0;
+            pinned_copies_reg <= {PINNED_COPIES{1'b0}};
         end else begin
-            pinned_copies_reg <= {4{pinned_next}};
+            pinned_copies_reg <= {PINNED_COPIES{pinned_next}};
         end
     end
 
     assign pinned        = pinned_reg;
-    assign pinned_copies = pinned_copies_reg;
+    assign pinned_copies = pinned_copies_reg[3:0];
     assign fresh         = age_reg == 2'd3;
 
 endmodule
