@@ -717,6 +717,13 @@ sched
   ``rel_sched`` pulse per cycle. A request waits until that queue is empty, and a
   kill waits while the queue holds more than 6 releases or the loader may be
   reserving.
+* Blocks of a satellite that are already launched still read its entry up to the
+  multiply, also when their job is killed. The release queue therefore remembers the
+  context, job and entry of the last three launched blocks. A release at the head of
+  the queue that matches one of them is moved to one of four holding places and sent
+  after the third launch pulse after that block. A job names each code once, so the
+  match is exactly a satellite with a block in the chain. A request does not wait for
+  held releases, but a job ends only once they are sent.
 * Arbitration, grants and launch follow the specification. A grant of a block slot
   sends a fold command; a grant of a fill slot sends ``fill_grant``. Grants wait in a
   launch queue in grant order; the head is launched at the next slot boundary when
@@ -730,9 +737,10 @@ sched
   the slot after the fill.
 * Kill: an abort pulses ``kill_valid`` with the context and the mask of its accepted
   job numbers, removes the context's block grants from the launch queue, and waits
-  until ``blk_done`` has been seen for every launched slot of those jobs and the
-  release queue is empty before it writes the aborted records. Fill grants stay in
-  the queue and are launched, so the entry is filled for every other holder.
+  until ``blk_done`` has been seen for every launched slot of those jobs and every
+  release, held ones included, has been sent before it writes the aborted records.
+  Fill grants stay in the queue and are launched, so the entry is filled for every
+  other holder.
 * Writes: one record write at a time waits for its response while the next job's
   result bursts are issued. Responses return in request order, so the record's comes
   first. A result burst still waits for its own response before the next burst, and
@@ -753,15 +761,19 @@ Spectrum entry bound. Every referenced entry is held for one of these:
      - 8
    * - satellite end granted and waiting in the launch queue (depth 2)
      - 2
-   * - satellite end launched and not past the multiply
+   * - launched block not past the multiply, as its satellite end or through a held
+       release
      - 3
 
 A block's last spectrum read comes about 1,055 cycles after its launch (the source
 latency, 540 cycles to the first read and 512 reads), so at most three launched
-blocks are short of the multiply. Releases in the release queue still count, but a
-reservation is only requested with that queue empty, so the bound of 13 holds at
-every reservation and only falls between them. 13 is well below the 32 entries, and
-the bound checker asserts the eight plus two that sched owns.
+blocks are short of the multiply. The multiply releases a satellite end, and a held
+release is sent after the third launch pulse, so each of these blocks holds at most
+one entry. Releases in the release queue still count, but a reservation is only
+requested with that queue empty and no held release due, so the bound of 13 holds at
+every reservation and only falls between them. 13 is well below the 32 entries. The
+bound checker counts the references that sched owns and the satellite ends of the
+last three launches, and asserts 13 at every reservation.
 
 Job depth
 ^^^^^^^^^

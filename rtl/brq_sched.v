@@ -170,9 +170,13 @@ module brq_sched #(
     wire [`BRQ_ENTRY_W-1:0] hold_drop_entry;
     wire [2:0] drop_valid;
     wire [3*`BRQ_ENTRY_W-1:0] drop_entries;
+    wire [3*JW-1:0] drop_jids;
+    wire [JW-1:0] hold_kill_jid;
+    wire [JW-1:0] hold_drop_jid;
     wire release_room;
     wire [2:0] drop_last;
     wire release_empty;
+    wire release_idle;
 
     // GRANT AND LAUNCH EVENTS
     wire gnt_last_valid;
@@ -274,7 +278,7 @@ module brq_sched #(
                 .val_codes(val_codes),
                 .val_nclog(val_nclog),
                 .hold_slots(hold_slots[2*c+:2]),
-                .release_empty(release_empty),
+                .release_empty(release_idle),
                 .gnt_last_valid(gnt_last_valid),
                 .gnt_last_jid(gnt_last_jid),
                 .kill_valid(kill_valid),
@@ -350,8 +354,14 @@ module brq_sched #(
         .rst_n          (rst_n),
         .push_valid     ({drop_valid, hold_drop_valid, hold_kill_valid}),
         .push_entries   ({drop_entries, hold_drop_entry, hold_kill_entry}),
+        .push_jids      ({drop_jids, hold_drop_jid, hold_kill_jid}),
+        .launch_valid   (launch_valid),
+        .launch_block   (launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK),
+        .launch_jid     ({launch_tag[`BRQ_TAG_CTX], launch_tag[`BRQ_TAG_JOB]}),
+        .launch_entry   (launch_tag[`BRQ_TAG_ENTRY]),
         .room           (release_room),
         .empty          (release_empty),
+        .idle           (release_idle),
         .rel_sched_valid(rel_sched_valid),
         .rel_sched_entry(rel_sched_entry)
     );
@@ -497,6 +507,8 @@ module brq_sched #(
         .hold_drop_valid (hold_drop_valid),
         .hold_kill_entry (hold_kill_entry),
         .hold_drop_entry (hold_drop_entry),
+        .hold_kill_jid   (hold_kill_jid),
+        .hold_drop_jid   (hold_drop_jid),
         .hold_slots      (hold_slots),
         .st_valid        (st_a_valid),
         .st_addr         (st_a_addr),
@@ -556,6 +568,7 @@ module brq_sched #(
         .ctx_queued      (ctx_queued),
         .drop_valid      (drop_valid),
         .drop_entries    (drop_entries),
+        .drop_jids       (drop_jids),
         .drop_last       (drop_last)
     );
 

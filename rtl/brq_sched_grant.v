@@ -51,6 +51,10 @@ module brq_sched_grant (
     output wire [`BRQ_ENTRY_W-1:0] hold_drop_entry,
     output wire [ 2*`BRQ_NCTX-1:0] hold_slots,
 
+    // Job of the satellite each hold release is for
+    output wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] hold_kill_jid,
+    output wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] hold_drop_jid,
+
     // DESCRIPTOR STORE
     output wire                   st_valid,
     output wire [            9:0] st_addr,
@@ -749,6 +753,8 @@ module brq_sched_grant (
     assign hold_kill_entry = hold_entry_reg[kill_ctx_reg*EW+:EW];
     assign hold_drop_valid = drop_go;
     assign hold_drop_entry = hold_entry_reg[drop_pick*EW+:EW];
+    assign hold_kill_jid = {kill_ctx_reg, kill_cur_num};
+    assign hold_drop_jid = {drop_pick, job_num[{drop_pick, cur_own_reg[drop_pick]}*JBW+:JBW]};
 
     assign fold_cmd_valid = cmd_valid_reg & ~(kill_valid & (cmd_tag_reg[`BRQ_TAG_CTX] == kill_ctx));
     assign fold_cmd_tag = cmd_tag_reg;

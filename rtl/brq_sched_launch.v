@@ -48,7 +48,10 @@ module brq_sched_launch #(
     output reg [                   DEPTH:0] drop_valid,
     output reg [(DEPTH+1)*`BRQ_ENTRY_W-1:0] drop_entries,
     // Last blocks that leave the queue without a launch
-    output reg [                   DEPTH:0] drop_last
+    output reg [                   DEPTH:0] drop_last,
+
+    // Job of each dropped satellite
+    output reg [(DEPTH+1)*(`BRQ_CTX_W+`BRQ_JOB_W)-1:0] drop_jids
 );
 
     localparam NJOB = `BRQ_NCTX * `BRQ_NJOB;
@@ -102,11 +105,13 @@ module brq_sched_launch #(
                 & (drop_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK)
                 & drop_tag[`BRQ_TAG_DHI] & drop_tag[`BRQ_TAG_CLAST];
             drop_entries[d*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = drop_tag[`BRQ_TAG_ENTRY];
+            drop_jids[d*JW+:JW] = {drop_tag[`BRQ_TAG_CTX], drop_tag[`BRQ_TAG_JOB]};
             drop_last[d] = drop_valid[d] & drop_tag[`BRQ_TAG_JLAST];
         end
         drop_last[DEPTH] = discard & head_last;
         drop_valid[DEPTH] = discard & head_tag[`BRQ_TAG_DHI] & head_tag[`BRQ_TAG_CLAST];
         drop_entries[DEPTH*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = head_tag[`BRQ_TAG_ENTRY];
+        drop_jids[DEPTH*JW+:JW] = head_jid;
     end
 
     // QUEUE UPDATE

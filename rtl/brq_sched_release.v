@@ -8,58 +8,154 @@ module brq_sched_release #(
     input wire clk,
     input wire rst_n,
 
-    input wire [             PORTS-1:0] push_valid,
-    input wire [PORTS*`BRQ_ENTRY_W-1:0] push_entries,
+    input wire [                        PORTS-1:0] push_valid,
+    input wire [           PORTS*`BRQ_ENTRY_W-1:0] push_entries,
+    // Context and job number of each released satellite
+    input wire [PORTS*(`BRQ_CTX_W+`BRQ_JOB_W)-1:0] push_jids,
+
+    // BLOCK LAUNCHES
+    input wire                             launch_valid,
+    input wire                             launch_block,
+    input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] launch_jid,
+    input wire [         `BRQ_ENTRY_W-1:0] launch_entry,
 
     // Room for a kill and every other release of its cycle
     output wire room,
+    // Nothing queued or due, so a reservation sees every release that was not held back
     output wire empty,
+    // Nothing queued or held back
+    output wire idle,
 
     output reg                    rel_sched_valid,
     output reg [`BRQ_ENTRY_W-1:0] rel_sched_entry
 );
 
     localparam EW = `BRQ_ENTRY_W;
+    localparam JW = `BRQ_CTX_W + `BRQ_JOB_W;
+    localparam FW = JW + EW;
+    localparam LW = FW + 1;
     localparam CW = $clog2(DEPTH + 1);
     localparam integer ROOM_LIMIT = DEPTH - 2 * PORTS;
+    localparam NHELD = 4;  // releases held back at once
+    localparam HW = $clog2(NHELD);
 
-    reg [DEPTH*EW-1:0] fifo_reg;
+    reg [DEPTH*FW-1:0] fifo_reg;
     reg [CW-1:0] count_reg;
 
+    // RECENT BLOCK LAUNCHES
+    // A launched block reads its entry up to the multiply, even when its job has been killed,
+    // and that read ends before the third launch pulse after its own. A release whose job and
+    // entry match one of the last three launches is held back until that pulse. A job names
+    // each code once, so such a match is always a block of the released satellite.
+    reg [3*LW-1:0] recent_reg;  // newest first, each {block, job, entry}
+    wire [LW-1:0] launch_word = {launch_block, launch_jid, launch_entry};
+    wire [3*LW-1:0] recent_now = launch_valid ? {recent_reg[0+:2*LW], launch_word} : recent_reg;
+
+    wire [FW-1:0] head = fifo_reg[0+:FW];
+    wire head_valid = (count_reg != {CW{1'b0}});
+    reg [1:0] head_wait;
+    integer r;
+    always @(*) begin
+        head_wait = 2'd0;
+        for (r = 2; r >= 0; r = r - 1) begin
+            if (recent_now[r*LW+FW] && recent_now[r*LW+:FW] == head) begin
+                head_wait = 2'd3 - r[1:0];
+            end
+        end
+    end
+    wire                   head_send = head_valid & (head_wait == 2'd0);
+    wire                   head_hold = head_valid & (head_wait != 2'd0);
+
+    // HELD RELEASES
+    reg     [   NHELD-1:0] held_valid_reg;
+    reg     [ NHELD*2-1:0] held_wait_reg;
+    reg     [NHELD*EW-1:0] held_entry_reg;
+
+    reg     [   NHELD-1:0] held_due;
+    reg     [      HW-1:0] free_pick;
+    reg                    free_any;
+    reg     [      HW-1:0] due_pick;
+    reg                    due_any;
+    integer                h;
+    always @(*) begin
+        free_pick = {HW{1'b0}};
+        free_any  = 1'b0;
+        due_pick  = {HW{1'b0}};
+        due_any   = 1'b0;
+        for (h = NHELD - 1; h >= 0; h = h - 1) begin
+            held_due[h] = held_valid_reg[h] & (held_wait_reg[2*h+:2] == 2'd0);
+            if (!held_valid_reg[h]) begin
+                free_pick = h[HW-1:0];
+                free_any  = 1'b1;
+            end
+            if (held_due[h]) begin
+                due_pick = h[HW-1:0];
+                due_any  = 1'b1;
+            end
+        end
+    end
+    // The queue goes first, so a due release waits for an idle cycle of the queue
+    wire due_send = due_any & ~head_send;
+
+    // A head to be held back stays in the queue while every holding place is taken
+    wire head_pop = head_send | (head_hold & free_any);
+
     // COMPACTION
-    reg [DEPTH*EW-1:0] next_fifo;
+    reg [DEPTH*FW-1:0] next_fifo;
     reg [CW-1:0] at;
     integer p;
     always @(*) begin
         next_fifo = fifo_reg;
         at = count_reg;
-        if (count_reg != {CW{1'b0}}) begin
-            next_fifo = fifo_reg >> EW;
+        if (head_pop) begin
+            next_fifo = fifo_reg >> FW;
             at = count_reg - {{(CW - 1) {1'b0}}, 1'b1};
         end
         for (p = 0; p < PORTS; p = p + 1) begin
             if (push_valid[p]) begin
-                next_fifo[at*EW+:EW] = push_entries[p*EW+:EW];
+                next_fifo[at*FW+:FW] = {push_jids[p*JW+:JW], push_entries[p*EW+:EW]};
                 at = at + {{(CW - 1) {1'b0}}, 1'b1};
             end
         end
     end
 
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            fifo_reg        <= {DEPTH * EW{1'b0}};
+            fifo_reg        <= {DEPTH * FW{1'b0}};
             count_reg       <= {CW{1'b0}};
+            recent_reg      <= {3 * LW{1'b0}};
+            held_valid_reg  <= {NHELD{1'b0}};
+            held_wait_reg   <= {NHELD * 2{1'b0}};
+            held_entry_reg  <= {NHELD * EW{1'b0}};
             rel_sched_valid <= 1'b0;
             rel_sched_entry <= {EW{1'b0}};
         end else begin
             fifo_reg        <= next_fifo;
             count_reg       <= at;
-            rel_sched_valid <= (count_reg != {CW{1'b0}});
-            rel_sched_entry <= fifo_reg[EW-1:0];
+            recent_reg      <= recent_now;
+            rel_sched_valid <= head_send | due_send;
+            rel_sched_entry <= head_send ? head[EW-1:0] : held_entry_reg[due_pick*EW+:EW];
+
+            // Each launch pulse brings every held release one step nearer
+            for (h = 0; h < NHELD; h = h + 1) begin
+                if (launch_valid && held_wait_reg[2*h+:2] != 2'd0) begin
+                    held_wait_reg[2*h+:2] <= held_wait_reg[2*h+:2] - 2'd1;
+                end
+            end
+            if (due_send) begin
+                held_valid_reg[due_pick] <= 1'b0;
+            end
+            if (head_hold && free_any) begin
+                held_valid_reg[free_pick]        <= 1'b1;
+                held_wait_reg[2*free_pick+:2]    <= head_wait;
+                held_entry_reg[free_pick*EW+:EW] <= head[EW-1:0];
+            end
         end
     end
 
     assign room  = (count_reg <= ROOM_LIMIT[CW-1:0]);
-    assign empty = (count_reg == {CW{1'b0}}) & ~rel_sched_valid;
+    assign empty = ~head_valid & ~rel_sched_valid & ~due_any;
+    assign idle  = empty & ~|held_valid_reg;
 
 endmodule

@@ -1,4 +1,4 @@
-// Occupancy checks on the launch queue and the descriptor-store write buffer
+// Occupancy checks on the launch queue, the descriptor-store write buffer and held releases
 module brq_sched_launch_fifo_sva #(
     parameter int DEPTH = 2
 ) (
@@ -57,6 +57,31 @@ module brq_sched_store_fifo_sva (
 
 endmodule
 
+// Releases held back for blocks that are still short of the multiply
+module brq_sched_release_sva #(
+    parameter int NHELD = 4
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             head_hold,
+    input logic             free_any,
+    input logic [NHELD-1:0] held_valid,
+    input logic [NHELD*2-1:0] held_wait
+);
+
+    // Held releases belong to distinct blocks of the last three launches, so a place is free
+    a_held_room :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) head_hold |-> free_any);
+
+    // A held release is sent within a few cycles of its third launch pulse
+    for (genvar h = 0; h < NHELD; h++) begin : g_held
+        a_held_sent :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+            held_valid[h] && held_wait[2*h+:2] == 2'd0 |-> ##[0:24] !held_valid[h]);
+    end
+
+endmodule
+
 bind brq_sched_launch brq_sched_launch_fifo_sva #(
     .DEPTH(DEPTH)
 ) u_fifo_sva (
@@ -74,4 +99,15 @@ bind brq_sched_store brq_sched_store_fifo_sva u_fifo_sva (
     .push (push),
     .pop  (drain),
     .count(count_reg)
+);
+
+bind brq_sched_release brq_sched_release_sva #(
+    .NHELD(NHELD)
+) u_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .head_hold   (head_hold),
+    .free_any    (free_any),
+    .held_valid  (held_valid_reg),
+    .held_wait   (held_wait_reg)
 );

@@ -27,6 +27,8 @@ module brq_sched_sva #(
     input logic        res_req_valid,
     input logic        res_rsp_valid,
     input logic        rel_sched_valid,
+    input logic [ 3:0] rel_held,
+    input logic [ 7:0] rel_held_wait,
     input logic        grant_valid,
     input logic [`BRQ_TAG_W-1:0] grant_tag,
     input logic [2:0] drop_last,
@@ -131,23 +133,41 @@ module brq_sched_sva #(
 
     // SPECTRUM ENTRIES
     // References the scheduler owns: reserved, less its releases and the satellite ends it has
-    // launched, which the multiply releases. They cover one current satellite per context and
-    // the satellite ends in the launch queue. Up to three launched ends add to them before the
-    // multiply, so the cache never holds more than 13 referenced entries.
+    // launched, which the multiply releases. They cover one current satellite per context, the
+    // satellite ends in the launch queue, and the releases held back for blocks that are still
+    // short of the multiply. A launched block holds at most one entry up to the third launch
+    // pulse after it, either as a satellite end or through a held release, so the cache never
+    // holds more than 13 referenced entries at a reservation.
     localparam int QUEUE_DEPTH = 2;
     localparam int LAUNCHED_MAX = 3;
     int owned;
     logic launch_end;
+    logic [LAUNCHED_MAX-1:0] recent_end;
+    logic [3:0] held_waiting;
+    for (genvar h = 0; h < 4; h++) begin : g_held
+        assign held_waiting[h] = rel_held[h] && rel_held_wait[2*h+:2] != 2'd0;
+    end
     assign launch_end = launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
         && launch_tag[`BRQ_TAG_DHI] && launch_tag[`BRQ_TAG_CLAST];
     always_ff @(posedge clk) begin
-        if (!rst_n) owned <= 0;
-        else owned <= owned + int'(res_rsp_valid) - int'(rel_sched_valid) - int'(launch_end);
+        if (!rst_n) begin
+            owned      <= 0;
+            recent_end <= '0;
+        end else begin
+            owned <= owned + int'(res_rsp_valid) - int'(rel_sched_valid) - int'(launch_end);
+            if (launch_valid) recent_end <= {recent_end[LAUNCHED_MAX-2:0], launch_end};
+        end
     end
 
     a_entries_owned :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        owned >= 0 && owned <= `BRQ_NCTX + QUEUE_DEPTH);
+        owned >= $countones(rel_held) && owned - $countones(rel_held) <= `BRQ_NCTX + QUEUE_DEPTH);
+    a_entries_launched :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        $countones(held_waiting) + $countones(recent_end) <= LAUNCHED_MAX);
+    a_entry_bound :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        res_req_valid |-> owned + $countones(recent_end) <= `BRQ_NCTX + QUEUE_DEPTH + LAUNCHED_MAX);
     a_entry_bound_below_cache :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         `BRQ_NCTX + QUEUE_DEPTH + LAUNCHED_MAX < `BRQ_NENTRY);
@@ -321,6 +341,8 @@ bind brq_sched brq_sched_sva #(
     .res_req_valid(res_req_valid),
     .res_rsp_valid(res_rsp_valid),
     .rel_sched_valid(rel_sched_valid),
+    .rel_held(u_release.held_valid_reg),
+    .rel_held_wait(u_release.held_wait_reg),
     .grant_valid(u_grant.push_valid),
     .grant_tag(u_grant.push_tag),
     .drop_last(drop_last),

@@ -53,6 +53,7 @@ class SpectrumCacheModel:
         self.tag = [None] * NENTRY
         self.refs = [0] * NENTRY
         self.launched = [False] * NENTRY  # fill slot of the current tag launched
+        self.freed_at = [-1] * NENTRY  # cycle of the last release that left no reference
         self.usable = entries
         self.order = list(range(NENTRY))
 
@@ -73,12 +74,13 @@ class SpectrumCacheModel:
         self.refs[e] = 1
         return e
 
-    def release(self, e):
+    def release(self, e, cycle):
         """Drop one reference; False if the entry had none."""
         if not self.refs[e]:
             return False
         self.refs[e] -= 1
         if not self.refs[e]:
+            self.freed_at[e] = cycle
             self.order.remove(e)
             self.order.append(e)
             if self.state[e] == self.PEND:
@@ -405,7 +407,7 @@ class SchedEnv:
         if sig("rel_sched_valid"):
             e = sig("rel_sched_entry")
             self.releases.append((self.cycle, e, in_use))
-            if not self.cache.release(e):
+            if not self.cache.release(e, self.cycle):
                 self.errors.append(f"release of entry {e} with no reference at cycle {self.cycle}")
 
         # Grants of last blocks, each decided a few cycles earlier with a result buffer free
@@ -480,6 +482,8 @@ class SchedEnv:
                     self.errors.append(f"launched block {tag:#x} on entry {e} in state "
                                        f"{self.cache.state[e]}, not held or not yet filled")
                 self.timers.append((self.cycle + self.done_latency, "done", tag))
+                # Every launched block reads its entry up to the multiply, also when it is dropped
+                self.timers.append((self.cycle + self.mul_latency, "read", (e, tag, self.cycle)))
                 if fields["dhi"] and fields["clast"]:
                     self.timers.append((self.cycle + self.mul_latency, "release", e))
                 if fields["jlast"]:
@@ -497,8 +501,14 @@ class SchedEnv:
                 e = timer[2]
                 if self.cache.state[e] == self.cache.GRANT:
                     self.cache.state[e] = self.cache.VALID
+            elif timer[1] == "read":
+                e, tag, at = timer[2]
+                if self.cache.freed_at[e] >= at:
+                    self.errors.append(f"block {tag:#x} launched at cycle {at} read entry {e} "
+                                       f"after its last reference was released at cycle "
+                                       f"{self.cache.freed_at[e]}")
             elif timer[1] == "release":
-                if not self.cache.release(timer[2]):
+                if not self.cache.release(timer[2], self.cycle):
                     self.errors.append(f"multiply released entry {timer[2]} with no reference")
         if self.done_now is not None:
             self.timers.remove(self.done_now)

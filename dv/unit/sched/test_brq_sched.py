@@ -603,6 +603,84 @@ async def test_abort_eight_jobs(dut):
     assert env.sig("ctx_jobs") & 0xF == 0
 
 
+async def abort_after_blocks(env, c, blocks):
+    """Abort context c once it has launched the given number of blocks; the abort cycle."""
+    await env.run_until(lambda: len(launched(env, ctx=c, kind=KIND_BLOCK)) >= blocks, 60000,
+                        f"{blocks} blocks of context {c}")
+    await env.step(40)
+    abort_cycle = env.cycle
+    env.abort_pulse = 1 << c
+    await env.step(1)
+    return abort_cycle
+
+
+def release_after_reads(env, c, entry, abort_cycle):
+    """The entry's release by sched comes after the multiply of every launched block of the
+    context on it, counted as three launch pulses after the last of them."""
+    blocks = [cycle for cycle, tag, _, _ in launched(env, ctx=c, kind=KIND_BLOCK)
+              if tag_decode(tag)["entry"] == entry and cycle <= abort_cycle]
+    pulses = [cycle for cycle, _, _, _ in env.launches if cycle > blocks[-1]]
+    releases = [cycle for cycle, e, _ in env.releases if e == entry and cycle > abort_cycle]
+    assert releases, f"entry {entry} not released by sched after the abort"
+    assert releases[0] > blocks[-1] + env.mul_latency, (releases[0], blocks[-1])
+    assert releases[0] > pulses[2], (releases[0], pulses[:3])
+    return releases[0] - blocks[-1]
+
+
+@cocotb.test()
+async def test_abort_satellite_in_chain(dut):
+    """Abort while blocks of the current satellite are ahead of the multiply, once with the
+    satellite held by the cell cursor and once with its end granted and waiting to launch:
+    the entry stays referenced until those blocks have read it, while another context keeps
+    its slots and reservations."""
+    env = SchedEnv(dut, SEED + 10)
+    standard(env)
+    configure(env, 0, first=0, count=8, weight=2)
+    configure(env, 1, first=8, count=8, weight=1)
+    held = job(110, [(0, 0, 0, 0)], sats=[Satellite(code=3, rate=RATE)], nc=10)
+    queued = job(111, [(0, 1, 0, 0)], sats=[Satellite(code=4, rate=RATE)], nc=2)
+    other = [job(120 + k, [(0, 8 + k, 0, 0)], sats=[Satellite(code=6 + k, rate=RATE)], nc=3)
+             for k in range(4)]
+    await env.start()
+    env.post(0, [held.words()])
+    env.post(1, [d.words() for d in other])
+
+    # Cursor case: three blocks of ten launched, the next ones granted or still to grant
+    abort_cycle = await abort_after_blocks(env, 0, 3)
+    entry = env.entries_of((0, 0))[0]
+    assert not [t for _, t, _, _ in launched(env, ctx=0, kind=KIND_BLOCK) if tag_decode(t)["clast"]]
+    await wait_records(env, 0, 1, 60000)
+    held_for = release_after_reads(env, 0, entry, abort_cycle)
+    dut._log.info("held entry released %d cycles after the last launched block", held_for)
+
+    # Queue case: the first block launched and the satellite end granted behind it
+    env.post(0, [queued.words()])
+    first = len(launched(env, ctx=0, kind=KIND_BLOCK))
+    await env.run_until(lambda: len(launched(env, ctx=0, kind=KIND_BLOCK)) > first, 60000,
+                        "first block of the second job")
+    await env.run_until(lambda: any(tag_decode(q["tag"])["clast"] and tag_decode(q["tag"])["ctx"] == 0
+                                    for q in env.fold_queue), 2000, "satellite end granted")
+    abort_cycle = env.cycle
+    env.abort_pulse = 1
+    await env.step(1)
+    entry = env.entries_of((0, 1))[0]
+    await wait_records(env, 0, 2, 60000)
+    await wait_records(env, 1, 4, 100000)
+    await env.step(2000)
+    env.check_clean()
+    queued_for = release_after_reads(env, 0, entry, abort_cycle)
+    dut._log.info("dropped satellite end released %d cycles after the last launched block",
+                  queued_for)
+    ends = [t for c, t, _, _ in launched(env, ctx=0, kind=KIND_BLOCK) if c > abort_cycle]
+    assert not ends, "a block of the aborted job launched after its kill"
+
+    got = [(r["jobid"], r["status"]) for r in records(env, 0, 2)]
+    assert got == [(110, ABORTED), (111, ABORTED)], got
+    assert [r["status"] for r in records(env, 1, 4)] == [DONE] * 4
+    assert env.cache.held() == 0 and env.sig("code_in_use") == 0
+    assert env.sig("ctx_busy") == 0
+
+
 @cocotb.test()
 async def test_reservation_bound(dut):
     """Many satellites of distinct spectra in eight contexts, with a cache cut to the bound:
