@@ -842,6 +842,44 @@ sched unit bench (64-cycle slots) showed a context of weight 32 beside one of we
 losing a slot per window at start-up, while the first fetches of the two contexts
 alternated.
 
+Register stages
+^^^^^^^^^^^^^^^
+
+Netlist timing at the slow corner, for sched alone and in the base build, found five
+sched paths short of 600 MHz. Each now has a register stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - stage
+     - latency added
+   * - cell loader and fill grant into the descriptor store address
+     - the address is registered before the RAM, and the data are used two cycles
+       after the request
+     - 1 to 3 cycles per cell load, 1 cycle per fill grant
+   * - span multiply of the cell loader
+     - the drift is shifted one place per step in its own register, so no shifter
+       sits in front of the add
+     - none
+   * - cell and job end of the winner
+     - compared from the arbiter's answer in the cycle before the pick
+     - none
+   * - epoch step of the cell cursor
+     - operands taken out of the cursor array at the pick and added in the next
+       cycle, as for the slide
+     - none
+   * - quota floor sum
+     - each floor is added in the cycle after its last quotient bit
+     - none
+
+A cell load takes about 15 cycles with its reservation, most of it the span
+multiply, and runs between grant decisions. Decisions stay one slot ahead of the
+launch behind the launch queue of two, so no launch moves and arbitration still makes
+one decision per slot with the same quotas. A kill waits for the grant state machine
+to be idle and for a reservation under way, which takes at most three cycles longer
+than before, so the 1,024-cycle abort bound keeps its margin.
+
 axim
 ~~~~
 

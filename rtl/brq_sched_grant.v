@@ -108,6 +108,7 @@ module brq_sched_grant (
     localparam [3:0] G_UPD_LO = 4'd7;
     localparam [3:0] G_UPD_HI = 4'd8;
     localparam [3:0] G_KILL = 4'd9;
+    localparam [3:0] G_FWAIT = 4'd10;
 
     localparam [3:0] L_IDLE = 4'd0;
     localparam [3:0] L_CELL = 4'd1;
@@ -120,6 +121,9 @@ module brq_sched_grant (
     localparam [3:0] L_DONE = 4'd8;
     localparam [3:0] L_REQ = 4'd9;
     localparam [3:0] L_RSP = 4'd10;
+    localparam [3:0] L_CELL_WAIT = 4'd11;
+    localparam [3:0] L_NEXT_WAIT = 4'd12;
+    localparam [3:0] L_SAT_WAIT = 4'd13;
 
     reg     [        3:0] g_state_reg;
 
@@ -208,6 +212,9 @@ module brq_sched_grant (
     reg  [          EW-1:0] fill_entry_reg;
     reg  [             3:0] fill_sat_reg;
     reg                     upd_carry_reg;
+    reg                     w_cfirst_reg;
+    reg                     w_clast_reg;
+    reg                     w_jlast_reg;
     reg  [          CW-1:0] kill_ctx_reg;
     reg  [        NJOB-1:0] kill_jobs_reg;
     reg                     arb_start;
@@ -238,7 +245,7 @@ module brq_sched_grant (
     reg                     l_half_reg;
     reg  [             3:0] l_sat_reg;
     reg  [             4:0] l_cell_reg;
-    reg  [            15:0] l_drift_reg;
+    reg  [          AW-1:0] l_addend_reg;  // drift times the span bit being added
     reg  [            31:0] l_fcw_reg;
     reg                     l_dhi_reg;
     reg  [             4:0] l_code_reg;
@@ -271,15 +278,20 @@ module brq_sched_grant (
     wire [4:0] w_ord = cur_ord_reg[win_reg*5+:5];
     wire [7:0] w_blk = cur_blk_reg[win_reg*8+:8];
     wire [3:0] w_sat = cur_sat_reg[win_reg*4+:4];
-    wire [`BRQ_NC_W-1:0] w_nc = job_nc[w_jid*`BRQ_NC_W+:`BRQ_NC_W];
-    wire [5:0] w_ncell = job_ncell[w_jid*6+:6];
     wire [4:0] w_nsat = job_nsat[w_jid*5+:5];
     wire [`BRQ_SPAN_W-1:0] w_span = job_span[w_jid*`BRQ_SPAN_W+:`BRQ_SPAN_W];
     wire [AW-1:0] w_acc = cur_acc_reg[win_reg*AW+:AW];
     wire [AW-1:0] w_sd = cur_sd_reg[win_reg*AW+:AW];
-    wire w_cfirst = (w_blk == 8'd0);
-    wire w_clast = (w_blk == w_nc - 8'd1);
-    wire w_jlast = w_clast & ({1'b0, w_ord} == w_ncell - 6'd1);
+    wire w_cfirst = w_cfirst_reg;
+    wire w_clast = w_clast_reg;
+    wire w_jlast = w_jlast_reg;
+
+    // POSITION OF THE WINNER
+    // The cell and job ends are compared from the arbiter's answer, a cycle ahead of the pick
+    wire [JW-1:0] arb_jid = {arb_winner, gnt_job[arb_winner]};
+    wire [7:0] arb_blk = cur_blk_reg[arb_winner*8+:8];
+    wire arb_clast = (arb_blk == job_nc[arb_jid*`BRQ_NC_W+:`BRQ_NC_W] - 8'd1);
+    wire arb_jlast = arb_clast & ({1'b0, cur_ord_reg[arb_winner*5+:5]} == job_ncell[arb_jid*6+:6] - 6'd1);
     wire w_dhi = cur_dhi_reg[win_reg];
 
     // BLOCK TAG
@@ -328,6 +340,8 @@ module brq_sched_grant (
     // Slide step operands are taken out of the cursor array first to keep the mux off the adder
     reg [AW-1:0] upd_acc_reg;
     reg [AW-1:0] upd_sd_reg;
+    reg [15:0] upd_epoch_reg;
+    reg [`BRQ_SPAN_W-1:0] upd_span_reg;
     wire [11:0] upd_lo = {1'b0, upd_acc_reg[10:0]} + {1'b0, upd_sd_reg[10:0]};
     wire [11:0] upd_hi = upd_acc_reg[AW-1:11] + upd_sd_reg[AW-1:11] + {11'd0, upd_carry_reg};
 
@@ -358,11 +372,15 @@ module brq_sched_grant (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            upd_acc_reg <= {AW{1'b0}};
-            upd_sd_reg  <= {AW{1'b0}};
+            upd_acc_reg   <= {AW{1'b0}};
+            upd_sd_reg    <= {AW{1'b0}};
+            upd_epoch_reg <= 16'd0;
+            upd_span_reg  <= {`BRQ_SPAN_W{1'b0}};
         end else if (g_state_reg == G_PICK) begin
-            upd_acc_reg <= w_acc;
-            upd_sd_reg  <= w_sd;
+            upd_acc_reg   <= w_acc;
+            upd_sd_reg    <= w_sd;
+            upd_epoch_reg <= cur_epoch_reg[win_reg*16+:16];
+            upd_span_reg  <= w_span;
         end
     end
 
@@ -376,6 +394,9 @@ module brq_sched_grant (
             fill_entry_reg   <= {EW{1'b0}};
             fill_sat_reg     <= 4'd0;
             upd_carry_reg    <= 1'b0;
+            w_cfirst_reg     <= 1'b0;
+            w_clast_reg      <= 1'b0;
+            w_jlast_reg      <= 1'b0;
             kill_ctx_reg     <= {CW{1'b0}};
             kill_jobs_reg    <= {NJOB{1'b0}};
             arb_start        <= 1'b0;
@@ -434,8 +455,11 @@ module brq_sched_grant (
 
                 G_ARB: begin
                     if (arb_done) begin
-                        win_reg     <= arb_winner;
-                        g_state_reg <= G_PICK;
+                        win_reg      <= arb_winner;
+                        w_cfirst_reg <= (arb_blk == 8'd0);
+                        w_clast_reg  <= arb_clast;
+                        w_jlast_reg  <= arb_jlast;
+                        g_state_reg  <= G_PICK;
                     end
                 end
 
@@ -471,8 +495,12 @@ module brq_sched_grant (
 
                 G_FREAD: begin
                     if (l_state_reg == L_IDLE) begin
-                        g_state_reg <= G_FDATA;
+                        g_state_reg <= G_FWAIT;
                     end
+                end
+
+                G_FWAIT: begin
+                    g_state_reg <= G_FDATA;
                 end
 
                 G_FDATA: begin
@@ -543,11 +571,14 @@ module brq_sched_grant (
                     cur_ord_reg[win_reg*5+:5] <= w_jlast ? 5'd0 : w_ord + 5'd1;
                 end else begin
                     cur_blk_reg[win_reg*8+:8] <= w_blk + 8'd1;
-                    cur_epoch_reg[win_reg*16+:16] <= cur_epoch_reg[win_reg*16+:16] + {11'd0, w_span};
                 end
             end
+
+            // The epoch steps after the pick, like the slide. After a cell's last block the
+            // cursor is reloaded before its next grant, so the step does no harm there.
             if (g_state_reg == G_UPD_LO) begin
-                cur_acc_reg[win_reg*AW+:11] <= upd_lo[10:0];
+                cur_acc_reg[win_reg*AW+:11]   <= upd_lo[10:0];
+                cur_epoch_reg[win_reg*16+:16] <= upd_epoch_reg + {11'd0, upd_span_reg};
             end
             if (g_state_reg == G_UPD_HI) begin
                 cur_acc_reg[win_reg*AW+11+:12] <= upd_hi;
@@ -579,11 +610,11 @@ module brq_sched_grant (
 
     // CELL LOADER
     // S D is built by shift and add over the five span bits, each add split at bit 11.
-    wire [AW-1:0] l_addend = {{(AW - 16) {l_drift_reg[15]}}, l_drift_reg} << l_step_reg;
-    wire [  11:0] l_sum_lo = {1'b0, l_sd_reg[10:0]} + {1'b0, l_addend[10:0]};
-    wire [  11:0] l_sum_hi = l_sd_reg[AW-1:11] + l_addend[AW-1:11] + {11'd0, l_carry_reg};
-    wire [   7:0] l_span_bits = {3'd0, l_span_reg};
-    wire          l_abort = w_kill_cursor & (kill_ctx_reg == l_ctx_reg);
+    wire [15:0] l_drift = st_rdata[`BRQ_DC_DRIFT];
+    wire [11:0] l_sum_lo = {1'b0, l_sd_reg[10:0]} + {1'b0, l_addend_reg[10:0]};
+    wire [11:0] l_sum_hi = l_sd_reg[AW-1:11] + l_addend_reg[AW-1:11] + {11'd0, l_carry_reg};
+    wire [ 7:0] l_span_bits = {3'd0, l_span_reg};
+    wire        l_abort = w_kill_cursor & (kill_ctx_reg == l_ctx_reg);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -596,7 +627,7 @@ module brq_sched_grant (
             l_half_reg     <= 1'b0;
             l_sat_reg      <= 4'd0;
             l_cell_reg     <= 5'd0;
-            l_drift_reg    <= 16'd0;
+            l_addend_reg   <= {AW{1'b0}};
             l_fcw_reg      <= 32'd0;
             l_dhi_reg      <= 1'b0;
             l_code_reg     <= 5'd0;
@@ -610,11 +641,12 @@ module brq_sched_grant (
                         l_state_reg <= L_CELL;
                     end
                 end
-                L_CELL:  l_state_reg <= L_CELL_DATA;
+                L_CELL:      l_state_reg <= L_CELL_WAIT;
+                L_CELL_WAIT: l_state_reg <= L_CELL_DATA;
                 L_CELL_DATA: begin
                     l_sat_reg      <= st_rdata[`BRQ_DC_SAT];
                     l_cell_reg     <= st_rdata[`BRQ_DC_CELL];
-                    l_drift_reg    <= st_rdata[`BRQ_DC_DRIFT];
+                    l_addend_reg   <= {{(AW - 16) {l_drift[15]}}, l_drift};
                     l_fcw_reg      <= st_rdata[`BRQ_DC_FCW];
                     l_dhi_reg      <= 1'b1;
                     l_span_reg     <= job_span[l_jid*`BRQ_SPAN_W+:`BRQ_SPAN_W];
@@ -624,12 +656,14 @@ module brq_sched_grant (
                     l_mul_done_reg <= 1'b0;
                     l_state_reg    <= l_has_next ? L_NEXT : L_SAT;
                 end
-                L_NEXT:  l_state_reg <= L_NEXT_DATA;
+                L_NEXT:      l_state_reg <= L_NEXT_WAIT;
+                L_NEXT_WAIT: l_state_reg <= L_NEXT_DATA;
                 L_NEXT_DATA: begin
                     l_dhi_reg   <= (st_rdata[`BRQ_DC_SAT] != l_sat_reg);
                     l_state_reg <= L_SAT;
                 end
-                L_SAT:   l_state_reg <= L_SAT_DATA;
+                L_SAT:       l_state_reg <= L_SAT_WAIT;
+                L_SAT_WAIT:  l_state_reg <= L_SAT_DATA;
                 L_SAT_DATA: begin
                     l_code_reg <= st_rdata[`BRQ_DS_CODE];
                     l_rate_reg <= st_rdata[`BRQ_DS_RATE];
@@ -654,12 +688,12 @@ module brq_sched_grant (
                         l_state_reg <= L_DONE;
                     end
                 end
-                default: l_state_reg <= L_IDLE;
+                default:     l_state_reg <= L_IDLE;
             endcase
 
             // Multiply runs beside the reads from L_NEXT on
-            if (l_state_reg != L_IDLE && l_state_reg != L_CELL && l_state_reg != L_CELL_DATA
-                && !l_mul_done_reg) begin
+            if (l_state_reg != L_IDLE && l_state_reg != L_CELL && l_state_reg != L_CELL_WAIT
+                && l_state_reg != L_CELL_DATA && !l_mul_done_reg) begin
                 if (!l_half_reg) begin
                     if (l_span_bits[l_step_reg]) begin
                         l_sd_reg[10:0] <= l_sum_lo[10:0];
@@ -672,8 +706,9 @@ module brq_sched_grant (
                     if (l_span_bits[l_step_reg]) begin
                         l_sd_reg[AW-1:11] <= l_sum_hi;
                     end
-                    l_half_reg <= 1'b0;
-                    l_step_reg <= l_step_reg + 3'd1;
+                    l_half_reg   <= 1'b0;
+                    l_step_reg   <= l_step_reg + 3'd1;
+                    l_addend_reg <= l_addend_reg << 1;
                     if (l_step_reg == 3'd4) begin
                         l_mul_done_reg <= 1'b1;
                     end
@@ -725,10 +760,26 @@ module brq_sched_grant (
     wire l_read_sat = (l_state_reg == L_SAT);
     wire g_read_sat = (g_state_reg == G_FREAD) & (l_state_reg == L_IDLE);
 
-    assign st_valid = l_read_cell | l_read_next | l_read_sat | g_read_sat;
-    assign st_addr = g_read_sat ? {w_jid, 2'b00, fill_sat_reg}
+    wire st_read = l_read_cell | l_read_next | l_read_sat | g_read_sat;
+    wire [9:0] st_read_addr = g_read_sat ? {w_jid, 2'b00, fill_sat_reg}
         : l_read_sat ? {l_jid, 2'b00, l_sat_reg}
         : l_read_next ? {l_jid, l_cell_word + 6'd1} : {l_jid, l_cell_word};
+
+    // The address goes to the store from a register, so each read takes a wait state
+    reg st_valid_reg;
+    reg [9:0] st_addr_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            st_valid_reg <= 1'b0;
+            st_addr_reg  <= 10'd0;
+        end else begin
+            st_valid_reg <= st_read;
+            st_addr_reg  <= st_read_addr;
+        end
+    end
+
+    assign st_valid = st_valid_reg;
+    assign st_addr  = st_addr_reg;
 
     // ARBITER
     brq_sched_arb u_arb (

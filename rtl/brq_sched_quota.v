@@ -36,6 +36,8 @@ module brq_sched_quota (
     reg     [ NCTX*9-1:0] floor_reg;
     reg     [ NCTX*9-1:0] remain_reg;
     reg     [        8:0] floor_sum_reg;
+    reg     [        8:0] floor_last_reg;  // floor of the member just divided
+    reg                   floor_add_reg;
     reg     [   NCTX-1:0] beaten_reg;
     reg     [   NCTX-1:0] bonus_reg;
 
@@ -86,11 +88,20 @@ module brq_sched_quota (
             floor_reg        <= {NCTX * 9{1'b0}};
             remain_reg       <= {NCTX * 9{1'b0}};
             floor_sum_reg    <= 9'd0;
+            floor_last_reg   <= 9'd0;
+            floor_add_reg    <= 1'b0;
             beaten_reg       <= {NCTX{1'b0}};
             bonus_reg        <= {NCTX{1'b0}};
             quota            <= {NCTX * 9{1'b0}};
             quota_members    <= {NCTX{1'b0}};
         end else begin
+            // Each floor is summed in the cycle after its last quotient bit, away from the
+            // subtraction that decides that bit
+            floor_add_reg <= 1'b0;
+            if (floor_add_reg) begin
+                floor_sum_reg <= floor_sum_reg + floor_last_reg;
+            end
+
             // Any change restarts the computation from the new inputs
             if (changed) begin
                 seen_set_reg     <= members;
@@ -131,7 +142,8 @@ module brq_sched_quota (
                             if (bit_reg == 4'd0) begin
                                 floor_reg[index_reg*9+:9] <= {quo_reg[7:0], rem_take};
                                 remain_reg[index_reg*9+:9] <= rem_take ? rem_sub[8:0] : rem_shift[8:0];
-                                floor_sum_reg <= floor_sum_reg + {quo_reg[7:0], rem_take};
+                                floor_last_reg <= {quo_reg[7:0], rem_take};
+                                floor_add_reg <= 1'b1;
                                 rem_reg <= 9'd0;
                                 quo_reg <= 8'd0;
                                 bit_reg <= 4'd13;
