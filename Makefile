@@ -112,7 +112,8 @@ test-model:
 # proved equivalent by the proof that dv/mutants/results.tsv records, or waived there. A row
 # recorded as killed runs its recorded test case alone first, once that case has passed alone
 # on the unchanged tree, and its whole test only if the case passes. A failed whole test
-# counts as a kill only once the same test has passed on the unchanged tree.
+# counts as a kill only once the same test has passed on the unchanged tree. A row recorded
+# as equivalent runs its proof alone, and fails when the proof fails.
 MUTANT_JOBS ?= 4
 MUTANT_BUILD ?= $(CURDIR)/build/mutants
 

@@ -38,9 +38,12 @@ WAIVED = "waived"
 BROKEN = "fails unchanged"
 PASSED = "passed"
 FAILED = "failed"
+PROOF_ONLY = "not run"  # a row recorded as equivalent is judged by its proof alone
 
-GATE = 1e6          # recorded cases run alone on the unchanged RTL ahead of everything
-PROOF_COST = 300.0  # CPU seconds of a proof, for the order only
+GATE = 1e6  # recorded cases run alone on the unchanged RTL ahead of everything
+
+# CPU seconds of one proof by each method, for the order only
+PROOF_COSTS = {prove.CHECKER: 30.0, prove.EQY: 120.0, prove.MITER: 600.0}
 
 
 def load_table(path):
@@ -225,7 +228,9 @@ def estimate(test):
 # SCHEDULE
 # The rows, the unchanged-tree runs and the proofs are tasks of one pool, which make ci shares
 # with the test builds. A row recorded as killed waits for its recorded case to pass alone on the
-# unchanged RTL. The unchanged run of a full test is made only when a row's full test fails.
+# unchanged RTL. The unchanged run of a full test is made only when a row's full test fails. A row
+# recorded as equivalent runs its proof and no test, because a proof that passes means that no
+# test can kill the mutant. With --full it runs its test before the proof as well.
 
 
 class Mutants:
@@ -244,11 +249,19 @@ class Mutants:
         self.lock = threading.Lock()
         self.equivalence = None
 
+    def proof_only(self, row):
+        result = self.recorded.get(row["id"])
+        return (self.args.results is not None and not self.args.full and result is not None
+                and result["verdict"] == EQUIVALENT)
+
     def schedule(self, pool):
         waiting = {}
         for row in self.rows:
             test = self.evidence.get(row["id"]) if self.args.baseline else None
-            if test:
+            if self.proof_only(row):
+                result = self.recorded[row["id"]]
+                pool.submit(PROOF_COSTS.get(result["method"], 600.0), self.prove, row, result)
+            elif test:
                 waiting.setdefault(test, []).append(row)
             else:
                 pool.submit(estimate(row["test"]), self.judge, pool, row)
@@ -289,17 +302,22 @@ class Mutants:
         result = self.recorded.get(row["id"])
         if (self.args.results is not None and result and result["verdict"] == EQUIVALENT
                 and verdict == SURVIVED):
-            pool.submit(PROOF_COST, self.prove, row, result)
+            pool.submit(PROOF_COSTS.get(result["method"], 600.0), self.prove, row, result)
 
     def prove(self, row, result):
         with self.lock:
             self.equivalence = self.equivalence or prove.load_equivalence()
-        threads = self.args.proof_threads or max(1, min(2, self.args.jobs))
+        threads = self.args.proof_threads or 1
         self.proofs[row["id"]] = prove.prove_row(row, result, self.args.repo,
                                                  self.args.build / "proofs", threads,
                                                  self.equivalence)
         passed, note = self.proofs[row["id"]]
         print(f"{row['id']}\tproof\t{'passed' if passed else 'failed'}\t{note}", flush=True)
+        if self.proof_only(row):
+            verdict = (row["id"], row["unit"], row["test"], PROOF_ONLY, "test not run, proof "
+                       + ("passed" if passed else "failed"))
+            print("\t".join(verdict), flush=True)
+            self.verdicts[row["id"]] = verdict
 
     def finish(self):
         """Write the verdicts, judge them and return the exit code."""
@@ -377,7 +395,7 @@ def judge_row(verdict, detail, result, proof):
     if recorded == EQUIVALENT:
         if verdict == KILLED:
             return False, "killed", f"recorded as equivalent, yet {detail}"
-        if verdict != SURVIVED or proof is None:
+        if verdict not in (SURVIVED, PROOF_ONLY) or proof is None:
             return False, verdict, detail
         passed, note = proof
         return passed, EQUIVALENT if passed else "not proved", note
@@ -400,9 +418,11 @@ def main():
                         help="judge the rows against the recorded verdicts and proofs "
                              f"(default file {RESULTS.name})")
     parser.add_argument("--proof-threads", type=int, default=None,
-                        help="threads of each proof (default the number of jobs, at most 2)")
+                        help="threads of each proof (default 1, since each task of the pool "
+                             "has one core)")
     parser.add_argument("--full", action="store_true",
-                        help="run every row's full test, also for rows recorded as killed")
+                        help="run every row's full test, also for rows recorded as killed, "
+                             "and the test of an equivalent row ahead of its proof")
     args = parser.parse_args()
 
     mutants = plan(args)
