@@ -87,14 +87,57 @@ UNSURE = "/*"
 FUNCTIONS = (ast.FunctionDef, ast.AsyncFunctionDef)
 
 
-def parameter_names(decorator):
+# Decorators that mark a test without renaming it or making more
+MARKS = ("cocotb.skipif(", "cocotb.xfail(")
+
+
+def constants(tree):
+    """Module-level names bound to literals; a dict with literal keys gives its keys."""
+    found = {}
+    for node in tree.body:
+        if not (isinstance(node, ast.Assign) and len(node.targets) == 1
+                and isinstance(node.targets[0], ast.Name)):
+            continue
+        name = node.targets[0].id
+        try:
+            found[name] = ast.literal_eval(node.value)
+            continue
+        except (ValueError, SyntaxError):
+            pass
+        if isinstance(node.value, ast.Dict) and None not in node.value.keys:
+            try:
+                found[name] = [ast.literal_eval(key) for key in node.value.keys]
+            except (ValueError, SyntaxError):
+                pass
+        elif isinstance(node.value, ast.Call) and ast.unparse(node.value).startswith(MARKS):
+            found[name] = MARKS
+    return found
+
+
+def parameter_values(node, known):
+    """Values of a parametrize keyword: a literal, a module constant, or sorted, list or
+    tuple of one. Raises ValueError for anything else."""
+    try:
+        return ast.literal_eval(node)
+    except (ValueError, SyntaxError):
+        pass
+    if isinstance(node, ast.Name) and node.id in known and known[node.id] is not MARKS:
+        return known[node.id]
+    wrappers = {"sorted": sorted, "list": list, "tuple": tuple}
+    if (isinstance(node, ast.Call) and isinstance(node.func, ast.Name)
+            and node.func.id in wrappers and len(node.args) == 1 and not node.keywords):
+        return wrappers[node.func.id](parameter_values(node.args[0], known))
+    raise ValueError(ast.unparse(node))
+
+
+def parameter_names(decorator, known=None):
     """The /name=value suffixes of a cocotb.parametrize decorator, or None."""
     if decorator.args:
         return None
     suffixes = [""]
     for keyword in decorator.keywords:
         try:
-            values = ast.literal_eval(keyword.value)
+            values = parameter_values(keyword.value, known or {})
         except ValueError:
             return [UNSURE]
         texts = []
@@ -127,6 +170,7 @@ def module_tests(directory, module, seen=None):
     if "TestFactory" in text or text.count("cocotb.test") > sum(
             d.startswith("cocotb.test") for d in decorators):
         return None
+    known = constants(tree)
     names = []
     for node in tree.body:
         if isinstance(node, ast.ImportFrom) and (directory / f"{node.module}.py").is_file():
@@ -148,9 +192,11 @@ def module_tests(directory, module, seen=None):
         suffixes = [""]
         for decorator, text in zip(node.decorator_list, texts):
             if text.startswith("cocotb.parametrize(") and suffixes == [""]:
-                suffixes = parameter_names(decorator)
+                suffixes = parameter_names(decorator, known)
                 if suffixes is None:
                     return None
+            elif text.startswith(MARKS) or known.get(text) is MARKS:
+                continue
             elif text != "cocotb.test" and not text.startswith("cocotb.test("):
                 return None
             elif isinstance(decorator, ast.Call) and any(k.arg == "name" for k in decorator.keywords):
