@@ -122,7 +122,10 @@ class Env:
     # START AND RESET
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        # The clock toggles in the GPI layer. A Python clock task costs two wakeups and two
+        # scheduled writes per cycle, about a quarter of a top test's CPU time.
+        clock = Clock(self.dut.clk, CLOCK_NS, unit="ns", impl="gpi")
+        cocotb.start_soon(clock.start(start_high=False))
         self.mem.start()
         await self.reset()
         self.cd_build = bool(await self.read(rm.BUILD) & 1)
