@@ -267,8 +267,12 @@ class AxiMemory:
         if skipped:
             self.edge_time += skipped * self.period
             self.edges += skipped
-            for _ in range(skipped):
-                self._draw_ready()
+            # Nothing changes while asleep, so every skipped cycle makes the same draws and
+            # only the last cycle's draws set the readys.
+            draw = self.rng.random
+            for _ in range((skipped - 1) * self._draws_per_cycle()):
+                draw()
+            self._draw_ready()
             self._drive(draw=False)
 
     def _handshakes(self, now):
@@ -367,9 +371,15 @@ class AxiMemory:
         return self.reads_open or self.writes_open or self.aw_bursts or self.w_beats
 
     def _advance(self):
-        for burst in self.r_bursts + self.aw_bursts + self.b_queue:
-            if burst.wait > 0:
-                burst.wait -= 1
+        for queue in (self.r_bursts, self.aw_bursts, self.b_queue):
+            for burst in queue:
+                if burst.wait > 0:
+                    burst.wait -= 1
+
+    def _draws_per_cycle(self):
+        """Random draws that _draw_ready makes in the present state."""
+        return (int(self.reads_open < self.outstanding) + int(self.writes_open < self.outstanding)
+                + 1)
 
     def _draw_ready(self):
         self.ar_ready = int(self.reads_open < self.outstanding and self._chance())
