@@ -115,7 +115,11 @@ def prove_eqy(original, mutant, top, work, parameters, threads):
 # value needs. After the first cycle every input is free and shared, reset included.
 #
 # ABC first merges the register pairs that it proves equal by induction (lcorr), then runs PDR
-# on what is left, with BMC beside it to find a difference sooner.
+# on what is left, with BMC beside it to find a difference sooner when there are threads to
+# spare. PDR runs with localization abstraction (-t): it starts from the registers near the
+# miter output and adds others only as counterexamples need them. The invariant that it finds
+# is checked on the whole miter, so the proof is still complete, and it is far faster where a
+# mutated register reaches the outputs through a small part of the design.
 
 STATE_CELLS = {"$dff"}
 REFUSED_CELLS = re.compile(r"\$(_\w+_|a?dffe?|sdff\w*|dffsre?|aldffe?|dlatch\w*|adlatch|sr|ff|"
@@ -368,7 +372,7 @@ def prove_miter(original, mutant, top, work, parameters, threads, budget=MITER_B
     if code != 0 or not (work / "miter.aig").exists():
         return False, f"miter failed (exit {code}), see {work / 'miter.log'}"
     left = max(60, int(budget - (time.time() - started)))
-    scripts = [f"read_aiger miter.aig; strash; pdr -T {left}"]
+    scripts = [f"read_aiger miter.aig; strash; pdr -t -T {left}"]
     if threads > 1:
         scripts.append(f"read_aiger miter.aig; strash; bmc3 -T {left}")
     verdict = abc_race(work, scripts, left + 30)
