@@ -122,7 +122,9 @@ in `tools/README.rst`.
   share of 50.53). The two-context cases at 3:1 and 32:1 and the many-satellite case
   hold every window. `fairness_disable_and_drain` counts no window, because the
   stopped contexts' fetched jobs end within the first window, and is listed too.
-- `.ci/run` took 39 minutes on eight cores with 210 minutes of CPU, so a two-core
-  machine would need well over the 60-minute aim. The equivalence proof of mutant M22
-  alone took 1,166 s.
+- `.ci/run` took 39 minutes on eight cores with 210 minutes of CPU. The mutants recorded as
+  equivalent are now judged by their proofs alone, the M22 proof takes about 6 minutes, the
+  top testbench clock runs outside Python and no build runs longer than about 11 minutes.
+  That brings the work to about 130 minutes of CPU, which a longest-first schedule on two
+  cores puts at 63 to 66 minutes, so the 60-minute aim is not met yet.
 - Line and branch coverage, the formal proofs and place and route are not run yet.
