@@ -123,7 +123,7 @@ class Env:
 
     async def start(self):
         # The clock toggles in the GPI layer. A Python clock task costs two wakeups and two
-        # scheduled writes per cycle, about a quarter of a top test's CPU time.
+        # scheduled writes per cycle, a tenth to a quarter of a top test's CPU time.
         clock = Clock(self.dut.clk, CLOCK_NS, unit="ns", impl="gpi")
         cocotb.start_soon(clock.start(start_high=False))
         self.mem.start()
