@@ -125,7 +125,6 @@ in `tools/README.rst`.
 - `.ci/run` took 39 minutes on eight cores with 210 minutes of CPU. The mutants recorded as
   equivalent are now judged by their proofs alone, the M22 proof takes about 6 minutes, the
   top testbench clock runs outside Python and no build needs more than about 14 minutes of
-  CPU.
-  That brings the work to about 130 minutes of CPU, which a longest-first schedule on two
-  cores puts at 63 to 66 minutes, so the 60-minute aim is not met yet.
+  CPU. That brings the work to about 130 minutes of CPU, which a longest-first schedule on
+  two cores puts at 63 to 66 minutes, so the 60-minute aim is not met yet.
 - Line and branch coverage, the formal proofs and place and route are not run yet.
