@@ -375,7 +375,7 @@ class CdBench:
 
     async def start(self):
         d = self.dut
-        Clock(d.clk, 10, unit="ns").start()
+        Clock(d.clk, 10, unit="ns", impl="gpi").start()
         defaults = dict(job_valid=0, job_ctx=0, job_job=0, job_state=0, job_k=0, job_cell=0,
                         job_grid=0, mean_valid=0, mean_ctx=0, mean_job=0, mean_ord=0,
                         mean_value=0, scan_first=0, scan_tag=0, bank_rd_data=0,

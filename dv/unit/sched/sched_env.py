@@ -556,7 +556,7 @@ class SchedEnv:
         """Start the clock, unless an earlier environment of the same test did, and reset."""
         if clock:
             self.dut.rst_n.value = 0
-            Clock(self.dut.clk, 10, unit="ns").start()
+            Clock(self.dut.clk, 10, unit="ns", impl="gpi").start()
         await self.reset()
 
     async def reset(self):
