@@ -20,6 +20,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_fft.v" -match "*'offset'*"
 // The scaled butterfly drops bit 0 of its 17-bit sum by design.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_fft_bf.v" -match "*'total'*"
 
+// The base build has no CD job flow, so the scheduler's CD events and results have no user there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'geo_done_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'scan_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'val_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'peaks_*"
+// CD descriptor words carry reserved bits and fields that only cd reads.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_cd_check.v" -match "*'g?'*"
+// Only the kind, context, job and first-block fields of a tag count a CD job's slots.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_cd.v" -match "*_tag'*"
+
 // The scheduler checks fold's head tag only in its bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'fold_blk_tag'*"
 

@@ -72,6 +72,8 @@ rtl/brq_regs.v
 rtl/brq_regs_ctx.v
 rtl/brq_sched.v
 rtl/brq_sched_arb.v
+rtl/brq_sched_cd.v
+rtl/brq_sched_cd_check.v
 rtl/brq_sched_check.v
 rtl/brq_sched_ctx.v
 rtl/brq_sched_fetch.v

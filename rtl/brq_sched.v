@@ -106,6 +106,29 @@ module brq_sched #(
     input  wire [   `BRQ_CTX_W-1:0] res_ctx,
     input  wire [   `BRQ_JOB_W-1:0] res_job,
     input  wire [`BRQ_RESBUF_W-1:0] res_space,
+    input  wire                     res_cd,
+
+    // COLLECTIVE DETECTION
+    output wire                     cd_job_valid,
+    output wire [   `BRQ_CTX_W-1:0] cd_job_ctx,
+    output wire [   `BRQ_JOB_W-1:0] cd_job_job,
+    output wire                     cd_job_state,
+    output wire [     `BRQ_SAT_W:0] cd_job_k,
+    output wire [  `BRQ_CELL_W-1:0] cd_job_cell,
+    output wire [3*`BRQ_AXI_DW-1:0] cd_job_grid,
+    input  wire                     geo_done_valid,
+    input  wire [   `BRQ_CTX_W-1:0] geo_done_ctx,
+    input  wire                     geo_done_state,
+    input  wire                     geo_done_err,
+    input  wire                     cd_res_valid,
+    output wire                     cd_res_ready,
+    input  wire [  `BRQ_AXI_DW-1:0] cd_res_data,
+    input  wire                     cd_res_last,
+    input  wire [   `BRQ_CTX_W-1:0] cd_res_ctx,
+    input  wire [   `BRQ_JOB_W-1:0] cd_res_job,
+    // Scan slots reach ncacc here, which ends their time in the chain
+    input  wire                     scan_first,
+    input  wire [   `BRQ_TAG_W-1:0] scan_tag,
 
     // DESCRIPTOR READS
     output wire                   desc_rd_req_valid,
@@ -161,6 +184,10 @@ module brq_sched #(
     wire [3:0] val_cause;
     wire [`BRQ_NCODE-1:0] val_codes;
     wire [3:0] val_nclog;
+    wire val_cd;
+    wire [3*`BRQ_AXI_DW-1:0] val_grid;
+    wire [`BRQ_CELL_W-1:0] val_cell;
+    wire [11:0] val_scans;
 
     // SPECTRUM HOLDS AND RELEASES
     wire [NSLOT-1:0] hold_slots;
@@ -175,8 +202,6 @@ module brq_sched #(
     wire release_empty;
 
     // GRANT AND LAUNCH EVENTS
-    wire gnt_last_valid;
-    wire [JW-1:0] gnt_last_jid;
     wire kill_next;
     wire [CW-1:0] kill_next_ctx;
     wire push_valid;
@@ -195,9 +220,35 @@ module brq_sched #(
     wire [NCTX-1:0] quota_members;
     wire [NCTX-1:0] host_backlog;
 
+    // CD JOB FLOW
+    wire [NCTX*NJOB-1:0] job_cd;
+    wire [NCTX*NJOB-1:0] cd_hold;
+    wire [NCTX*NJOB-1:0] job_peaks;
+    wire [NCTX-1:0] scan_phase;
+    wire [NCTX-1:0] scan_avail;
+    wire [NCTX-1:0] scan_wait;
+    wire [NCTX*3-1:0] scan_bits;
+    wire scan_gnt_valid;
+    wire [CW-1:0] scan_gnt_ctx;
+    wire scan_last_valid;
+    wire [JW-1:0] scan_last_jid;
+    wire cd_fail_valid;
+    wire [JW-1:0] cd_fail_jid;
+    wire [3:0] cd_fail_cause;
+    wire block_last_valid;
+    wire [JW-1:0] block_last_jid;
+    wire [`BRQ_TAG_W-1:0] grant_tag;
+    wire [`BRQ_TAG_W-1:0] grant_cmd_tag;
+
     // WRITER EVENTS
     wire commit_valid;
     wire [JW-1:0] commit_jid;
+    wire commit_cd;
+    wire cd_commit_valid;
+    wire [JW-1:0] cd_commit_jid;
+    wire peaks_valid;
+    wire [JW-1:0] peaks_jid;
+    wire peaks_err;
     wire result_valid;
     wire [JW-1:0] result_jid;
     wire result_err;
@@ -220,6 +271,7 @@ module brq_sched #(
     wire [NCTX*NJOB-1:0] job_dead;
     wire [NCTX-1:0] gnt_job;
     wire [NCTX-1:0] gnt_active;
+    wire [NCTX-1:0] gnt_blocks;
     wire [NCTX-1:0] kill_req;
     wire [NCTX*NJOB-1:0] kill_mask;
     wire [NCTX-1:0] rec_req;
@@ -240,6 +292,28 @@ module brq_sched #(
     wire blk_done_last = blk_done_block & blk_done_tag[`BRQ_TAG_JLAST];
     wire [`BRQ_JOB_W-1:0] blk_done_num = blk_done_tag[`BRQ_TAG_JOB];
     wire [JW-1:0] blk_done_jid = {blk_done_tag[`BRQ_TAG_CTX], blk_done_num};
+
+    // A CD job's last grant is its last scan slot, and from its last block on its context
+    // grants no block
+    assign gnt_blocks = gnt_active & ~scan_phase;
+    wire last_valid = (block_last_valid & ~job_cd[block_last_jid]) | scan_last_valid;
+    wire [JW-1:0] last_jid = scan_last_valid ? scan_last_jid : block_last_jid;
+
+    // Every block of a CD job carries the CD tag bit
+    wire [JW-1:0] push_jid = {grant_tag[`BRQ_TAG_CTX], grant_tag[`BRQ_TAG_JOB]};
+    wire [JW-1:0] cmd_jid = {grant_cmd_tag[`BRQ_TAG_CTX], grant_cmd_tag[`BRQ_TAG_JOB]};
+    reg [`BRQ_TAG_W-1:0] push_tag_cd;
+    reg [`BRQ_TAG_W-1:0] cmd_tag_cd;
+    always @(*) begin
+        push_tag_cd = grant_tag;
+        cmd_tag_cd  = grant_cmd_tag;
+        if (grant_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK) begin
+            push_tag_cd[`BRQ_TAG_CD] = job_cd[push_jid];
+        end
+        cmd_tag_cd[`BRQ_TAG_CD] = job_cd[cmd_jid];
+    end
+    assign push_tag = push_tag_cd;
+    assign fold_cmd_tag = cmd_tag_cd;
 
     // CONTEXT TRACKERS
     genvar c;
@@ -275,8 +349,8 @@ module brq_sched #(
                 .val_nclog(val_nclog),
                 .hold_slots(hold_slots[2*c+:2]),
                 .release_empty(release_empty),
-                .gnt_last_valid(gnt_last_valid),
-                .gnt_last_jid(gnt_last_jid),
+                .gnt_last_valid(last_valid),
+                .gnt_last_jid(last_jid),
                 .kill_valid(kill_valid),
                 .kill_ctx(kill_ctx),
                 .kill_jobs(kill_jobs),
@@ -288,11 +362,18 @@ module brq_sched #(
                 .ctx_queued(ctx_queued[c]),
                 .done_valid(blk_done_block),
                 .done_jid(blk_done_jid),
+                .cd_hold(cd_hold[c*NJOB+:NJOB]),
+                .cd_fail_valid(cd_fail_valid),
+                .cd_fail_jid(cd_fail_jid),
+                .cd_fail_cause(cd_fail_cause),
+                .cd_commit_valid(cd_commit_valid),
+                .cd_commit_jid(cd_commit_jid),
                 .commit_valid(commit_valid),
                 .commit_jid(commit_jid),
                 .commit_fields({
                     res_data[`BRQ_R0_NSAT], res_data[`BRQ_R0_AEXP], res_data[`BRQ_R0_SAT]
                 }),
+                .commit_cd(commit_cd),
                 .result_valid(result_valid),
                 .result_jid(result_jid),
                 .result_err(result_err),
@@ -357,7 +438,9 @@ module brq_sched #(
     );
 
     // FETCH
-    brq_sched_fetch u_fetch (
+    brq_sched_fetch #(
+        .CD_BUILD(CD_BUILD)
+    ) u_fetch (
         .clk              (clk),
         .rst_n            (rst_n),
         .fetch_want       (fetch_want),
@@ -429,7 +512,11 @@ module brq_sched #(
         .val_ok            (val_ok),
         .val_cause         (val_cause),
         .val_codes         (val_codes),
-        .val_nclog         (val_nclog)
+        .val_nclog         (val_nclog),
+        .val_cd            (val_cd),
+        .val_grid          (val_grid),
+        .val_cell          (val_cell),
+        .val_scans         (val_scans)
     );
 
     // DESCRIPTOR STORE
@@ -460,7 +547,7 @@ module brq_sched #(
     brq_sched_grant u_grant (
         .clk             (clk),
         .rst_n           (rst_n),
-        .gnt_active      (gnt_active),
+        .gnt_active      (gnt_blocks),
         .gnt_job         (gnt_job),
         .kill_req        (kill_req),
         .kill_mask       (kill_mask),
@@ -482,6 +569,9 @@ module brq_sched #(
         .kill_block      (kill_block),
         .release_room    (release_room),
         .release_empty   (release_empty),
+        .scan_avail      (scan_avail),
+        .scan_wait       (scan_wait),
+        .scan_bits       (scan_bits),
         .res_space       (res_space),
         .done_last       (blk_done_last),
         .drop_last       (drop_last),
@@ -502,12 +592,12 @@ module brq_sched #(
         .st_addr         (st_a_addr),
         .st_rdata        (st_rdata),
         .push_valid      (push_valid),
-        .push_tag        (push_tag),
+        .push_tag        (grant_tag),
         .push_code       (push_code),
         .push_rate       (push_rate),
         .fold_cmd_valid  (fold_cmd_valid),
         .fold_cmd_ready  (fold_cmd_ready),
-        .fold_cmd_tag    (fold_cmd_tag),
+        .fold_cmd_tag    (grant_cmd_tag),
         .fold_cmd_epoch  (fold_cmd_epoch),
         .fold_cmd_span   (fold_cmd_span),
         .fold_cmd_fcw    (fold_cmd_fcw),
@@ -515,8 +605,10 @@ module brq_sched #(
         .fold_cmd_code   (fold_cmd_code),
         .fill_grant_valid(fill_grant_valid),
         .fill_grant_entry(fill_grant_entry),
-        .gnt_last_valid  (gnt_last_valid),
-        .gnt_last_jid    (gnt_last_jid),
+        .gnt_last_valid  (block_last_valid),
+        .gnt_last_jid    (block_last_jid),
+        .scan_gnt_valid  (scan_gnt_valid),
+        .scan_gnt_ctx    (scan_gnt_ctx),
         .kill_next       (kill_next),
         .kill_next_ctx   (kill_next_ctx),
         .kill_valid      (kill_valid),
@@ -560,47 +652,142 @@ module brq_sched #(
     );
 
     // RESULTS AND RECORDS
-    brq_sched_write u_write (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .rec_req      (rec_req),
-        .rec_word0    (rec_word0),
-        .rec_index    (rec_index),
-        .rring_base   (rring_base),
-        .rring_log2   (rring_log2),
-        .rring_head   (rring_head),
-        .res_valid    (res_valid),
-        .res_ready    (res_ready),
-        .res_data     (res_data),
-        .res_last     (res_last),
-        .res_ctx      (res_ctx),
-        .res_job      (res_job),
-        .job_resaddr  (job_resaddr),
-        .job_sats     (job_sats),
-        .kill_next    (kill_next),
-        .kill_next_ctx(kill_next_ctx),
-        .kill_valid   (kill_valid),
-        .kill_ctx     (kill_ctx),
-        .ctx_abort    (ctx_abort),
-        .kill_mask    (kill_mask),
-        .wr_req_valid (wr_req_valid),
-        .wr_req_ready (wr_req_ready),
-        .wr_req_addr  (wr_req_addr),
-        .wr_req_len   (wr_req_len),
-        .wr_data_valid(wr_data_valid),
-        .wr_data_ready(wr_data_ready),
-        .wr_data      (wr_data),
-        .wr_data_last (wr_data_last),
-        .wr_done_valid(wr_done_valid),
-        .wr_done_err  (wr_done_err),
-        .commit_valid (commit_valid),
-        .commit_jid   (commit_jid),
-        .result_valid (result_valid),
-        .result_jid   (result_jid),
-        .result_err   (result_err),
-        .record_valid (record_valid),
-        .record_ctx   (record_ctx),
-        .record_err   (record_err)
+    brq_sched_write #(
+        .CD_BUILD(CD_BUILD)
+    ) u_write (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .rec_req        (rec_req),
+        .rec_word0      (rec_word0),
+        .rec_index      (rec_index),
+        .rring_base     (rring_base),
+        .rring_log2     (rring_log2),
+        .rring_head     (rring_head),
+        .res_valid      (res_valid),
+        .res_ready      (res_ready),
+        .res_data       (res_data),
+        .res_last       (res_last),
+        .res_ctx        (res_ctx),
+        .res_job        (res_job),
+        .res_cd         (res_cd),
+        .job_resaddr    (job_resaddr),
+        .job_sats       (job_sats),
+        .cres_valid     (cd_res_valid),
+        .cres_ready     (cd_res_ready),
+        .cres_data      (cd_res_data),
+        .cres_last      (cd_res_last),
+        .cres_ctx       (cd_res_ctx),
+        .cres_job       (cd_res_job),
+        .job_dead       (job_dead),
+        .job_peaks      (job_peaks),
+        .kill_next      (kill_next),
+        .kill_next_ctx  (kill_next_ctx),
+        .kill_valid     (kill_valid),
+        .kill_ctx       (kill_ctx),
+        .kill_jobs      (kill_jobs),
+        .ctx_abort      (ctx_abort),
+        .kill_mask      (kill_mask),
+        .wr_req_valid   (wr_req_valid),
+        .wr_req_ready   (wr_req_ready),
+        .wr_req_addr    (wr_req_addr),
+        .wr_req_len     (wr_req_len),
+        .wr_data_valid  (wr_data_valid),
+        .wr_data_ready  (wr_data_ready),
+        .wr_data        (wr_data),
+        .wr_data_last   (wr_data_last),
+        .wr_done_valid  (wr_done_valid),
+        .wr_done_err    (wr_done_err),
+        .commit_valid   (commit_valid),
+        .commit_jid     (commit_jid),
+        .commit_cd      (commit_cd),
+        .cd_commit_valid(cd_commit_valid),
+        .cd_commit_jid  (cd_commit_jid),
+        .peaks_valid    (peaks_valid),
+        .peaks_jid      (peaks_jid),
+        .peaks_err      (peaks_err),
+        .result_valid   (result_valid),
+        .result_jid     (result_jid),
+        .result_err     (result_err),
+        .record_valid   (record_valid),
+        .record_ctx     (record_ctx),
+        .record_err     (record_err)
     );
+
+    // CD JOB FLOW
+    generate
+        if (CD_BUILD) begin : g_cd
+            brq_sched_cd u_cd (
+                .clk            (clk),
+                .rst_n          (rst_n),
+                .val_valid      (val_valid),
+                .val_ctx        (val_ctx),
+                .val_job        (val_job),
+                .val_num        (job_num[{val_ctx, val_job}*JBW+:JBW]),
+                .val_ok         (val_ok),
+                .val_cd         (val_cd),
+                .val_grid       (val_grid),
+                .val_cell       (val_cell),
+                .val_scans      (val_scans),
+                .job_nsat       (job_nsat),
+                .job_dead       (job_dead),
+                .push_valid     (push_valid),
+                .push_tag       (grant_tag),
+                .gnt_last_valid (block_last_valid),
+                .gnt_last_jid   (block_last_jid),
+                .scan_gnt_valid (scan_gnt_valid),
+                .scan_gnt_ctx   (scan_gnt_ctx),
+                .launch_valid   (launch_valid),
+                .launch_tag     (launch_tag),
+                .scan_done_valid(scan_first),
+                .scan_done_tag  (scan_tag),
+                .peaks_valid    (peaks_valid),
+                .peaks_jid      (peaks_jid),
+                .peaks_err      (peaks_err),
+                .job_valid      (cd_job_valid),
+                .job_ctx        (cd_job_ctx),
+                .job_job        (cd_job_job),
+                .job_state      (cd_job_state),
+                .job_k          (cd_job_k),
+                .job_cell       (cd_job_cell),
+                .job_grid       (cd_job_grid),
+                .geo_done_valid (geo_done_valid),
+                .geo_done_ctx   (geo_done_ctx),
+                .geo_done_state (geo_done_state),
+                .geo_done_err   (geo_done_err),
+                .job_cd         (job_cd),
+                .job_hold       (cd_hold),
+                .job_peaks      (job_peaks),
+                .scan_phase     (scan_phase),
+                .scan_avail     (scan_avail),
+                .scan_wait      (scan_wait),
+                .scan_bits      (scan_bits),
+                .scan_last_valid(scan_last_valid),
+                .scan_last_jid  (scan_last_jid),
+                .fail_valid     (cd_fail_valid),
+                .fail_jid       (cd_fail_jid),
+                .fail_cause     (cd_fail_cause)
+            );
+        end else begin : g_base
+            assign cd_job_valid    = 1'b0;
+            assign cd_job_ctx      = {CW{1'b0}};
+            assign cd_job_job      = {JBW{1'b0}};
+            assign cd_job_state    = 1'b0;
+            assign cd_job_k        = {(`BRQ_SAT_W + 1) {1'b0}};
+            assign cd_job_cell     = {`BRQ_CELL_W{1'b0}};
+            assign cd_job_grid     = {(3 * `BRQ_AXI_DW) {1'b0}};
+            assign job_cd          = {NCTX * NJOB{1'b0}};
+            assign cd_hold         = {NCTX * NJOB{1'b0}};
+            assign job_peaks       = {NCTX * NJOB{1'b0}};
+            assign scan_phase      = {NCTX{1'b0}};
+            assign scan_avail      = {NCTX{1'b0}};
+            assign scan_wait       = {NCTX{1'b0}};
+            assign scan_bits       = {NCTX * 3{1'b0}};
+            assign scan_last_valid = 1'b0;
+            assign scan_last_jid   = {JW{1'b0}};
+            assign cd_fail_valid   = 1'b0;
+            assign cd_fail_jid     = {JW{1'b0}};
+            assign cd_fail_cause   = 4'd0;
+        end
+    endgenerate
 
 endmodule

@@ -49,7 +49,13 @@ module brq_sched_check #(
     output wire                  val_ok,
     output wire [           3:0] val_cause,
     output wire [`BRQ_NCODE-1:0] val_codes,
-    output wire [           3:0] val_nclog
+    output wire [           3:0] val_nclog,
+
+    // CD JOB
+    output wire                     val_cd,
+    output wire [3*`BRQ_AXI_DW-1:0] val_grid,
+    output wire [  `BRQ_CELL_W-1:0] val_cell,
+    output wire [             11:0] val_scans
 );
 
     localparam CW = `BRQ_CTX_W;
@@ -112,7 +118,8 @@ module brq_sched_check #(
     wire here = active_reg & word_valid;
     wire is_head0 = here & (word_index == 6'd0);
     wire is_sat = here & (word_index >= 6'd2) & (word_index < sat_end);
-    wire is_cell = here & (word_index >= sat_end);
+    wire [5:0] cell_end = sat_end + ncell_reg;
+    wire is_cell = here & (word_index >= sat_end) & ((CD_BUILD == 0) | (word_index < cell_end));
 
     // WORD 0 FIELDS
     wire [`BRQ_SPAN_W-1:0] w_span = word_data[`BRQ_D0_SPAN];
@@ -174,16 +181,19 @@ module brq_sched_check #(
     // DECISION
     wire sign_idle = (sign_pend_reg == 2'd0) & ~sgn_chk_rsp_valid & ~sgn_valid_reg;
     wire chk_idle = ~chk_need_reg | chk_done_reg;
+    wire grid_done;
+    wire grid_count_bad;
+    wire grid_order_bad;
     wire decide = active_reg & ended_reg & counted_reg & ~decided_reg & chk_idle & sign_idle
-        & ~rate_pend_reg;
+        & ~rate_pend_reg & (grid_done | ~count_ok_reg);
     wire cd_bad = cd_reg & (CD_BUILD == 0);
     wire order_bad = order_bad_reg | ~any_cell_reg
-        | (last_sat_reg != (nsat_reg[`BRQ_SAT_W:0] - 5'd1));
+        | (last_sat_reg != (nsat_reg[`BRQ_SAT_W:0] - 5'd1)) | grid_order_bad;
     wire code_bad = |(codes_reg & (~code_loaded | dropped_reg));
 
     reg [3:0] cause;
     always @(*) begin
-        if (!count_ok_reg || rate_bad_reg) begin
+        if (!count_ok_reg || rate_bad_reg || grid_count_bad) begin
             cause = `BRQ_CAUSE_COUNT;
         end else if (cd_bad) begin
             cause = `BRQ_CAUSE_CD;
@@ -394,6 +404,41 @@ module brq_sched_check #(
             end
         end
     end
+
+    // CD DESCRIPTOR WORDS
+    generate
+        if (CD_BUILD) begin : g_cd
+            wire [5:0] grid_at = word_index - cell_end;
+            brq_sched_cd_check u_cd_check (
+                .clk       (clk),
+                .rst_n     (rst_n),
+                .start     (alloc_valid),
+                .cd        (cd_reg & count_ok_reg),
+                .nsat      (nsat_reg),
+                .ncell     (ncell_reg),
+                .cell_valid(is_cell),
+                .acc_cell  (c_cell),
+                .grid_valid(here & (word_index >= cell_end) & (grid_at < 6'd3)),
+                .grid_index(grid_at[1:0]),
+                .grid_data (word_data),
+                .done      (grid_done),
+                .count_bad (grid_count_bad),
+                .order_bad (grid_order_bad),
+                .grid      (val_grid),
+                .first_cell(val_cell),
+                .scans     (val_scans)
+            );
+            assign val_cd = cd_reg;
+        end else begin : g_base
+            assign grid_done      = 1'b1;
+            assign grid_count_bad = 1'b0;
+            assign grid_order_bad = 1'b0;
+            assign val_grid       = {3 * `BRQ_AXI_DW{1'b0}};
+            assign val_cell       = {`BRQ_CELL_W{1'b0}};
+            assign val_scans      = 12'd0;
+            assign val_cd         = 1'b0;
+        end
+    endgenerate
 
     // OUTPUTS
     assign chk_req_valid = (chk_state_reg == CHK_REQ);

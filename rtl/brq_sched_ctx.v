@@ -56,10 +56,19 @@ module brq_sched_ctx #(
     input wire                             done_valid,
     input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] done_jid,
 
+    // CD JOBS
+    input wire [            `BRQ_NJOB-1:0] cd_hold,          // geometry or scan slots still owed
+    input wire                             cd_fail_valid,
+    input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] cd_fail_jid,
+    input wire [                      3:0] cd_fail_cause,
+    input wire                             cd_commit_valid,
+    input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] cd_commit_jid,
+
     // WRITER
     input wire                             commit_valid,
     input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] commit_jid,
     input wire [                     13:0] commit_fields,  // NSAT, A, saturation
+    input wire                             commit_cd,      // peaks of a CD job, not its commit
     input wire                             result_valid,
     input wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] result_jid,
     input wire                             result_err,
@@ -192,7 +201,7 @@ module brq_sched_ctx #(
             // Ready to leave once every unit has let go of the job
             assign ended[j] = occ_reg[j] & killed[j] & (acc_reg[j] | rej_reg[j])
                 & (kd_reg[j] | ~acc_reg[j] | cmt_reg[j])
-                & bout_zero[j] & ~job_queued[j] & ~hold_job[j] & release_empty;
+                & bout_zero[j] & ~job_queued[j] & ~hold_job[j] & release_empty & ~cd_hold[j];
         end
     endgenerate
 
@@ -425,6 +434,17 @@ module brq_sched_ctx #(
                     aexp_reg[8*k+:8]   <= 8'd0;
                 end
 
+                // CD JOB FAILED
+                if (cd_fail_valid && cd_fail_jid == {ME, k[JBW-1:0]} && !killed[k] && !cmt_reg[k])
+                begin
+                    ftg_reg[k]         <= 1'b1;
+                    gdone_reg[k]       <= 1'b1;
+                    status_reg[2*k+:2] <= `BRQ_STATUS_FAILED;
+                    cause_reg[4*k+:4]  <= cd_fail_cause;
+                    sat_reg[k]         <= 1'b0;
+                    aexp_reg[8*k+:8]   <= 8'd0;
+                end
+
                 // ABORT
                 if (abort && occ_reg[k] && acc_reg[k] && !cmt_reg[k] && !killed[k]) begin
                     abt_reg[k]         <= 1'b1;
@@ -442,11 +462,17 @@ module brq_sched_ctx #(
 
                 // COMMIT
                 if (commit_valid && commit_jid == {ME, k[JBW-1:0]}) begin
-                    cmt_reg[k]        <= 1'b1;
-                    abt_reg[k]        <= 1'b0;
+                    if (!commit_cd) begin
+                        cmt_reg[k] <= 1'b1;
+                        abt_reg[k] <= 1'b0;
+                    end
                     sat_reg[k]        <= commit_fields[0];
                     aexp_reg[8*k+:8]  <= commit_fields[8:1];
                     rnsat_reg[5*k+:5] <= commit_fields[13:9];
+                end
+                if (cd_commit_valid && cd_commit_jid == {ME, k[JBW-1:0]}) begin
+                    cmt_reg[k] <= 1'b1;
+                    abt_reg[k] <= 1'b0;
                 end
 
                 // RESULTS WRITTEN

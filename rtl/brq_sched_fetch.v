@@ -1,7 +1,9 @@
 // Descriptor fetch for all contexts, one descriptor at a time
 `include "brq_defs.vh"
 
-module brq_sched_fetch (
+module brq_sched_fetch #(
+    parameter CD_BUILD = 0
+) (
     input wire clk,
     input wire rst_n,
 
@@ -107,6 +109,8 @@ module brq_sched_fetch (
     wire [5:0] head_ncell = desc_rd_data[`BRQ_D0_NCELL];
     wire head_counts_ok = (head_nsat != 6'd0) && (head_nsat <= 6'd16) && (head_ncell != 6'd0)
         && (head_ncell <= 6'd32);
+    // In the CD build a CD job has three grid words behind its cell words
+    wire [5:0] head_grid = (CD_BUILD != 0) && desc_rd_data[`BRQ_D0_CD] ? 6'd3 : 6'd0;
 
     wire beat = desc_rd_valid & desc_rd_ready;
 
@@ -124,7 +128,7 @@ module brq_sched_fetch (
         end else begin
             if (beat && beat_reg == 6'd0) begin
                 counts_ok_reg <= head_counts_ok;
-                total_reg     <= head_nsat + head_ncell;
+                total_reg     <= head_nsat + head_ncell + head_grid;
                 settle_reg    <= 2'd2;
             end else if (settle_reg != 2'd0) begin
                 settle_reg <= settle_reg - 2'd1;

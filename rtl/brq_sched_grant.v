@@ -31,6 +31,11 @@ module brq_sched_grant (
     input wire                   release_room,
     input wire                   release_empty,
 
+    // SCAN SLOTS
+    input wire [  `BRQ_NCTX-1:0] scan_avail,
+    input wire [  `BRQ_NCTX-1:0] scan_wait,
+    input wire [`BRQ_NCTX*3-1:0] scan_bits,
+
     // RESULT BUFFERS
     input wire [`BRQ_RESBUF_W-1:0] res_space,
     input wire                     done_last,
@@ -78,6 +83,8 @@ module brq_sched_grant (
     output reg  [         `BRQ_ENTRY_W-1:0] fill_grant_entry,
     output reg                              gnt_last_valid,
     output reg  [`BRQ_CTX_W+`BRQ_JOB_W-1:0] gnt_last_jid,
+    output reg                              scan_gnt_valid,
+    output reg  [           `BRQ_CTX_W-1:0] scan_gnt_ctx,
     output wire                             kill_next,
     output wire [           `BRQ_CTX_W-1:0] kill_next_ctx,
     output wire                             kill_valid,
@@ -200,6 +207,7 @@ module brq_sched_grant (
 
     // GRANT STATE
     reg  [        NCTX-1:0] snap_fill_reg;
+    reg  [        NCTX-1:0] snap_scan_reg;
     reg  [          CW-1:0] win_reg;
     reg  [          EW-1:0] fill_entry_reg;
     reg  [             3:0] fill_sat_reg;
@@ -302,6 +310,18 @@ module brq_sched_grant (
         block_tag[`BRQ_TAG_GEN]     = gen_reg[w_gen_index];
     end
 
+    reg [`BRQ_TAG_W-1:0] scan_tag;
+    always @(*) begin
+        scan_tag                  = {`BRQ_TAG_W{1'b0}};
+        scan_tag[`BRQ_TAG_KIND]   = `BRQ_KIND_SCAN;
+        scan_tag[`BRQ_TAG_CTX]    = win_reg;
+        scan_tag[`BRQ_TAG_JOB]    = w_num;
+        scan_tag[`BRQ_TAG_GEN]    = gen_reg[w_gen_index];
+        scan_tag[`BRQ_TAG_SFIRST] = scan_bits[3*win_reg];
+        scan_tag[`BRQ_TAG_SLAST]  = scan_bits[3*win_reg+1];
+        scan_tag[`BRQ_TAG_SSTATE] = scan_bits[3*win_reg+2];
+    end
+
     reg [`BRQ_TAG_W-1:0] fill_tag;
     always @(*) begin
         fill_tag                 = {`BRQ_TAG_W{1'b0}};
@@ -327,7 +347,8 @@ module brq_sched_grant (
     wire [11:0] upd_lo = {1'b0, upd_acc_reg[10:0]} + {1'b0, upd_sd_reg[10:0]};
     wire [11:0] upd_hi = upd_acc_reg[AW-1:11] + upd_sd_reg[AW-1:11] + {11'd0, upd_carry_reg};
 
-    wire grant_last = (g_state_reg == G_PICK) & ~snap_fill_reg[win_reg] & w_jlast;
+    wire pick_block = (g_state_reg == G_PICK) & ~snap_fill_reg[win_reg] & ~snap_scan_reg[win_reg];
+    wire grant_last = pick_block & w_jlast;
     wire [1:0] drop_count = {1'b0, drop_last[0]} + {1'b0, drop_last[1]} + {1'b0, drop_last[2]};
     wire [4:0] last_less = {3'd0, drop_count} + {4'd0, done_last};
 
@@ -366,6 +387,9 @@ module brq_sched_grant (
         if (!rst_n) begin
             g_state_reg      <= G_IDLE;
             snap_fill_reg    <= {NCTX{1'b0}};
+            snap_scan_reg    <= {NCTX{1'b0}};
+            scan_gnt_valid   <= 1'b0;
+            scan_gnt_ctx     <= {CW{1'b0}};
             backlog_reg      <= {NCTX{1'b0}};
             live_reg         <= {NCTX{1'b0}};
             win_reg          <= {CW{1'b0}};
@@ -395,6 +419,7 @@ module brq_sched_grant (
             push_valid       <= 1'b0;
             fill_grant_valid <= 1'b0;
             gnt_last_valid   <= 1'b0;
+            scan_gnt_valid   <= 1'b0;
 
             if (fold_cmd_valid && fold_cmd_ready) begin
                 cmd_valid_reg <= 1'b0;
@@ -416,11 +441,13 @@ module brq_sched_grant (
                 end
 
                 G_SNAP: begin
-                    backlog_reg <= (host_backlog | fill_avail | blk_avail) & ~last_wait
-                        & quota_members;
-                    live_reg <= (fill_avail | blk_avail) & quota_members;
+                    // A CD job waiting for its geometry takes its context out of the backlog
+                    backlog_reg <= (host_backlog | fill_avail | blk_avail | scan_avail)
+                        & ~last_wait & ~scan_wait & quota_members;
+                    live_reg <= (fill_avail | blk_avail | scan_avail) & quota_members;
                     snap_fill_reg <= fill_avail;
-                    if (|((fill_avail | blk_avail) & quota_members)) begin
+                    snap_scan_reg <= scan_avail;
+                    if (|((fill_avail | blk_avail | scan_avail) & quota_members)) begin
                         arb_start   <= 1'b1;
                         g_state_reg <= G_ARB;
                     end else begin
@@ -439,6 +466,14 @@ module brq_sched_grant (
                     if (snap_fill_reg[win_reg]) begin
                         fill_entry_reg <= cur_entry_reg[win_reg*EW+:EW];
                         g_state_reg    <= G_FSAT;
+                    end else if (snap_scan_reg[win_reg]) begin
+                        push_valid     <= 1'b1;
+                        push_tag       <= scan_tag;
+                        push_code      <= {`BRQ_CODE_W{1'b0}};
+                        push_rate      <= {`BRQ_RATE_W{1'b0}};
+                        scan_gnt_valid <= 1'b1;
+                        scan_gnt_ctx   <= win_reg;
+                        g_state_reg    <= G_IDLE;
                     end else begin
                         push_valid    <= 1'b1;
                         push_tag      <= block_tag;
@@ -533,7 +568,7 @@ module brq_sched_grant (
             end
 
             // BLOCK GRANT
-            if (g_state_reg == G_PICK && !snap_fill_reg[win_reg]) begin
+            if (pick_block) begin
                 if (w_clast) begin
                     cur_valid_reg[win_reg]    <= 1'b0;
                     cur_ord_reg[win_reg*5+:5] <= w_jlast ? 5'd0 : w_ord + 5'd1;
@@ -684,7 +719,7 @@ module brq_sched_grant (
 
     // HOLD UPDATE
     wire hold_kill = w_kill_cursor & hold_valid_reg[kill_ctx_reg] & kill_cursor_job;
-    wire hold_pass = (g_state_reg == G_PICK) & ~snap_fill_reg[win_reg] & w_clast & w_dhi;
+    wire hold_pass = pick_block & w_clast & w_dhi;
 
     always @(posedge clk) begin
         if (!rst_n) begin

@@ -74,6 +74,7 @@ module brq_sched_launch #(
     wire [TW-1:0] head_tag = head[0+:TW];
     wire head_block = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
     wire head_fill = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
+    wire head_scan = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN);
     wire [`BRQ_JOB_W-1:0] head_num = head_tag[`BRQ_TAG_JOB];
     wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_num};
     wire head_dead = job_dead[head_jid];
@@ -82,6 +83,9 @@ module brq_sched_launch #(
     // Fold still shows its old head in the cycle after a launch or a discard
     wire fold_settled = ~launch_valid & ~fold_blk_discard;
     wire launch_fill = decide & head_fill;
+    // A scan slot of a job that has ended leaves at its slot boundary with an idle slot
+    wire launch_scan = decide & head_scan & ~head_dead;
+    wire skip_scan = decide & head_scan & head_dead;
     wire launch_block = decide & head_block & ~head_dead & fold_settled & fold_blk_ready;
     wire discard_ok = ~decide & fold_settled & ~kill_valid & ~kill_next;
     // Only a failed job's ready block is discarded, because its kill waits for the queue to
@@ -89,7 +93,7 @@ module brq_sched_launch #(
     wire head_kill_req = kill_req[head_tag[`BRQ_TAG_CTX]];
     wire discard = discard_ok & head_block
         & (fold_blk_err | (head_dead & ~head_kill_req & fold_blk_ready));
-    wire pop = launch_fill | launch_block | discard;
+    wire pop = launch_fill | launch_scan | skip_scan | launch_block | discard;
 
     // DROPPED SATELLITE ENDS
     reg [TW-1:0] drop_tag;
@@ -157,7 +161,7 @@ module brq_sched_launch #(
 
             launch_valid     <= decide;
             if (decide) begin
-                launch_tag <= (launch_fill | launch_block) ? head_tag : {TW{1'b0}};
+                launch_tag <= (launch_fill | launch_scan | launch_block) ? head_tag : {TW{1'b0}};
                 launch_code <= launch_fill ? head[TW+:`BRQ_CODE_W] : {`BRQ_CODE_W{1'b0}};
                 launch_rate <= launch_fill ? head[TW+`BRQ_CODE_W+:`BRQ_RATE_W] : {`BRQ_RATE_W{1'b0}};
             end

@@ -1,7 +1,9 @@
 // Result block and record writes through the memory write client
 `include "brq_defs.vh"
 
-module brq_sched_write (
+module brq_sched_write #(
+    parameter CD_BUILD = 0
+) (
     input wire clk,
     input wire rst_n,
 
@@ -20,14 +22,26 @@ module brq_sched_write (
     input  wire                              res_last,
     input  wire [            `BRQ_CTX_W-1:0] res_ctx,
     input  wire [            `BRQ_JOB_W-1:0] res_job,
+    input  wire                              res_cd,
     input  wire [`BRQ_NCTX*`BRQ_NJOB*32-1:0] job_resaddr,
     input  wire [ `BRQ_NCTX*`BRQ_NJOB*5-1:0] job_sats,
+
+    // COLLECTIVE RESULTS FROM CD
+    input  wire                           cres_valid,
+    output wire                           cres_ready,
+    input  wire [        `BRQ_AXI_DW-1:0] cres_data,
+    input  wire                           cres_last,
+    input  wire [         `BRQ_CTX_W-1:0] cres_ctx,
+    input  wire [         `BRQ_JOB_W-1:0] cres_job,
+    input  wire [`BRQ_NCTX*`BRQ_NJOB-1:0] job_dead,
+    input  wire [`BRQ_NCTX*`BRQ_NJOB-1:0] job_peaks,
 
     // KILL
     input wire                  kill_next,
     input wire [`BRQ_CTX_W-1:0] kill_next_ctx,
     input wire                  kill_valid,
     input wire [`BRQ_CTX_W-1:0] kill_ctx,
+    input wire [ `BRQ_NJOB-1:0] kill_jobs,
 
     // ABORT
     input wire [`BRQ_NCTX-1:0] ctx_abort,
@@ -48,6 +62,12 @@ module brq_sched_write (
     // EVENTS
     output wire                             commit_valid,
     output wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] commit_jid,
+    output wire                             commit_cd,
+    output wire                             cd_commit_valid,
+    output wire [`BRQ_CTX_W+`BRQ_JOB_W-1:0] cd_commit_jid,
+    output reg                              peaks_valid,
+    output reg  [`BRQ_CTX_W+`BRQ_JOB_W-1:0] peaks_jid,
+    output reg                              peaks_err,
     output reg                              result_valid,
     output reg  [`BRQ_CTX_W+`BRQ_JOB_W-1:0] result_jid,
     output reg                              result_err,
@@ -71,6 +91,7 @@ module brq_sched_write (
     localparam [3:0] W_BWAIT = 4'd9;
     localparam [3:0] W_BADD = 4'd10;
     localparam [3:0] W_DRAIN = 4'd11;
+    localparam [3:0] W_COFF = 4'd12;
 
     reg     [   3:0] state_reg;
     reg     [CW-1:0] ctx_reg;
@@ -85,6 +106,9 @@ module brq_sched_write (
     reg              err_reg;
     reg              last_seen_reg;
     reg              rec_pending_reg;  // record sent, response not yet seen
+    reg              peaks_cd_reg;  // peaks of a CD job, ahead of its commit point
+    reg              src_cd_reg;  // collective result from cd
+    reg              cut_reg;  // a kill stopped the peaks, the burst is padded
 
     // RECORD PICK
     reg     [CW-1:0] pick;
@@ -120,6 +144,23 @@ module brq_sched_write (
     wire pick_go = pick_any & ~rec_pending_reg;
     wire take_summary = (state_reg == W_IDLE) & ~pick_go & res_valid & ~kill_here & ~abort_here;
 
+    // The collective result is the commit point of a CD job, taken only behind its peaks
+    wire [JW-1:0] cres_jid = {cres_ctx, cres_job};
+    wire cres_kill_here = (kill_next & (kill_next_ctx == cres_ctx))
+        | (kill_valid & (kill_ctx == cres_ctx));
+    wire cres_abort_here = ctx_abort[cres_ctx] | kill_mask[cres_jid] | job_dead[cres_jid];
+    wire take_cd = (CD_BUILD != 0) & (state_reg == W_IDLE) & ~pick_go & ~take_summary
+        & cres_valid & ~cres_kill_here & ~cres_abort_here & job_peaks[cres_jid];
+
+    // A kill of a CD job stops det's words of its peaks without a last word
+    wire cut_now = peaks_cd_reg & (state_reg != W_IDLE) & kill_valid
+        & (kill_ctx == jid_reg[JW-1:`BRQ_JOB_W]) & kill_jobs[jid_reg[`BRQ_JOB_W-1:0]];
+
+    // STREAM SOURCE
+    wire s_valid = src_cd_reg ? cres_valid : res_valid;
+    wire [`BRQ_AXI_DW-1:0] s_data = src_cd_reg ? cres_data : res_data;
+    wire s_last = src_cd_reg ? cres_last : res_last;
+
     // BURST LENGTH
     wire [9:0] to_page = 10'd512 - {1'b0, addr_lo_reg[11:3]};
     wire [7:0] len_a = (left_reg > 8'd16) ? 8'd16 : left_reg;
@@ -129,10 +170,12 @@ module brq_sched_write (
     wire in_burst = (state_reg == W_BDATA);
     // The drain takes words only until the job's last one, so the next job's summary is left
     // waiting in detection
-    wire draining = (state_reg == W_DRAIN) & ~last_seen_reg;
-    wire beat_out = in_burst & res_valid & wr_data_ready;
-    wire res_take = take_summary | beat_out | (draining & res_valid);
+    wire draining = (state_reg == W_DRAIN) & ~last_seen_reg & ~cut_reg;
+    wire beat_out = in_burst & (s_valid | cut_reg) & wr_data_ready;
+    wire s_take = (beat_out & ~cut_reg) | (draining & s_valid);
+    wire res_take = take_summary | (s_take & ~src_cd_reg);
     wire [16:0] step_lo = {1'b0, addr_lo_reg} + {9'd0, len_reg, 3'd0};
+    wire [16:0] coff_lo = {1'b0, addr_lo_reg} + {6'd0, job_sats[jid_reg*5+:5], 6'd0};
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -149,11 +192,22 @@ module brq_sched_write (
             err_reg         <= 1'b0;
             last_seen_reg   <= 1'b0;
             rec_pending_reg <= 1'b0;
+            peaks_cd_reg    <= 1'b0;
+            src_cd_reg      <= 1'b0;
+            cut_reg         <= 1'b0;
+            peaks_valid     <= 1'b0;
+            peaks_jid       <= {JW{1'b0}};
+            peaks_err       <= 1'b0;
             result_valid    <= 1'b0;
             result_jid      <= {JW{1'b0}};
             result_err      <= 1'b0;
         end else begin
             result_valid <= 1'b0;
+            peaks_valid  <= 1'b0;
+
+            if (cut_now) begin
+                cut_reg <= 1'b1;
+            end
 
             if (state_reg == W_RDATA && wr_data_ready && beat_reg == 5'd1) begin
                 rec_pending_reg <= 1'b1;
@@ -161,7 +215,7 @@ module brq_sched_write (
                 rec_pending_reg <= 1'b0;
             end
 
-            if (res_take && res_last) begin
+            if ((res_take && res_last) || (s_take && src_cd_reg && cres_last)) begin
                 last_seen_reg <= 1'b1;
             end
 
@@ -178,8 +232,29 @@ module brq_sched_write (
                         left_reg      <= {job_sats[res_jid*5+:5], 3'd0};
                         err_reg       <= 1'b0;
                         last_seen_reg <= res_last;
+                        peaks_cd_reg  <= (CD_BUILD != 0) & res_cd;
+                        src_cd_reg    <= 1'b0;
+                        cut_reg       <= 1'b0;
                         state_reg     <= W_BLEN;
+                    end else if (take_cd) begin
+                        jid_reg       <= cres_jid;
+                        addr_lo_reg   <= job_resaddr[cres_jid*32+:16];
+                        addr_hi_reg   <= job_resaddr[cres_jid*32+16+:16];
+                        left_reg      <= {3'd0, job_sats[cres_jid*5+:5]} + 8'd32;
+                        err_reg       <= 1'b0;
+                        last_seen_reg <= 1'b0;
+                        peaks_cd_reg  <= 1'b0;
+                        src_cd_reg    <= 1'b1;
+                        cut_reg       <= 1'b0;
+                        state_reg     <= W_COFF;
                     end
+                end
+
+                // The collective result follows the peaks at RESADDR + 64 NSAT
+                W_COFF: begin
+                    addr_lo_reg <= coff_lo[15:0];
+                    carry_reg   <= coff_lo[16];
+                    state_reg   <= W_BADD;
                 end
 
                 // Record address, upper half a cycle later with the carry
@@ -210,7 +285,7 @@ module brq_sched_write (
                 W_BLEN: begin
                     len_reg   <= len_b;
                     beat_reg  <= 5'd0;
-                    state_reg <= (left_reg == 8'd0) ? W_DRAIN : W_BREQ;
+                    state_reg <= (left_reg == 8'd0 || cut_reg) ? W_DRAIN : W_BREQ;
                 end
                 W_BREQ: begin
                     if (wr_req_ready) begin
@@ -236,7 +311,7 @@ module brq_sched_write (
                 end
                 W_BADD: begin
                     addr_hi_reg <= addr_hi_reg + {15'd0, carry_reg};
-                    if (err_reg || left_reg == 8'd0) begin
+                    if (err_reg || left_reg == 8'd0 || cut_reg) begin
                         state_reg <= W_DRAIN;
                     end else begin
                         state_reg <= W_BLEN;
@@ -244,11 +319,18 @@ module brq_sched_write (
                 end
 
                 // Words left after an error are taken from detection and dropped
+                // The peaks of a CD job end without a record, which follows the collective result
                 W_DRAIN: begin
-                    if (last_seen_reg || (res_valid && res_last)) begin
-                        result_valid <= 1'b1;
+                    if (last_seen_reg || cut_reg || (s_valid && s_last)) begin
+                        result_valid <= ~peaks_cd_reg;
                         result_jid   <= jid_reg;
                         result_err   <= err_reg;
+                        peaks_valid  <= peaks_cd_reg & ~cut_reg & ~cut_now;
+                        peaks_jid    <= jid_reg;
+                        peaks_err    <= err_reg;
+                        peaks_cd_reg <= 1'b0;
+                        src_cd_reg   <= 1'b0;
+                        cut_reg      <= 1'b0;
                         state_reg    <= W_IDLE;
                     end
                 end
@@ -264,10 +346,11 @@ module brq_sched_write (
     assign wr_req_valid = (state_reg == W_RREQ) | (state_reg == W_BREQ);
     assign wr_req_addr = {addr_hi_reg, addr_lo_reg};
     assign wr_req_len = rec_phase ? 4'd1 : len_reg[3:0] - 4'd1;
-    assign wr_data_valid = (state_reg == W_RDATA) | (in_burst & res_valid);
+    assign wr_data_valid = (state_reg == W_RDATA) | (in_burst & (s_valid | cut_reg));
     assign wr_data        = (state_reg == W_RDATA)
         ? ((beat_reg == 5'd0) ? rec_word0[ctx_reg*`BRQ_AXI_DW+:`BRQ_AXI_DW]
-                              : {48'd0, rec_index[ctx_reg*16+:16]}) : res_data;
+                              : {48'd0, rec_index[ctx_reg*16+:16]})
+        : (cut_reg ? {`BRQ_AXI_DW{1'b0}} : s_data);
     assign wr_data_last   = (state_reg == W_RDATA) ? (beat_reg == 5'd1) : (beat_reg == len_reg - 5'd1);
 
     // The record event is seen by the context in the cycle of the response, so the next pick
@@ -276,8 +359,12 @@ module brq_sched_write (
     assign record_ctx = ctx_reg;
     assign record_err = wr_done_err;
 
-    assign res_ready = take_summary | (in_burst & wr_data_ready) | draining;
+    assign res_ready = take_summary | (~src_cd_reg & ~cut_reg & ((in_burst & wr_data_ready) | draining));
+    assign cres_ready = src_cd_reg & ((in_burst & wr_data_ready) | draining);
     assign commit_valid = take_summary;
     assign commit_jid = res_jid;
+    assign commit_cd = (CD_BUILD != 0) & res_cd;
+    assign cd_commit_valid = take_cd;
+    assign cd_commit_jid = cres_jid;
 
 endmodule

@@ -655,17 +655,6 @@ module brq_top #(
         .mean_value  (cd_mean_value)
     );
 
-    // The scheduler does not start CD jobs or take cd's results yet, so a CD job runs as an
-    // ordinary search and cd stays idle.
-    assign cd_job_valid = 1'b0;
-    assign cd_job_ctx   = {`BRQ_CTX_W{1'b0}};
-    assign cd_job_job   = {`BRQ_JOB_W{1'b0}};
-    assign cd_job_state = 1'b0;
-    assign cd_job_k     = {(`BRQ_SAT_W + 1) {1'b0}};
-    assign cd_job_cell  = {`BRQ_CELL_W{1'b0}};
-    assign cd_job_grid  = {(3 * `BRQ_AXI_DW) {1'b0}};
-    assign cd_res_ready = 1'b0;
-
     generate
         if (CD_BUILD) begin : g_cd
             brq_cd u_cd (
@@ -818,6 +807,26 @@ module brq_top #(
         .res_ctx           (res_ctx),
         .res_job           (res_job),
         .res_space         (res_space),
+        .res_cd            (cd_res_peaks),
+        .cd_job_valid      (cd_job_valid),
+        .cd_job_ctx        (cd_job_ctx),
+        .cd_job_job        (cd_job_job),
+        .cd_job_state      (cd_job_state),
+        .cd_job_k          (cd_job_k),
+        .cd_job_cell       (cd_job_cell),
+        .cd_job_grid       (cd_job_grid),
+        .geo_done_valid    (cd_geo_done_valid),
+        .geo_done_ctx      (cd_geo_done_ctx),
+        .geo_done_state    (cd_geo_done_state),
+        .geo_done_err      (cd_geo_done_err),
+        .cd_res_valid      (cd_res_valid),
+        .cd_res_ready      (cd_res_ready),
+        .cd_res_data       (cd_res_data),
+        .cd_res_last       (cd_res_last),
+        .cd_res_ctx        (cd_res_ctx),
+        .cd_res_job        (cd_res_job),
+        .scan_first        (cd_scan_first),
+        .scan_tag          (cd_scan_tag),
         .desc_rd_req_valid (desc_rd_req_valid),
         .desc_rd_req_ready (desc_rd_req_ready),
         .desc_rd_req_addr  (desc_rd_req_addr),

@@ -18,6 +18,8 @@ rtl/macros/fakeram_64x20.v
 rtl/macros/fakeram_64x22.v
 rtl/brq_sched.v
 rtl/brq_sched_arb.v
+rtl/brq_sched_cd.v
+rtl/brq_sched_cd_check.v
 rtl/brq_sched_check.v
 rtl/brq_sched_ctx.v
 rtl/brq_sched_fetch.v
