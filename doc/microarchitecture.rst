@@ -830,6 +830,45 @@ sched unit bench (64-cycle slots) showed a context of weight 32 beside one of we
 losing a slot per window at start-up, while the first fetches of the two contexts
 alternated.
 
+CD jobs
+^^^^^^^
+
+In the CD build the scheduler runs a CD job as its blocks followed by its scan slots. The
+flow sits in ``brq_sched_cd`` and ``brq_sched_cd_check`` beside the context trackers, and
+the base build has none of it, so it rejects a CD job with cause CD.
+
+* Validation. The fetch reads G0 to G2 behind the cell words. The check keeps them, tests
+  the grid fields and the cell order, and then computes the scan length ``C`` by shift and
+  add, one partial product per cycle: ``NRHO`` times ``NBIAS / 2``, times ``Q``, at least
+  32, shifted by ``THLOG``, and the same for the fine grid. The final sum is split at bit 16
+  with a registered carry. A ``C`` over 2\ :sup:`20` is a COUNT failure, and otherwise a
+  restoring division by 416, one quotient bit per cycle, gives the scan slot count. A CD job
+  takes about 50 cycles more to validate than an ordinary one.
+* States and flags. Each accepted CD job takes the next scan state of its context (0, 1, 0
+  and so on). The grid words, ``c0`` and the slot count are kept per descriptor slot, and
+  the CD flag, the state and the geometry and peak flags per job number.
+* Start. The grant of the job's first block sends ``job_valid`` to cd with ``K``, ``c0``
+  and G0 to G2, and every block of the job carries tag bit ``CD``.
+* Scan slots. From the job's last block on, the context loads no cell and grants no block.
+  It has a scan slot to grant once the job's ``geo_done_valid`` has arrived without error,
+  and it is not backlogged before that. A scan slot is arbitrated, charged and queued like a
+  block, with the job's context, number and generation and ``SFIRST``, ``SLAST`` and
+  ``SSTATE``, and no fold command. The last scan slot is the job's last grant. A scan slot
+  of a job that has ended leaves the launch queue at its slot boundary, and an idle slot is
+  launched in its place.
+* Results. Det's peaks of a CD job are written at det's hand-off, but that is not the commit
+  point. cd's words are taken only after the job's peaks have been written, and the first
+  take is the commit point. They go to ``RESADDR + 64 NSAT``, and the record follows their
+  last write response. An abort in the cycle of that take comes first.
+* Ends. A bus error on the geometry read or on a write of the peaks fails the job like a
+  refused span, with cause GEOMETRY or RESULT. A kill that cuts the peaks leaves det with no
+  last word, so the writer pads the open burst with zero words and ends the peaks there. The
+  record of a CD job waits for its ``geo_done_valid`` and for every launched scan slot to
+  reach ncacc. ncacc gives no ``blk_done`` for scan slots, so their ``scan_first`` pulse is
+  counted in its place.
+* Disable and drain have no effect on a job in its scan, which keeps its quota like any job
+  with a slot left to grant.
+
 axim
 ~~~~
 

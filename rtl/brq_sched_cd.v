@@ -304,10 +304,13 @@ module brq_sched_cd (
         for (c = 0; c < NCTX; c = c + 1) begin : g_ctx
             wire [JW-1:0] jid = {c[CW-1:0], phase_job_reg[c*JBW+:JBW]};
             wire live = phase_reg[c] & ~job_dead[jid];
-            assign scan_phase[c]    = phase_reg[c];
-            assign scan_avail[c]    = live & geo_ok_reg[jid];
-            assign scan_wait[c]     = live & ~geo_ok_reg[jid];
-            assign scan_bits[3*c]   = first_reg[c];
+            // The context takes the last scan grant as its job's last grant a cycle after the
+            // phase ends, so the phase is held over that cycle to keep the cell loader off
+            assign scan_phase[c] = phase_reg[c]
+                | (scan_last_valid & (scan_last_jid[JW-1:JBW] == c[CW-1:0]));
+            assign scan_avail[c] = live & geo_ok_reg[jid];
+            assign scan_wait[c] = live & ~geo_ok_reg[jid];
+            assign scan_bits[3*c] = first_reg[c];
             assign scan_bits[3*c+1] = (left_reg[c*12+:12] == 12'd1);
             assign scan_bits[3*c+2] = state_reg[jid];
         end

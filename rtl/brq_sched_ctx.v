@@ -141,6 +141,7 @@ module brq_sched_ctx #(
     reg [NJOB-1:0] cmt_reg;  // past the commit point
     reg [NJOB-1:0] abt_reg;  // abort target
     reg [NJOB-1:0] ftg_reg;  // failed by a refused span
+    reg [NJOB-1:0] gtg_reg;  // failed by a geometry read
     reg [NJOB-1:0] etg_reg;  // ends without record
     reg [NJOB-1:0] kd_reg;  // kill issued
     reg [NJOB-1:0] fin_reg;  // record fields final
@@ -182,11 +183,14 @@ module brq_sched_ctx #(
     wire alloc_slot = alloc_num_reg[0];
 
     // PER-JOB CONDITIONS
-    wire [NJOB-1:0] killed = abt_reg | ftg_reg | etg_reg;
+    wire [NJOB-1:0] killed = abt_reg | ftg_reg | etg_reg | gtg_reg;
     wire [NJOB-1:0] ended;
     wire [NJOB-1:0] hold_job;
     wire [NJOB-1:0] bout_zero;
-    wire [NJOB-1:0] hard_target = (abt_reg | etg_reg) & acc_reg & ~cmt_reg & ~kd_reg & occ_reg;
+    // A geometry failure comes before the job's last grant, so the launch queue holds no
+    // block of a later job and the kill need not wait for it
+    wire [NJOB-1:0] hard_target = (abt_reg | etg_reg | gtg_reg) & acc_reg & ~cmt_reg & ~kd_reg
+        & occ_reg;
     wire [NJOB-1:0] fail_target = ftg_reg & ~kd_reg & occ_reg;
 
     genvar j;
@@ -295,6 +299,7 @@ module brq_sched_ctx #(
             cmt_reg         <= {NJOB{1'b0}};
             abt_reg         <= {NJOB{1'b0}};
             ftg_reg         <= {NJOB{1'b0}};
+            gtg_reg         <= {NJOB{1'b0}};
             etg_reg         <= {NJOB{1'b0}};
             kd_reg          <= {NJOB{1'b0}};
             fin_reg         <= {NJOB{1'b0}};
@@ -352,6 +357,7 @@ module brq_sched_ctx #(
                 cmt_reg[alloc_num_reg]       <= 1'b0;
                 abt_reg[alloc_num_reg]       <= 1'b0;
                 ftg_reg[alloc_num_reg]       <= 1'b0;
+                gtg_reg[alloc_num_reg]       <= 1'b0;
                 etg_reg[alloc_num_reg]       <= 1'b0;
                 kd_reg[alloc_num_reg]        <= 1'b0;
                 fin_reg[alloc_num_reg]       <= 1'b0;
@@ -437,7 +443,8 @@ module brq_sched_ctx #(
                 // CD JOB FAILED
                 if (cd_fail_valid && cd_fail_jid == {ME, k[JBW-1:0]} && !killed[k] && !cmt_reg[k])
                 begin
-                    ftg_reg[k]         <= 1'b1;
+                    ftg_reg[k]         <= (cd_fail_cause != `BRQ_CAUSE_GEOMETRY);
+                    gtg_reg[k]         <= (cd_fail_cause == `BRQ_CAUSE_GEOMETRY);
                     gdone_reg[k]       <= 1'b1;
                     status_reg[2*k+:2] <= `BRQ_STATUS_FAILED;
                     cause_reg[4*k+:4]  <= cd_fail_cause;
