@@ -2,7 +2,8 @@
 `include "brq_defs.vh"
 
 module brq_sched_sva #(
-    parameter SLOT_CYCLES = 512
+    parameter SLOT_CYCLES = 512,
+    parameter CD_BUILD = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -104,6 +105,42 @@ module brq_sched_sva #(
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK
         |-> launch_tag[`BRQ_TAG_GEN] == gen[{launch_tag[`BRQ_TAG_CTX], launch_tag[`BRQ_TAG_JOB]}]);
+
+    // SCAN SLOTS
+    // A scan slot carries only its job, generation and scan bits, and the base build has none.
+    // A job's scan slots run from SFIRST to SLAST unless the job is killed on the way.
+    logic [`BRQ_NCTX-1:0] scan_open;
+    logic [`BRQ_NCTX*3-1:0] scan_job;
+    wire launch_scan = launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN;
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            scan_open <= '0;
+            scan_job  <= '0;
+        end else begin
+            if (launch_scan) begin
+                scan_open[launch_tag[`BRQ_TAG_CTX]] <= !launch_tag[`BRQ_TAG_SLAST];
+                scan_job[launch_tag[`BRQ_TAG_CTX]*3+:3] <= launch_tag[`BRQ_TAG_JOB];
+            end
+            if (kill_valid && kill_jobs[scan_job[kill_ctx*3+:3]]) begin
+                scan_open[kill_ctx] <= 1'b0;
+            end
+        end
+    end
+
+    a_scan_build :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) launch_scan |-> CD_BUILD != 0);
+    a_scan_fields :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        launch_scan |-> launch_tag[63:8] == '0 && launch_tag[71:68] == '0);
+    a_scan_gen :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        launch_scan
+        |-> launch_tag[`BRQ_TAG_GEN] == gen[{launch_tag[`BRQ_TAG_CTX], launch_tag[`BRQ_TAG_JOB]}]);
+    a_scan_order :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        launch_scan |-> launch_tag[`BRQ_TAG_SFIRST] == !scan_open[launch_tag[`BRQ_TAG_CTX]]
+            && (!scan_open[launch_tag[`BRQ_TAG_CTX]]
+                || scan_job[launch_tag[`BRQ_TAG_CTX]*3+:3] == launch_tag[`BRQ_TAG_JOB]));
 
     // RESULT SPACE
     // A last block is granted only after a decision, a few cycles earlier, that saw det with
@@ -300,7 +337,8 @@ module brq_sched_ctx_sva (
 endmodule
 
 bind brq_sched brq_sched_sva #(
-    .SLOT_CYCLES(SLOT_CYCLES)
+    .SLOT_CYCLES(SLOT_CYCLES),
+    .CD_BUILD(CD_BUILD)
 ) u_sva (
     .clk(clk),
     .rst_n(rst_n),

@@ -223,6 +223,10 @@ class SchedEnv:
         self.drive_config()
         ready = lambda: int(self.rng.random() < self.ready_chance)
 
+        # The base build has no CD unit behind these ports
+        for name in ("res_cd", "geo_done_valid", "cd_res_valid", "scan_first"):
+            getattr(d, name).value = 0
+
         # Descriptor reads
         d.desc_rd_req_ready.value = int(not self.read_queue and not self.read_beats)
         if self.read_beats and self.read_beats[0][0] <= self.cycle:
