@@ -618,6 +618,7 @@ module brq_sched #(
 
     // LAUNCH
     brq_sched_launch #(
+        .CD_BUILD   (CD_BUILD),
         .SLOT_CYCLES(SLOT_CYCLES)
     ) u_launch (
         .clk             (clk),

@@ -36,9 +36,10 @@ module brq_sched_cd_check (
     localparam [3:0] S_GAP = 4'd6;
     localparam [3:0] S_SUM_LO = 4'd7;
     localparam [3:0] S_SUM_HI = 4'd8;
-    localparam [3:0] S_DIV = 4'd9;
-    localparam [3:0] S_CEIL = 4'd10;
-    localparam [3:0] S_DONE = 4'd11;
+    localparam [3:0] S_OVER = 4'd9;
+    localparam [3:0] S_DIV = 4'd10;
+    localparam [3:0] S_CEIL = 4'd11;
+    localparam [3:0] S_DONE = 4'd12;
 
     localparam [9:0] BUDGET = `BRQ_CD_BUDGET;
     localparam [15:0] BEARING_MIN = `BRQ_CD_BEARING_MIN;
@@ -58,6 +59,7 @@ module brq_sched_cd_check (
     reg [15:0] fine_reg;  // one bearing of the fine grid
     reg [23:0] length_reg;  // scan length C
     reg carry_reg;
+    reg over_reg;
     reg [9:0] rem_reg;
     reg [11:0] quot_reg;
 
@@ -124,7 +126,8 @@ module brq_sched_cd_check (
     wire length_over = (length_reg[23:21] != 3'd0) | (length_reg[20] & (length_reg[19:0] != 20'd0));
 
     // RESTORING DIVISION BY THE BUDGET
-    wire [10:0] trial = {rem_reg, length_reg[5'd20-step_reg]};
+    // The dividend is shifted out of C from bit 20 down, one bit per cycle
+    wire [10:0] trial = {rem_reg, length_reg[20]};
     wire trial_fits = (trial >= {1'b0, BUDGET});
     wire [9:0] trial_less = trial[9:0] - BUDGET;
 
@@ -143,11 +146,13 @@ module brq_sched_cd_check (
             fine_reg       <= 16'd0;
             length_reg     <= 24'd0;
             carry_reg      <= 1'b0;
+            over_reg       <= 1'b0;
             rem_reg        <= 10'd0;
             quot_reg       <= 12'd0;
         end else begin
             if (start) begin
                 grid_seen_reg <= 3'd0;
+                over_reg      <= 1'b0;
                 any_cell_reg  <= 1'b0;
                 order_bad_reg <= 1'b0;
                 state_reg     <= S_IDLE;
@@ -214,20 +219,21 @@ module brq_sched_cd_check (
                     rem_reg           <= 10'd0;
                     quot_reg          <= 12'd0;
                     step_reg          <= 5'd0;
-                    state_reg         <= S_DIV;
+                    state_reg         <= S_OVER;
+                end
+                S_OVER: begin
+                    over_reg  <= length_over;
+                    state_reg <= length_over ? S_DONE : S_DIV;
                 end
 
                 // One quotient bit per cycle over bits 20 to 0 of C
                 S_DIV: begin
-                    if (length_over) begin
-                        state_reg <= S_DONE;
-                    end else begin
-                        rem_reg  <= trial_fits ? trial_less : trial[9:0];
-                        quot_reg <= {quot_reg[10:0], trial_fits};
-                        step_reg <= step_reg + 5'd1;
-                        if (step_reg == 5'd20) begin
-                            state_reg <= S_CEIL;
-                        end
+                    rem_reg    <= trial_fits ? trial_less : trial[9:0];
+                    quot_reg   <= {quot_reg[10:0], trial_fits};
+                    length_reg <= {length_reg[22:0], 1'b0};
+                    step_reg   <= step_reg + 5'd1;
+                    if (step_reg == 5'd20) begin
+                        state_reg <= S_CEIL;
                     end
                 end
                 S_CEIL: begin
@@ -243,7 +249,7 @@ module brq_sched_cd_check (
 
     // OUTPUTS
     assign done       = ~cd | (state_reg == S_DONE);
-    assign count_bad  = cd & (fields_bad | length_over);
+    assign count_bad  = cd & (fields_bad | over_reg);
     assign order_bad  = cd & (order_bad_reg | (ncell != nsat));
     assign grid       = grid_reg;
     assign first_cell = first_cell_reg;

@@ -2,6 +2,7 @@
 `include "brq_defs.vh"
 
 module brq_sched_launch #(
+    parameter CD_BUILD = 0,
     parameter SLOT_CYCLES = `BRQ_SLOT_CYCLES,
     parameter DEPTH = 2
 ) (
@@ -74,7 +75,7 @@ module brq_sched_launch #(
     wire [TW-1:0] head_tag = head[0+:TW];
     wire head_block = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
     wire head_fill = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
-    wire head_scan = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN);
+    wire head_scan = (CD_BUILD != 0) & q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN);
     wire [`BRQ_JOB_W-1:0] head_num = head_tag[`BRQ_TAG_JOB];
     wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_num};
     wire head_dead = job_dead[head_jid];
