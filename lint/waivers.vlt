@@ -20,10 +20,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_fft.v" -match "*'offset'*"
 // The scaled butterfly drops bit 0 of its 17-bit sum by design.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_fft_bf.v" -match "*'total'*"
 
-// The base build has no CD job flow, so the scheduler's CD events and results have no user there.
+// The base build has no CD job flow, so cd's geometry events have no user in the scheduler.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'geo_done_*"
+// The base build launches no scan slot and counts none at ncacc.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'scan_*"
+// The base build keeps no grid words, cell or scan count of a validated job.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'val_*"
+// The base build writes no CD peaks, so their end has no user.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched.v" -match "*'peaks_*"
 // CD descriptor words carry reserved bits and fields that only cd reads.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_cd_check.v" -match "*'g?'*"
