@@ -860,9 +860,10 @@ the base build has none of it, so it rejects a CD job with cause CD.
   point. cd's words are taken only after the job's peaks have been written, and the first
   take is the commit point. They go to ``RESADDR + 64 NSAT``, and the record follows their
   last write response. An abort in the cycle of that take comes first.
-* Ends. A bus error on the geometry read or on a write of the peaks fails the job like a
-  refused span, with cause GEOMETRY or RESULT. A kill that cuts the peaks leaves det with no
-  last word, so the writer pads the open burst with zero words and ends the peaks there. The
+* Ends. A bus error on a write of the peaks fails the job like a refused span, with cause
+  RESULT. A bus error on the geometry read fails it with cause GEOMETRY and kills it at once.
+  That error comes before the job's last grant, so the launch queue holds no block of a later
+  job that the kill could drop. A kill that cuts the peaks leaves det with no last word, so the writer pads the open burst with zero words and ends the peaks there. The
   record of a CD job waits for its ``geo_done_valid`` and for every launched scan slot to
   reach ncacc. ncacc gives no ``blk_done`` for scan slots, so their ``scan_first`` pulse is
   counted in its place.
