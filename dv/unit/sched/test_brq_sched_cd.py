@@ -10,8 +10,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3] / "dv" / "mod
 from brq_model import cd
 from brq_model.engine import ContextConfig
 from brq_model.sched_model import KIND_BLOCK, tag_decode, validate
-from brq_model.words import (COUNT, DONE, FAILED, GEOMETRY, NONE, ORDER, REJECTED, Cell,
-                             Descriptor, Satellite)
+from brq_model.words import (COUNT, DONE, FAILED, GEOMETRY, NONE, ORDER, REJECTED, RESULT,
+                             Cell, Descriptor, Satellite)
 from sched_env import SchedEnv
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -105,6 +105,14 @@ class CdSchedEnv(SchedEnv):
                                                 at=self.cycle + self.handoff_latency,
                                                 words=words))
 
+        # A kill drops the named jobs' hand-offs that have not started
+        if sig("kill_valid"):
+            c, jobs = sig("kill_ctx"), sig("kill_jobs")
+            self.cd_results = [r for r in self.cd_results
+                               if not (r["ctx"] == c and jobs >> r["job"] & 1 and r["next"] == 0)]
+            if self.cd_word is not None and self.cd_word not in self.cd_results:
+                self.cd_word = None
+
         if self.cd_word is not None and sig("cd_res_ready"):
             result = self.cd_word
             result["next"] += 1
@@ -152,7 +160,8 @@ async def wait_records(env, c, count, limit):
 
 
 def cd_job(jobid, first_cell, codes, params=GRID, nc=1):
-    return Descriptor(epoch=8, span=1, nc=nc, sats=[Satellite(code=code, rate=RATE) for code in codes],
+    return Descriptor(epoch=8, span=1, nc=nc,
+                      sats=[Satellite(code=code, rate=RATE) for code in codes],
                       cells=[Cell(sat=k, cell=first_cell + k) for k in range(len(codes))],
                       jobid=jobid, resaddr=0x300000 + 0x800 * jobid, cd=True,
                       cd_words=params.words())
@@ -256,3 +265,31 @@ async def test_cd_geometry_error(dut):
     assert [tag_decode(t)["job"] for _, t in env.scan_launches] == \
         [1] * cd.scan_slots(GRID, 2)
     assert [s["state"] for s in env.jobs_started] == [0, 1]
+
+
+@cocotb.test()
+async def test_cd_result_error(dut):
+    """A write error on the peaks of a CD job during its scan ends it with cause RESULT: no
+    later scan slot, no collective words and one record."""
+    env = CdSchedEnv(dut, SEED + 3)
+    standard(env)
+    configure(env, 1, first=0, count=8)
+    long_grid = grid_of(thlog=4, nrho=16, nbias=64)
+    desc = cd_job(3, 2, [1, 2], long_grid)
+    env.write_errors.add(desc.resaddr + 8)
+    await env.start()
+    env.post(1, [desc.words()])
+    await wait_records(env, 1, 1, 200000)
+    await env.step(4000)
+    env.check_clean()
+    record = records(env, 1, 1)[0]
+    assert (record["status"], record["cause"], record["aexp"]) == (FAILED, RESULT, 0), record
+    assert env.ev_record[1] == 1
+    total = cd.scan_slots(long_grid, 2)
+    failed_at = min(c for c, a, _ in env.writes if a == desc.resaddr + 8)
+    late = [c for c, _ in env.scan_launches if c > failed_at + 2 * env.slot_cycles]
+    assert 0 < len(env.scan_launches) < total and not late, \
+        f"{len(env.scan_launches)} of {total} scan slots, {len(late)} after the error"
+    base = desc.resaddr + 64 * 2
+    assert not [a for _, a, _ in env.writes if base <= a < base + 8 * 34], "collective written"
+    assert not env.cd_results
