@@ -114,11 +114,34 @@ module brq_sched_cd (
     wire [CW:0] val_slot = {val_ctx, val_job};
     wire val_take = val_valid & val_ok & val_cd;
 
-    wire [JW-1:0] push_jid = {push_tag[`BRQ_TAG_CTX], push_tag[`BRQ_TAG_JOB]};
-    wire [CW:0] push_slot = {push_tag[`BRQ_TAG_CTX], push_jid[0]};
-    wire start = push_valid & (push_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK)
-        & push_tag[`BRQ_TAG_JFIRST] & cd_reg[push_jid];
-    wire [CW:0] start_queue = {push_tag[`BRQ_TAG_CTX], state_reg[push_jid]};
+    // JOB START
+    // The first block grant is looked up over two cycles to keep the job table off the grant
+    // path. A job that has ended by then is not sent, so a kill always follows its job_valid.
+    reg lead_reg;
+    reg [JW-1:0] lead_jid_reg;
+    reg go_reg;
+    reg [JW-1:0] go_jid_reg;
+    reg go_state_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lead_reg     <= 1'b0;
+            lead_jid_reg <= {JW{1'b0}};
+            go_reg       <= 1'b0;
+            go_jid_reg   <= {JW{1'b0}};
+            go_state_reg <= 1'b0;
+        end else begin
+            lead_reg <= push_valid & (push_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK)
+                & push_tag[`BRQ_TAG_JFIRST];
+            lead_jid_reg <= {push_tag[`BRQ_TAG_CTX], push_tag[`BRQ_TAG_JOB]};
+            go_reg <= lead_reg & cd_reg[lead_jid_reg];
+            go_jid_reg <= lead_jid_reg;
+            go_state_reg <= state_reg[lead_jid_reg];
+        end
+    end
+    wire start = go_reg & ~job_dead[go_jid_reg];
+    wire [JW-1:0] start_jid = go_jid_reg;
+    wire [CW:0] start_slot = {go_jid_reg[JW-1:JBW], go_jid_reg[0]};
+    wire [CW:0] start_queue = {go_jid_reg[JW-1:JBW], go_state_reg};
 
     wire [CW:0] done_queue = {geo_done_ctx, geo_done_state};
     wire [JBW-1:0] done_num = geo_head_reg[done_queue*JBW+:JBW];
@@ -192,15 +215,15 @@ module brq_sched_cd (
 
             // FIRST BLOCK GRANTED
             if (start) begin
-                job_valid            <= 1'b1;
-                job_ctx              <= push_tag[`BRQ_TAG_CTX];
-                job_job              <= push_tag[`BRQ_TAG_JOB];
-                job_state            <= state_reg[push_jid];
-                job_k                <= job_nsat[push_slot*5+:5];
-                job_cell             <= cell_reg[push_slot*5+:5];
-                job_grid             <= grid_reg[push_slot*GW+:GW];
-                owed_reg[push_jid]   <= 1'b1;
-                geo_ok_reg[push_jid] <= 1'b0;
+                job_valid             <= 1'b1;
+                job_ctx               <= go_jid_reg[JW-1:JBW];
+                job_job               <= go_jid_reg[JBW-1:0];
+                job_state             <= go_state_reg;
+                job_k                 <= job_nsat[start_slot*5+:5];
+                job_cell              <= cell_reg[start_slot*5+:5];
+                job_grid              <= grid_reg[start_slot*GW+:GW];
+                owed_reg[start_jid]   <= 1'b1;
+                geo_ok_reg[start_jid] <= 1'b0;
             end
 
             // GEOMETRY DONE
@@ -216,9 +239,9 @@ module brq_sched_cd (
                 })
                     2'b10: begin
                         if (geo_count_reg[2*q+:2] == 2'd0) begin
-                            geo_head_reg[q*JBW+:JBW] <= push_tag[`BRQ_TAG_JOB];
+                            geo_head_reg[q*JBW+:JBW] <= go_jid_reg[JBW-1:0];
                         end else begin
-                            geo_next_reg[q*JBW+:JBW] <= push_tag[`BRQ_TAG_JOB];
+                            geo_next_reg[q*JBW+:JBW] <= go_jid_reg[JBW-1:0];
                         end
                         geo_count_reg[2*q+:2] <= geo_count_reg[2*q+:2] + 2'd1;
                     end
@@ -228,10 +251,10 @@ module brq_sched_cd (
                     end
                     2'b11: begin
                         if (geo_count_reg[2*q+:2] == 2'd1) begin
-                            geo_head_reg[q*JBW+:JBW] <= push_tag[`BRQ_TAG_JOB];
+                            geo_head_reg[q*JBW+:JBW] <= go_jid_reg[JBW-1:0];
                         end else begin
                             geo_head_reg[q*JBW+:JBW] <= geo_next_reg[q*JBW+:JBW];
-                            geo_next_reg[q*JBW+:JBW] <= push_tag[`BRQ_TAG_JOB];
+                            geo_next_reg[q*JBW+:JBW] <= go_jid_reg[JBW-1:0];
                         end
                     end
                     default: begin
