@@ -847,8 +847,10 @@ the base build has none of it, so it rejects a CD job with cause CD.
 * States and flags. Each accepted CD job takes the next scan state of its context (0, 1, 0
   and so on). The grid words, ``c0`` and the slot count are kept per descriptor slot, and
   the CD flag, the state and the geometry and peak flags per job number.
-* Start. The grant of the job's first block sends ``job_valid`` to cd with ``K``, ``c0``
-  and G0 to G2, and every block of the job carries tag bit ``CD``.
+* Start. ``job_valid`` goes to cd with ``K``, ``c0`` and G0 to G2 three cycles after the
+  grant of the job's first block, because the job table is looked up in registered steps. A
+  job that has ended by then is not sent, so a kill of a sent job always comes after its
+  ``job_valid``. Every block of a CD job carries tag bit ``CD``.
 * Scan slots. From the job's last block on, the context loads no cell and grants no block.
   It has a scan slot to grant once the job's ``geo_done_valid`` has arrived without error,
   and it is not backlogged before that. A scan slot is arbitrated, charged and queued like a
