@@ -243,7 +243,12 @@ def check_cd_record(env, c, record):
 async def collect_cd(env, c, count, limit):
     await env.wait_records(c, count, limit)
     pending = ((await env.read(rm.ctx(c, rm.RRING_HEAD))) - env.host_tail[c]) & 0xFFFF
-    return [check_cd_record(env, c, await env.take_record(c)) for _ in range(min(pending, count))]
+    seen = [check_cd_record(env, c, await env.take_record(c)) for _ in range(min(pending, count))]
+
+    # Every later check waits on these records, so a missing one ends the test here.
+    if pending < count:
+        env.finish()
+    return seen
 
 
 async def run_cd_jobs(env, c, jobs, sharing=1):
@@ -257,6 +262,17 @@ async def run_cd_jobs(env, c, jobs, sharing=1):
     if seen != indices[:len(seen)]:
         env.fail(f"context {c}: records for {seen}, expected {indices}")
     return indices
+
+
+async def both_states_serve(env, c, name, epoch, codes, first_cell, phases):
+    """Two more CD jobs, so that each scan state of the context serves a job after the event."""
+    jobs = []
+    for number, params in enumerate((SCAN_GRID, SHORT_GRID)):
+        job_name = f"{name} after {number}"
+        truth = truth_in(job_name, params) if params is SCAN_GRID else (0, 0, 0)
+        jobs.append((cd_job(epoch, codes, first_cell, params, nc=1),
+                     geometry_toward(job_name, phases, truth)))
+    await run_cd_jobs(env, c, jobs)
 
 
 def geometry_reads(env, c, index):
@@ -434,6 +450,7 @@ async def cd_phase_wraps(dut):
     if 0 not in wrapped:
         env.fail("satellite 0's phase does not wrap at the model's best candidate, so the case "
                  "did not run")
+        env.finish()
     await env.ring(3)
     await collect_cd(env, 3, 1, cd_job_cycles(desc))
     wall_time(dut, started)
@@ -528,6 +545,14 @@ async def back_to_back(dut, name, count):
         reads = geometry_reads(env, 2, index)
         if len(reads) != 1:
             env.fail(f"job {index}: {len(reads)} geometry reads, expected one")
+
+    # The next job's geometry read must overlap the job ahead, whose state is still held.
+    records = env.record_cycles(2)
+    for position, index in enumerate(indices[1:len(records) + 1]):
+        reads = geometry_reads(env, 2, index)
+        if reads and reads[0][0] > records[position]:
+            env.fail(f"job {index}: geometry read {reads[0][0] - records[position]} cycles after "
+                     f"the record of job {indices[position]}, so the case did not run")
     dut._log.info(f"{len(scans(monitor, 2))} scan slots for {count} jobs, model "
                   f"{sum(cd.scan_slots(params_of(d), d.nsat) for d, _ in jobs)}")
     wall_time(dut, started)
@@ -589,11 +614,14 @@ async def cd_jobs_of_two_contexts(dut):
 
 # ABORTS
 
+ABORT_CODES = [7, 10, 15, 20]
+
+
 async def abort_case(dut, name, latency=(1, 4)):
     """A CD job in context 0 beside an ordinary search in context 1."""
     env = await cd_env(dut, f"cd/{name}", latency=latency)
     epoch = 500
-    codes = [7, 10, 15, 20, 24]
+    codes = ABORT_CODES + [24]
     phases = sky_phases(name, len(codes))
     await captured(env, f"cd/{name} scene", epoch, 4, sky_specs(codes, phases, strong=3))
     await env.setup_context(0, region=(0, 8), window=(epoch, 4))
@@ -648,10 +676,8 @@ async def abort_during_scan(dut):
     await env.abort(0)
     await one_record_each(env, issued, other)
 
-    # the dropped scan state serves the next job
-    geometry = geometry_toward("abort during scan again", sky_phases("abort during scan", 4),
-                               truth_in("abort during scan again", SCAN_GRID))
-    await run_cd_jobs(env, 0, [(cd_job(500, [7, 10, 15, 20], 0, SCAN_GRID), geometry)])
+    await both_states_serve(env, 0, "abort during scan", doomed.epoch, ABORT_CODES,
+                            0, sky_phases("abort during scan", 5)[:4])
     wall_time(dut, started)
     env.finish()
 
@@ -684,6 +710,8 @@ async def abort_before_first_scan(dut):
                  f"{len(scans(monitor, 0))} scan slots launched, so the case did not run")
     await one_record_each(env, issued, other)
     dut._log.info(f"scan slots launched after the abort: {len(scans(monitor, 0, issued))}")
+    await both_states_serve(env, 0, "abort before first scan", doomed.epoch, ABORT_CODES,
+                            0, sky_phases("abort before first scan", 5)[:4])
     wall_time(dut, started)
     env.finish()
 
@@ -756,6 +784,8 @@ async def abort_with_geometry_held_then_bus_error(dut):
                   f"{writes[0] - last_beat if writes else None} cycles after the last beat")
     if scans(monitor, 0):
         env.fail(f"{len(scans(monitor, 0))} scan slots launched for the aborted job")
+    await both_states_serve(env, 0, "abort with geometry held", doomed.epoch, ABORT_CODES,
+                            0, sky_phases("abort with geometry held", 5)[:4])
     wall_time(dut, started)
     env.finish()
 
@@ -1038,9 +1068,10 @@ async def geometry_bus_error(dut):
     await env.expect_read(rm.ctx(7, rm.CTX_STATUS), 0, rm.CTXST_ERROR, "after a failed record")
     await env.expect_read(rm.IRQ_STATUS, 0, IRQ_ERRORS, "after a failed record")
 
-    # the next job in the same scan state completes
+    # The same job twice, so that the second takes the failed job's scan state.
     env.mem.clear_errors()
-    await run_cd_jobs(env, 7, [(cd_job(epoch, codes, 26, SCAN_GRID), geometry)])
+    await run_cd_jobs(env, 7, [(cd_job(epoch, codes, 26, SCAN_GRID), geometry)
+                               for _ in range(2)])
     wall_time(dut, started)
     env.finish()
 
