@@ -521,7 +521,9 @@ of the ordinary result blocks.
      - jobs of four satellites in one context, each with its own geometry and grid,
        alternating between two sets of four cells, so that the second job's geometry
        is read while the first scans and the third reuses the first job's scan state
-     - a word differs from the model, or a job's geometry is not read exactly once
+     - a word differs from the model, a job's geometry is not read exactly once, or a
+       job's geometry is read only after the record of the job ahead (the case did not
+       run)
    * - ``cd_jobs_of_two_contexts``
      - two jobs of four satellites in context 4 and one of six in context 6, posted
        together
@@ -529,10 +531,11 @@ of the ordinary result blocks.
        fewer than two times
    * - ``abort_during_scan``
      - a four-satellite job with three blocks per cell beside a search of another
-       context, aborted about one slot into its scan, then a new job in the context
+       context, aborted about one slot into its scan, then two CD jobs in the context,
+       so that each scan state serves one after the abort
      - the aborted record comes more than 1,024 + 8 x 512 cycles after the abort, a
        slot of the job starts more than 1,024 cycles after it, the context has other
-       than one record, the other context's result or the new job differs from the
+       than one record, or the other context's result or a later job differs from the
        model
    * - ``abort_before_first_scan``
      - as above, aborted within a slot after the job's last block is launched
@@ -543,7 +546,7 @@ of the ordinary result blocks.
        while it is held, and the burst then released with SLVERR on every beat
      - a record is written while the burst is held or before its last beat, the
        context has other than one record (aborted), a scan slot is launched, or the
-       other context's result differs from the model
+       other context's result or a later job differs from the model
    * - ``disable_during_scan_with_job_behind``
      - a CD job of four satellites with a two-cell search accepted behind it, beside a
        context of one-block jobs at weight 1, at the host latency of 200 cycles with
@@ -564,9 +567,10 @@ of the ordinary result blocks.
        `Launch port`_ and scan slots counted as the context's work
      - as in `Launch port`_, or no scan slot is launched in the first 32 slots
    * - ``geometry_bus_error``
-     - SLVERR on the geometry burst of a four-satellite job, then the same job again
+     - SLVERR on the geometry burst of a four-satellite job, then the same job twice,
+       the second in the failed job's scan state
      - the record is not failed with cause GEOMETRY (11), a scan slot is launched,
-       the context enters its error state or raises its error interrupt, or the next
+       the context enters its error state or raises its error interrupt, or a later
        job differs from the model
    * - ``refused_cd_descriptors``
      - ``K`` = 1, ``NTOP`` 0 and 9, ``THLOG`` 9, ``NRHO`` 0 and 65, ``BSTEP`` 0 and 8,
