@@ -25,6 +25,7 @@ from scenes import SatelliteSpec, make_scene
 # blocks, so CD jobs get their own result and geometry areas.
 CD_RESULTS = 0x0050_0000
 GEOMETRY_TABLES = 0x0060_0000
+HOST_AREAS = 32         # per context, one for each slot of the largest descriptor ring
 COLLECTIVE_WORDS = 32
 
 # GRIDS
@@ -112,11 +113,11 @@ async def captured(env, name, epoch, milliseconds, specs):
 # POSTING AND CHECKING CD JOBS
 
 def cd_result_address(c, index):
-    return CD_RESULTS + 0x800 * (16 * c + index % 16)
+    return CD_RESULTS + 0x800 * (HOST_AREAS * c + index % HOST_AREAS)
 
 
 def geometry_table(c, index):
-    return GEOMETRY_TABLES + 0x100 * (16 * c + index % 16)
+    return GEOMETRY_TABLES + 0x100 * (HOST_AREAS * c + index % HOST_AREAS)
 
 
 def result_length(desc):
