@@ -230,10 +230,13 @@ A row marked partly names the part of the failing case that still has no test.
        for its geometry read, and late data or errors for an ended job are
        discarded.
      - ``test_two_jobs_back_to_back``, ``test_three_jobs_back_to_back`` and
-       ``test_kill_with_geometry_outstanding_then_bus_error`` (cd unit). At the top,
-       ``two_cd_jobs_back_to_back``, ``three_cd_jobs_back_to_back`` and
-       ``abort_with_geometry_held_then_bus_error`` (CD build) are listed known
-       failures until the CD build connects brq_cd.
+       ``test_kill_with_geometry_outstanding_then_bus_error`` (cd unit). At the top
+       (CD build), ``two_cd_jobs_back_to_back`` and ``three_cd_jobs_back_to_back``
+       read each job's geometry once, the next job's while the job ahead still holds
+       its state, and ``abort_with_geometry_held_then_bus_error`` gives one aborted
+       record after the last beat of the failed burst. The top tests fail in this
+       tree, whose scheduler has no CD job flow yet, and are listed known failures.
+       They pass against a scheduler that has it.
    * - R22
      - A CD context with K = 4 beside one-block jobs at 1:1 sat idle for about four
        slots after each last block and got about 105 slots per window against 128. A
@@ -248,7 +251,9 @@ A row marked partly names the part of the failing case that still has no test.
        contexts would need 48 cells), ``fairness_two_contexts_three_to_one`` and
        ``fairness_two_contexts_thirty_two_to_one`` (top). The CD half is covered by
        ``cd_fairness_one_to_one`` and ``cd_fairness_three_to_one`` (top, CD build),
-       which are listed known failures until the CD build connects brq_cd.
+       which count scan slots as the CD context's work. They fail in this tree,
+       whose scheduler has no CD job flow yet, and are listed known failures.
+       Against a scheduler that has it, every counted window held each quota exactly.
    * - R23
      - A context disabled during a CD scan was never granted again, so the job got
        no record, its configuration stayed locked and its pinned window stopped
@@ -257,9 +262,10 @@ A row marked partly names the part of the failing case that still has no test.
      - A context that is disabled or draining keeps its quota while it has an
        accepted job with a slot left, scan slots included.
      - ``disable_with_second_job_accepted`` and ``fairness_disable_and_drain``
-       (top), ``test_disabled_and_draining_finish`` (sched unit). The scan half,
-       ``disable_during_scan_with_job_behind`` (top, CD build), is a listed known
-       failure until the CD build connects brq_cd.
+       (top), ``test_disabled_and_draining_finish`` (sched unit). The scan half is
+       ``disable_during_scan_with_job_behind`` (top, CD build), which fails in this
+       tree, whose scheduler has no CD job flow yet, and is a listed known failure.
+       It passes against a scheduler that has it.
    * - R24
      - cd's usable cycles in a scan slot varied with det's reads and ncacc's write
        tail from another context's slot before it, so a scan-slot count fixed at
@@ -267,9 +273,12 @@ A row marked partly names the part of the failing case that still has no test.
      - serious
      - A fixed budget in every scan slot, cycles 96 to 511 at ncacc, after the
        latest write and det read of the slot before.
-     - partly: the cd unit's checker asserts that no bank read leaves the budget.
-       ``scan_beside_two_cell_jobs`` (top, CD build) is a listed known failure until
-       the CD build connects brq_cd.
+     - the cd unit's checker asserts that no bank read leaves the budget, and
+       ``scan_beside_two_cell_jobs`` (top, CD build) compares a collective result
+       scanned while another context runs two-cell jobs, with scan slots directly
+       behind their blocks, against the same job run alone. The top test fails in this tree, whose scheduler has
+       no CD job flow yet, and is a listed known failure. It passes against a
+       scheduler that has it.
    * - R25
      - ``2K / ceil(K/4)`` gives 2 at K = 1, and a bias step over 7 samples gives one
        candidate per read, so K = 1, 2 and 5 fell to 1, 2 and 2.5 evaluations per
@@ -278,9 +287,11 @@ A row marked partly names the part of the failing case that still has no test.
      - Validation rejects a CD job with K below 2 or a bias step over 7 samples with
        cause COUNT. Such a step would also step over the correlation peak.
      - ``test_rate`` (cd unit, K = 2, 5, 9 and 16 at bias step 7) and the model's
-       validation checks. ``cd_rate_by_satellite_count`` and
-       ``refused_cd_descriptors`` (top, CD build) are listed known failures until
-       the CD build connects brq_cd.
+       validation checks. At the top (CD build), ``cd_rate_by_satellite_count``
+       counts the scan slots at the launch port and ``refused_cd_descriptors`` the
+       COUNT and ORDER refusals. Both fail in this tree, whose scheduler has no CD
+       job flow yet, and are listed known failures. They pass against a scheduler
+       that has it.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.
