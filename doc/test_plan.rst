@@ -224,7 +224,8 @@ Targets
      - at least three satellite-candidate evaluations per slot cycle at K = 2, 5, 9
        and 16 with the widest bias step (7 samples)
      - ``test_scan_slots_and_rate`` (model) counts the budget cycles pair by pair and
-       checks ``C``, the scan-slot count and the rate on two grids. ``test_rate``
+       checks ``C``, the scan-slot count and the rate on three grids, the third being
+       the grid of ``cd_rate_by_satellite_count``. ``test_rate``
        (cd unit) runs one job per ``K`` through the RTL in exactly that many scan
        slots and compares its result with the model. ``cd_rate_by_satellite_count``
        (top) counts the job's scan slots at the launch port.

@@ -280,11 +280,15 @@ def counted_cycles(params, k):
 
 RATE_GRID = cd.CdParams(ntop=8, thlog=6, nrho=16, rstep=16, bstep=7, nbias=64,
                         frstep=4, frn=3, ftstep=4, ftn=3, fbstep=2, fbn=3)
+TOP_RATE_GRID = cd.CdParams(ntop=8, thlog=4, nrho=16, rstep=8, bstep=7, nbias=64,
+                            frstep=2, frn=1, ftstep=16, ftn=1, fbstep=8, fbn=1)
+TOP_RATE_SLOTS = {2: 21, 5: 40, 9: 60, 16: 80}
 
 
 @pytest.mark.parametrize("k", [2, 5, 9, 16])
 def test_scan_slots_and_rate(k):
-    for grid in (RATE_GRID, dataclasses.replace(scenes.SCENE_GRID, bstep=7)):
+    assert cd.scan_slots(TOP_RATE_GRID, k) == TOP_RATE_SLOTS[k]
+    for grid in (RATE_GRID, dataclasses.replace(scenes.SCENE_GRID, bstep=7), TOP_RATE_GRID):
         cycles = counted_cycles(grid, k)
         assert cd.scan_cycles(grid, k) == cycles
         assert cd.scan_slots(grid, k) == math.ceil(cycles / 416)
