@@ -210,9 +210,9 @@ Targets
      - ``test_fairness`` (sched unit). At the top the windows are counted at the
        launch port in five cases (see `Launch port`_), and ``weights_one_block_jobs``
        and ``weights_many_block_jobs`` check a ratio of 2.0 to 4.5 between weights 3
-       and 1 from the records. The formal share bound for two contexts has not been
-       run.
-     - ``make test``. Formal has no make target yet.
+       and 1 from the records. ``arb`` proves the two-context ledger (see
+       `Formal`_).
+     - ``make test``, ``make formal``
    * - abort
      - no slot of an aborted job starts more than 1,024 cycles after the abort, and
        other contexts' grids are bit-identical to a run without it
@@ -376,7 +376,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
      - job tests above for completed records, ``reject_causes`` for rejected ones,
        ``result_write_error`` in ``test_bus_errors.py`` for a failed record
        (RESULT), ``test_failures`` (sched unit) for failed records (SPAN and
-       RESULT), ``abort_beside_running_context`` in ``test_contexts.py`` and
+       RESULT), ``span_refused_behind_folded_block`` in ``test_spans.py`` (SPAN at the
+       top), ``abort_beside_running_context`` in ``test_contexts.py`` and
        ``test_abort`` (sched unit) for aborted records. Full record rings:
        ``two_record_slots_slow_host`` in ``test_records.py``;
        ``test_record_ring_one_slot``, ``test_record_ring_of_two``,
@@ -674,6 +675,10 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
      - eight contexts of four cells at random weights from 1 to 32, jobs of 1 to 4
        satellites on 1 to 4 cells with 1 to 3 blocks
      - as above
+   * - ``fairness_light_context_first``
+     - two contexts of one-block jobs at weights 1 and 10, the lighter one rung first,
+       so that it takes the first decisions alone (see `Start-up debt`_)
+     - as above
    * - ``fairness_many_satellite_jobs`` (``test_contexts.py``)
      - three contexts of ten cells running ten-satellite jobs, each satellite at a new
        rate word so that it takes a new entry and a fill, beside a context of
@@ -681,9 +686,14 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
        cells, so the jobs are cut to the ten cells that each context can hold.
      - as above
    * - ``fairness_disable_and_drain`` (``test_contexts.py``)
-     - four contexts at weights 2, 1, 1 and 1 with four-block jobs. 192 slots into
-       the counted slots context 2 is disabled and context 3 set to drain, and both keep
-       their quota while their fetched jobs have slots left.
+     - four contexts at weights 2, 1, 1 and 1. Contexts 0 and 1 run four-block jobs,
+       contexts 2 and 3 jobs of three cells and six blocks. 192 slots into the counted
+       slots context 2 is disabled and context 3 set to drain, and both keep their quota
+       while their fetched jobs have slots left. A context holds the slots of at most
+       its current job and the next, so each still holds at least 18 blocks at the stop,
+       which at its quota of 51 lasts past the end of the first counted windows. The
+       window rule stays as it is, because the share bound only holds while every
+       context is backlogged, so the stop lies inside every counted window.
      - as above, or a fetched block of the two is not launched within 256 slots of
        the stop, or a fetched job has no record
    * - ``search_rate_one_ms``
@@ -727,6 +737,56 @@ so far run only against the RTL that holds two, with this result:
   the short contexts never hold a fetched job during the hold, so the case does not
   run.
 
+Against the RTL that holds eight jobs:
+
+* ``fairness_disable_and_drain`` passes with 88 windows counted, every count at its
+  quota and the worst deviation 0.60 slots. The stopped contexts held 31 and 32 blocks
+  at the stop.
+* ``fairness_windows`` fails with 9 of 144 counts outside the share, the worst 52
+  slots against 50.53. All of them lie in the five windows that start 16 to 20 slots
+  after the doorbell, and every window from slot 21 on holds exactly each quota.
+  ``fairness_light_context_first`` fails the same way in the window from slot 16
+  alone, with 22 slots against 23.27 for the lighter context and 234 against 232.73.
+* ``span_refused_behind_folded_block`` passes. The read was refused while both blocks
+  of satellite 0 were folded and not yet reported done.
+
+Start-up debt
+~~~~~~~~~~~~~
+
+We replayed the deficit rule (``Deficits`` in the model) with the contexts that had a
+slot to grant at each decision, taken from the descriptor reads on the AXI master. A
+job can be granted about 50 cycles after the last beat of its descriptor read, and a
+decision is taken whenever the launch queue holds fewer than two grants. The replay
+gives the launched owner of all 288 slots of ``fairness_windows`` and of
+``fairness_light_context_first``, so the scheduler follows the rule and the counts are
+those of the rule. In both runs a backlogged context had nothing to grant only at the
+first eight decisions or fewer.
+
+All contexts are rung together, but their first descriptors are fetched one at a time,
+so they become grantable 200 to 400 cycles apart, and the empty launch queue takes two
+decisions at once. A context that wins while the others are backlogged with nothing to
+grant pays the sum of the quotas added, 256, against its own quota ``q``. It repays the
+difference at ``q`` per decision, so for up to ``(256 - q) / q`` decisions after each
+such win it is granted less than on the steady sequence and the others more:
+
+* In ``fairness_light_context_first`` context 0 (quota 23) wins the first two decisions
+  alone and stands at -466 against +466 for context 1. Its next slot is slot 27 instead
+  of about slot 12, and the window from slot 16 holds 22 of its slots.
+* In ``fairness_windows`` context 2 (quota 5) wins the decision for slot 5, with five
+  contexts still waiting for their descriptors, and drops to -231. It takes 46 decisions to
+  repay that.
+
+A window that starts while such a debt is repaid holds the quota plus or minus one, even
+though every context has a slot to grant at every decision inside it. This is more than
+one slot from the share when the quota was rounded the other way, as 52 against 50.53
+for a quota of 51, or 4 against 5.05 for a quota of 5. The fairness target therefore
+cannot hold under this rule for windows that begin within about ``(256 - q) / q``
+decisions of the start-up. The statement of the specification that every window holds
+exactly each quota when every backlogged context has a slot to grant needs that
+condition to have held since the deficits last settled. The two tests keep counting from
+slot 16 and stay listed in ``dv/known_failures.txt`` until the rule or the bound is
+changed.
+
 The bound of ``disable_with_second_job_accepted`` is derived from slot counts. With
 both contexts backlogged at weight 1 the deficit rule grants the ``n`` blocks left at
 the disable within ``S(n)`` slots from any phase of its 256-slot sequence, where
@@ -755,6 +815,14 @@ Corner cases
    * - an abort beside another running context
      - ``abort_beside_running_context`` in ``test_contexts.py``; ``test_abort``
        (sched unit)
+   * - a span refused for a later satellite of a job while an earlier block of the job
+       is folded and not yet accumulated
+     - ``span_refused_behind_folded_block`` in ``test_spans.py``. The span of an
+       accepted job is pinned, so the test forces the epoch of that one read out of the
+       window between fold and snap. It passes when the job gets a failed record with
+       cause SPAN in ring order and no result block, the context's next job and another
+       context's two jobs match the model bit for bit, and snap answered exactly one read
+       with an error while a block of the job was folded and not yet reported done.
    * - enable cleared as a descriptor fetch starts
      - ``test_disable_at_fetch_start`` (sched unit), over nine offsets on both
        sides of the fetch start
@@ -878,6 +946,130 @@ Checkers
      - addresses of every single-port RAM
 
 The cover properties in these files are not yet collected.
+
+Formal
+------
+
+We prove the properties that simulation reaches least easily on four units, with
+SymbiYosys on one core each: the release queue of sched, the spectrum cache of code and
+its release order, and the deficit arbiter of sched. Each proof puts its unit in a
+harness in ``dv/formal/`` that drives the inputs only as the neighbouring units may, and
+the same properties run in every simulation as concurrent assertions of the bound
+checkers. The Yosys frontend reads no SVA sequences or implications, so a formal
+property is an immediate assertion or a clocked assertion of one expression over harness
+state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - property
+     - engine and depth
+     - time
+   * - ``release``
+     - ``brq_sched_release``, 5 push ports and 16 entries as in sched
+     - every release leaves exactly once and in push order (port 0 first within a
+       cycle), the queue pulses exactly when a release pushed before the last cycle is
+       still held, ``empty`` holds exactly when nothing is held and ``room`` exactly
+       when at most 6 releases wait
+     - k-induction of depth 10 (bitwuzla), unbounded
+     - 31 s
+   * - ``cache``
+     - ``brq_code_cache`` with ``brq_code_lru``, 4 entries, 2-bit code and rate fields
+     - every answer comes 4 cycles after its request, a referenced entry is never given
+       to another satellite or given again after a reload of its code, and it keeps its
+       spectrum, or its pending fill, until its last release
+     - k-induction of depth 20 (bitwuzla), unbounded
+     - 30 s
+   * - ``cache_answer``
+     - as ``cache``
+     - the answered entry is valid, fillable or being filled, and a request for a
+       satellite whose entry is referenced is answered with that entry
+     - bounded, 24 cycles (bitwuzla)
+     - 32 s. Before the fix of the stale mark it failed at cycle 18: a reservation
+       that took an unreferenced valid entry in the cycle in which a reload of that
+       entry's old code was applied marked the new entry stale, so the entry was
+       answered pending but never became fillable
+   * - ``lru``
+     - ``brq_code_lru``, 8 entries
+     - the pick is the candidate released longest ago, where entries released in one
+       cycle keep their order and reset orders the entries by index, and none when
+       there is no candidate
+     - k-induction of depth 4 (bitwuzla), unbounded
+     - 54 s
+   * - ``arb``
+     - ``brq_sched_arb``, 8 contexts
+     - with two member contexts backlogged and a slot to grant at every decision, the
+       first context's ledger (below) stays in [-128, 128), and every decision ends 5
+       cycles after its start and names one of the two
+     - k-induction of depth 12 (bitwuzla), unbounded
+     - 28 s
+
+The release harness lets the neighbours push on any ports, but after a cycle with
+``room`` only two cycles of pushes on every port until ``room`` is seen again, which is
+what a kill and the drops of its cycle need. One release of the run, picked freely,
+carries a marked entry and every other release zero. The queue moves entries without
+reading them, so the marked one stands for every release and every entry value.
+
+The cache harness lets sched hold a request until it is taken and release only a
+referenced entry (one entry in both ports of a cycle only with two references). A fill
+is granted by a holder to a fillable entry and ends on a granted one. A reload never
+names the code of a request in flight, because that code is in use. At each request the
+referenced entries, the entries with a fill running and the requests in flight number
+fewer than the entries, which is the spectrum entry bound of the microarchitecture
+description scaled to 4 entries. One entry, picked freely at reset, is watched. The
+cache logic is the same at any number of entries, and 4 entries with 16 tags already
+reach a full cache, hits, misses, replacement by release order, reloads and stale
+entries. The same proof at 8 entries, 3-bit codes and 4-bit rates (``cache8``,
+k-induction of depth 12) passes in 28 s.
+
+The inductions carry invariants that tie the unit to the harness: the queue's count and
+slots against the releases held, the cache's counts, states, tags, compare stage and
+release order against the references answered and released, and the order matrix of
+``brq_code_lru`` against a ranked list of the entries. The list model needs no reduction
+in principle, but at 16 and 32 entries the induction gave no answer within five minutes,
+so the ``lru`` proof runs at 8. The arbiter proof picks both contexts and the first
+quota freely (each quota at least 1, the two summing to 256) and ties the two deficits
+to the ledger and its negation between decisions.
+
+The ledger gives the share rule of the specification. Each decision adds the first quota
+``q`` to the ledger and each grant to the first context takes off 256. Over any 256
+consecutive decisions the ledger changes by 256 times ``q`` less 256 times the grants,
+and as it stays in a range of 256 the change is zero, so every such window grants
+exactly ``q``. The arbiter checker asserts the same ledger in simulation, where other
+members may be idle: there each grant takes off the sum ``S`` of the two quotas and
+twice the ledger stays in [-S, S). We did not prove that the quota unit gives quotas
+within one slot of the weighted share: a bounded run from reset to its first quotas
+(about 62 cycles of division with free weights) gave no answer within four minutes with
+either solver. ``a_quota_sum`` and ``a_quota_positive`` check the quotas in simulation,
+and ``test_fairness`` counts the windows.
+
+A fault planted in a scratch copy of each unit makes its proof fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - planted fault
+     - result
+   * - ``release``
+     - ``empty`` without the pending output pulse
+     - ``a_empty`` fails at cycle 4
+   * - ``cache``
+     - the release-order pick takes referenced valid entries too
+     - ``a_counts`` fails at cycle 18, where a referenced entry is taken again
+   * - ``lru``
+     - entries released in one cycle lose their order
+     - ``a_oldest`` fails at cycle 3
+   * - ``arb``
+     - ties go to the higher context index
+     - ``a_ledger`` fails at cycle 8
+
+``make formal`` runs every proof and prints the result and wall time of each (the times
+above, 3 min 38 s and 134 CPU seconds in all). It fails on an error, a time-out of 600 s
+or any result other than PASS, except for a proof listed in ``dv/known_failures.txt`` as
+``formal::NAME``, which must end with a counterexample.
 
 Mutants
 -------
@@ -1202,10 +1394,7 @@ Not yet tested
   the top`_ pass only against a scheduler with the CD job flow, which this tree does
   not have yet.
 * line, branch and cover-point coverage (no coverage run yet)
-* the formal share bound and any other formal proof (no formal run yet)
-* a failed job (a span refused after acceptance) whose blocks are already folded.
-  Sched discards them without a fold error, which the fold checker forbids, and no
-  test reaches this path yet.
+* the share bound of the quota unit by a formal proof (see `Formal`_)
 
 Defects found by these tests
 ----------------------------
@@ -1248,12 +1437,13 @@ Weaknesses of the RTL:
 * The collective detection unit ``brq_cd`` passes its unit bench and is connected to
   the chain in the CD build, but the scheduler has no CD job flow yet (validation of
   the grid words, scan slots, geometry reads, the collective hand-off).
-* A failed job's other folded blocks are now dropped by a kill of that job, which the
-  fold checker allows. No top test yet reaches a span failure while a later block of
-  the same job is folded.
+* A failed job's other folded blocks are dropped by a kill of that job, which the fold
+  checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
+  only by moving one read out of the window, because no port sequence refuses the
+  span of an accepted job.
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
-* No coverage or formal run has been made yet.
+* No coverage run has been made yet.
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
   enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
   runs only near the nominal rate.

@@ -7,8 +7,8 @@ module brq_fft_pair #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
-    input  wire [     `BRQ_SLOT_W-1:0] phase,  // local phase of din
-    input  wire [`BRQ_LANE_DATA_W-1:0] din,    // lane l in bits [32 l +: 32]
+    input  wire [     `BRQ_SLOT_W-1:0] phase_next,  // local phase of din in the next cycle
+    input  wire [`BRQ_LANE_DATA_W-1:0] din,         // lane l in bits [32 l +: 32]
     output wire [`BRQ_LANE_DATA_W-1:0] dout
 );
 
@@ -17,6 +17,7 @@ module brq_fft_pair #(
     localparam ROT_PLUS_J = 2;
     localparam INDEX_W = LOG2L - 2;
     localparam C = `BRQ_CPLX_W;  // one lane of complex data
+    localparam PHASE_W = `BRQ_SLOT_W;
 
     // Inside the pair, lane bits 1 and 0 hold element bits LOG2L-1 and LOG2L-2, so the lane
     // of an element is its quarter q, and j1 is the low phase bits. The forward pair gets
@@ -28,12 +29,20 @@ module brq_fft_pair #(
         (LOG2L == 11 ? 0 : 1 << (LOG2L - 2));
     localparam SWAP_DELAY = FIRST_DEPTH + SECOND_DEPTH;
 
-    // The twiddle registers load with the data entering the multiplier input register.
+    // The twiddle registers load with the data entering the multiplier input register, and
+    // the tables are read a cycle before that.
     localparam ROM_OFFSET = INVERSE ? SWAP_DELAY : SWAP_DELAY + 1;
+    localparam ROM_AHEAD = ROM_OFFSET - 1;
+
+    // The swap selects and the table indexes are registered here from the phase of the next
+    // cycle, and take the values of phase 0 in reset.
+    localparam [PHASE_W-1:0] SECOND_PHASE_RESET = ((1 << PHASE_W) - FIRST_DEPTH) % (1 << PHASE_W);
+    localparam [INDEX_W-1:0] ROM_INDEX_RESET =
+        ((1 << INDEX_W) - ROM_OFFSET % (1 << INDEX_W)) % (1 << INDEX_W);
 
     wire [4*C-1:0] mul_in;
     wire [4*C-1:0] mul_out;
-    wire [INDEX_W-1:0] rom_index = phase[INDEX_W-1:0] - ROM_OFFSET[INDEX_W-1:0];
+    wire [INDEX_W-1:0] rom_index_next = phase_next[INDEX_W-1:0] - ROM_AHEAD[INDEX_W-1:0];
 
     generate
         if (!INVERSE) begin : g_forward
@@ -43,10 +52,8 @@ module brq_fft_pair #(
 
             if (LOG2L == 11) begin : g_no_swap
                 assign swapped = din;
-
-                wire unused_inputs = rst_n ^ (^phase);
             end else begin : g_swap
-                wire [`BRQ_SLOT_W-1:0] second_phase = phase - FIRST_DEPTH[`BRQ_SLOT_W-1:0];
+                wire [PHASE_W-1:0] second_phase_next = phase_next - FIRST_DEPTH[PHASE_W-1:0];
                 wire [2*C-1:0] high_out_low;
                 wire [2*C-1:0] high_out_high;
                 wire [2*C-1:0] low_out_low;
@@ -54,12 +61,13 @@ module brq_fft_pair #(
 
                 // lane bit 1 pairs lanes 0-2 and 1-3
                 brq_fft_swap #(
-                    .DEPTH(FIRST_DEPTH),
-                    .WIDTH(64)
+                    .DEPTH    (FIRST_DEPTH),
+                    .WIDTH    (64),
+                    .SEL_RESET(0)
                 ) u_swap_high (
                     .clk     (clk),
                     .rst_n   (rst_n),
-                    .sel     (phase[LOG2L-1]),
+                    .sel_next(phase_next[LOG2L-1]),
                     .in_low  (din[0+:2*C]),
                     .in_high (din[2*C+:2*C]),
                     .out_low (high_out_low),
@@ -68,12 +76,13 @@ module brq_fft_pair #(
 
                 // lane bit 0 pairs lanes 0-1 and 2-3
                 brq_fft_swap #(
-                    .DEPTH(SECOND_DEPTH),
-                    .WIDTH(64)
+                    .DEPTH    (SECOND_DEPTH),
+                    .WIDTH    (64),
+                    .SEL_RESET(SECOND_PHASE_RESET[LOG2L-2])
                 ) u_swap_low (
                     .clk     (clk),
                     .rst_n   (rst_n),
-                    .sel     (second_phase[LOG2L-2]),
+                    .sel_next(second_phase_next[LOG2L-2]),
                     .in_low  ({high_out_high[0+:C], high_out_low[0+:C]}),
                     .in_high ({high_out_high[C+:C], high_out_low[C+:C]}),
                     .out_low (low_out_low),
@@ -140,12 +149,13 @@ module brq_fft_pair #(
             wire [4*C-1:0] after_low;
 
             brq_fft_swap #(
-                .DEPTH(FIRST_DEPTH),
-                .WIDTH(64)
+                .DEPTH    (FIRST_DEPTH),
+                .WIDTH    (64),
+                .SEL_RESET(0)
             ) u_swap_low (
                 .clk     (clk),
                 .rst_n   (rst_n),
-                .sel     (phase[$clog2(FIRST_DEPTH)]),
+                .sel_next(phase_next[$clog2(FIRST_DEPTH)]),
                 .in_low  ({din[2*C+:C], din[0+:C]}),
                 .in_high ({din[3*C+:C], din[C+:C]}),
                 .out_low (low_out_low),
@@ -159,17 +169,18 @@ module brq_fft_pair #(
             if (LOG2L == 3) begin : g_one_swap
                 assign swapped = after_low;
             end else begin : g_two_swaps
-                wire [`BRQ_SLOT_W-1:0] second_phase = phase - FIRST_DEPTH[`BRQ_SLOT_W-1:0];
+                wire [PHASE_W-1:0] second_phase_next = phase_next - FIRST_DEPTH[PHASE_W-1:0];
                 wire [2*C-1:0] high_out_low;
                 wire [2*C-1:0] high_out_high;
 
                 brq_fft_swap #(
-                    .DEPTH(SECOND_DEPTH),
-                    .WIDTH(64)
+                    .DEPTH    (SECOND_DEPTH),
+                    .WIDTH    (64),
+                    .SEL_RESET(SECOND_PHASE_RESET[LOG2L-3])
                 ) u_swap_high (
                     .clk     (clk),
                     .rst_n   (rst_n),
-                    .sel     (second_phase[LOG2L-3]),
+                    .sel_next(second_phase_next[LOG2L-3]),
                     .in_low  (after_low[0+:2*C]),
                     .in_high (after_low[2*C+:2*C]),
                     .out_low (high_out_low),
@@ -247,14 +258,56 @@ module brq_fft_pair #(
 
     assign mul_out[0+:C] = lane0_delay_reg[2];
 
-    wire unity = rom_index == {INDEX_W{1'b0}};
+    localparam ROM_COPIES = 4;
 
     genvar lane;
+    genvar copy;
     for (lane = 1; lane < 4; lane = lane + 1) begin : g_twiddle
         localparam MQ = lane == 1 ? 2 : lane == 2 ? 1 : 3;
 
-        wire [15:0] rom_re;
-        wire [15:0] rom_im;
+        // The table is read into registers of its own a cycle ahead of the twiddle registers,
+        // from the index of the phase two cycles ahead, taken as the next phase plus one. That
+        // is wrong only in the cycle after a start that breaks the count of the phase, and
+        // there only for data that entered before the start. Each byte of the table output
+        // has its own copy of the index and of the table, so that no index register drives
+        // the decode of all 32 bits. The index block is marked keep so that synthesis does not
+        // merge the copies.
+        reg  [ROM_COPIES*INDEX_W-1:0] rom_index_reg;
+        wire [                  31:0] rom_word;  // {w_im, w_re}
+
+        (* keep *)
+        always @(posedge clk) begin
+            if (!rst_n) begin
+                rom_index_reg <= {ROM_COPIES{ROM_INDEX_RESET}};
+            end else begin
+                rom_index_reg <= {ROM_COPIES{rom_index_next}};
+            end
+        end
+
+        for (copy = 0; copy < ROM_COPIES; copy = copy + 1) begin : g_rom
+            wire [15:0] copy_re;
+            wire [15:0] copy_im;
+            wire [31:0] copy_word = {copy_im, copy_re};
+
+            brq_fft_twiddle #(
+                .LOG2L(LOG2L),
+                .MQ   (MQ)
+            ) u_rom (
+                .index(rom_index_reg[copy*INDEX_W+:INDEX_W]),
+                .w_re (copy_re),
+                .w_im (copy_im)
+            );
+
+            assign rom_word[8*copy+:8] = copy_word[8*copy+:8];
+
+            wire unused_word = ^(copy_word & ~(32'hff << (8 * copy)));
+        end
+
+        wire [15:0] rom_re = rom_word[15:0];
+        wire [15:0] rom_im = rom_word[31:16];
+        reg  [15:0] rom_re_reg;
+        reg  [15:0] rom_im_reg;
+        reg         unity_reg;
         reg  [ 8:0] w_re_high_reg;
         reg  [ 7:0] w_re_low_reg;
         reg  [ 8:0] w_im_high_reg;
@@ -262,19 +315,16 @@ module brq_fft_pair #(
         reg  [50:0] w_re_copies_reg;
         reg  [50:0] w_im_copies_reg;
 
-        brq_fft_twiddle #(
-            .LOG2L(LOG2L),
-            .MQ   (MQ)
-        ) u_rom (
-            .index(rom_index),
-            .w_re (rom_re),
-            .w_im (rom_im)
-        );
+        always @(posedge clk) begin
+            rom_re_reg <= rom_re;
+            rom_im_reg <= rom_im;
+            unity_reg  <= rom_index_reg[INDEX_W-1:0] == {INDEX_W{1'b0}};
+        end
 
         // m = 0 bypasses the rounding multiply, which a factor of 2^15 reproduces exactly. The
         // imaginary part needs no bypass, because every table holds zero there.
-        wire [16:0] w_re = unity ? 17'h08000 : {rom_re[15], rom_re};
-        wire [16:0] w_im = {rom_im[15], rom_im};
+        wire [16:0] w_re = unity_reg ? 17'h08000 : {rom_re_reg[15], rom_re_reg};
+        wire [16:0] w_im = {rom_im_reg[15], rom_im_reg};
 
         always @(posedge clk) begin
             {w_re_high_reg, w_re_low_reg} <= w_re;
