@@ -595,8 +595,8 @@ record before the first scan slot, a completed record where GEOMETRY was due, or
 completed record for a refused descriptor. ``cd_job_rejected_by_base_build`` passes.
 
 We have also run the tests against a scheduler with the CD job flow, and all 15
-passed with every checker quiet. The ``cd`` build took 1,728 CPU seconds for 781,000
-simulated cycles. The figures were:
+passed with every checker quiet. The ``cd`` build took 1,500 to 1,810 CPU seconds in
+three runs on a loaded machine, for 782,000 simulated cycles. The figures were:
 
 .. list-table::
    :header-rows: 1
