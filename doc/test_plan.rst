@@ -224,7 +224,8 @@ Targets
      - at least three satellite-candidate evaluations per slot cycle at K = 2, 5, 9
        and 16 with the widest bias step (7 samples)
      - ``test_scan_slots_and_rate`` (model) counts the budget cycles pair by pair and
-       checks ``C``, the scan-slot count and the rate on two grids. ``test_rate``
+       checks ``C``, the scan-slot count and the rate on three grids, the third being
+       the grid of ``cd_rate_by_satellite_count``. ``test_rate``
        (cd unit) runs one job per ``K`` through the RTL in exactly that many scan
        slots and compares its result with the model. ``cd_rate_by_satellite_count``
        (top) counts the job's scan slots at the launch port.
@@ -522,7 +523,9 @@ of the ordinary result blocks.
      - jobs of four satellites in one context, each with its own geometry and grid,
        alternating between two sets of four cells, so that the second job's geometry
        is read while the first scans and the third reuses the first job's scan state
-     - a word differs from the model, or a job's geometry is not read exactly once
+     - a word differs from the model, a job's geometry is not read exactly once, or a
+       job's geometry is read only after the record of the job ahead (the case did not
+       run)
    * - ``cd_jobs_of_two_contexts``
      - two jobs of four satellites in context 4 and one of six in context 6, posted
        together
@@ -530,10 +533,11 @@ of the ordinary result blocks.
        fewer than two times
    * - ``abort_during_scan``
      - a four-satellite job with three blocks per cell beside a search of another
-       context, aborted about one slot into its scan, then a new job in the context
+       context, aborted about one slot into its scan, then two CD jobs in the context,
+       so that each scan state serves one after the abort
      - the aborted record comes more than 1,024 + 8 x 512 cycles after the abort, a
        slot of the job starts more than 1,024 cycles after it, the context has other
-       than one record, the other context's result or the new job differs from the
+       than one record, or the other context's result or a later job differs from the
        model
    * - ``abort_before_first_scan``
      - as above, aborted within a slot after the job's last block is launched
@@ -544,7 +548,7 @@ of the ordinary result blocks.
        while it is held, and the burst then released with SLVERR on every beat
      - a record is written while the burst is held or before its last beat, the
        context has other than one record (aborted), a scan slot is launched, or the
-       other context's result differs from the model
+       other context's result or a later job differs from the model
    * - ``disable_during_scan_with_job_behind``
      - a CD job of four satellites with a two-cell search accepted behind it, beside a
        context of one-block jobs at weight 1, at the host latency of 200 cycles with
@@ -565,9 +569,10 @@ of the ordinary result blocks.
        `Launch port`_ and scan slots counted as the context's work
      - as in `Launch port`_, or no scan slot is launched in the first 32 slots
    * - ``geometry_bus_error``
-     - SLVERR on the geometry burst of a four-satellite job, then the same job again
+     - SLVERR on the geometry burst of a four-satellite job, then the same job twice,
+       the second in the failed job's scan state
      - the record is not failed with cause GEOMETRY (11), a scan slot is launched,
-       the context enters its error state or raises its error interrupt, or the next
+       the context enters its error state or raises its error interrupt, or a later
        job differs from the model
    * - ``refused_cd_descriptors``
      - ``K`` = 1, ``NTOP`` 0 and 9, ``THLOG`` 9, ``NRHO`` 0 and 65, ``BSTEP`` 0 and 8,
@@ -582,13 +587,43 @@ of the ordinary result blocks.
      - a record differs from the model, a rejected job reads its geometry or writes
        its result, or the search differs from the model
 
-The CD build does not yet connect ``brq_cd`` and runs a CD job as an ordinary search,
-so every test of the ``cd`` build fails there and is listed in
-``dv/known_failures.txt``. Run against that build, each test stops at its first CD job
-with a clear cause: no collective words behind the peaks, no geometry read, a record
-before the first scan slot, a completed record where GEOMETRY was due, or a completed
-record for a refused descriptor. The records and peaks of the CD jobs that completed
-matched the model in every test. ``cd_job_rejected_by_base_build`` passes.
+The CD build of this tree connects ``brq_cd`` to the chain, but its scheduler has no
+CD job flow yet and runs a CD job as an ordinary search. Every test of the ``cd``
+build fails there and is listed in ``dv/known_failures.txt``. Each stops at its first
+CD job with a clear cause: no collective words behind the peaks, no geometry read, a
+record before the first scan slot, a completed record where GEOMETRY was due, or a
+completed record for a refused descriptor. ``cd_job_rejected_by_base_build`` passes.
+
+We have also run the tests against a scheduler with the CD job flow, and all 15
+passed with every checker quiet. The ``cd`` build took 1,500 to 1,810 CPU seconds in
+three runs on a loaded machine, for 782,000 simulated cycles. The figures were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``cd_job_against_model_and_float``
+     - the engine's best fine candidate equals the float best, and the geometry is one
+       burst of six beats
+   * - ``cd_rate_by_satellite_count``
+     - 21, 40, 60 and 80 scan slots at ``K`` = 2, 5, 9 and 16, which is 3.05, 4.01,
+       4.81 and 6.41 evaluations per slot cycle
+   * - ``abort_during_scan``, ``abort_before_first_scan``
+     - aborted record 1,517 and 2,142 cycles after the abort write
+   * - ``abort_with_geometry_held_then_bus_error``
+     - record 11 cycles after the last beat of the failed burst
+   * - ``disable_during_scan_with_job_behind``
+     - records 6,837 and 12,392 cycles after the disable, against a bound of 14,848
+   * - ``scan_beside_two_cell_jobs``
+     - 8 of 8 scan slots directly behind a two-cell block
+   * - ``cd_fairness_one_to_one``, ``cd_fairness_three_to_one``
+     - 17 windows each, every one at the quota (128 and 128, 192 and 64)
+
+An earlier run of the same tests found two faults, both fixed in the scheduler before
+the run above. The spectrum hold of a CD job outlived its record (``a_hold_occupied``
+of the sched checker), and the second of two back-to-back jobs on other cells reported
+a wrong collective result.
 
 Launch port
 -----------
@@ -1355,9 +1390,9 @@ and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
 Not yet tested
 --------------
 
-* collective detection at the top against integrated RTL. The tests of
-  `Collective detection at the top`_ are written and have run only against a CD build
-  that does not yet connect ``brq_cd``.
+* collective detection at the top in this tree. The tests of `Collective detection at
+  the top`_ pass only against a scheduler with the CD job flow, which this tree does
+  not have yet.
 * line, branch and cover-point coverage (no coverage run yet)
 * the share bound of the quota unit by a formal proof (see `Formal`_)
 
@@ -1395,14 +1430,13 @@ Known issues
 The model test of the implementation loss passes since the accumulation shift rounds
 to nearest. ``dv/known_failures.txt`` lists the tests of the ``cd`` build (see
 `Collective detection at the top`_), which fail because the CD build does not yet
-connect ``brq_cd``, so a CD job runs as an ordinary search.
+have the scheduler's CD job flow, so a CD job runs as an ordinary search.
 
 Weaknesses of the RTL:
 
-* The collective detection unit ``brq_cd`` is built and passes its unit bench, but the
-  CD build of the top does not instantiate it yet, and the scheduler has no CD job
-  flow (validation of the grid words, scan slots, geometry reads, the collective
-  hand-off).
+* The collective detection unit ``brq_cd`` passes its unit bench and is connected to
+  the chain in the CD build, but the scheduler has no CD job flow yet (validation of
+  the grid words, scan slots, geometry reads, the collective hand-off).
 * A failed job's other folded blocks are dropped by a kill of that job, which the fold
   checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
   only by moving one read out of the window, because no port sequence refuses the
