@@ -204,7 +204,7 @@ OPERATORS = {
         ("invert condition", invert_condition),
         ("swap == and !=", swap_equality),
         ("change constant by one", change_constant),
-        ("replace && with ||", swap_logical),
+        ("swap && and ||", swap_logical),
         ("swap < and <=", swap_relation),
         ("drop term", drop_term),
         ("swap + and -", swap_add_sub),
@@ -215,7 +215,7 @@ OPERATORS = {
         ("drop term", drop_term),
         ("swap & and |", swap_bitwise),
         ("swap == and !=", swap_equality),
-        ("replace && with ||", swap_logical),
+        ("swap && and ||", swap_logical),
     ],
 }
 
