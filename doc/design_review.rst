@@ -30,8 +30,10 @@ A row marked partly names the part of the failing case that still has no test.
      - Quotas of a 256-slot frame by largest remainder, so every 256-slot window
        holds exactly each quota, which is within one slot of the share.
      - ``test_fairness`` (sched unit): every 256-slot window holds each quota, for
-       weights 2,1,1,1,1,1,1,1 and a random set. The formal share bound has not
-       been run.
+       weights 2,1,1,1,1,1,1,1 and a random set. The formal proof ``arb`` (arbiter,
+       any two member contexts, any quotas that sum to 256, both always grantable)
+       shows unbounded that every 256 consecutive decisions grant exactly each quota.
+       The quota computation itself is not covered by a proof.
    * - R2
      - With the record ring full, a fetched descriptor could be neither run nor
        rejected without overwriting an unread record.

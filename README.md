@@ -41,11 +41,12 @@ and `doc/test_plan.rst` the tests.
   arbitration over a 256-slot frame, with a result buffer promised at the grant of
   each job's last block.
 - AXI4 master with four read and four write bursts outstanding.
-- Collective detection unit `brq_cd` (weights, geometry read, polar rho-theta and
-  clock-bias scan in four bank lanes, coarse and fine candidate lists), specified in
-  `doc/interface.rst` and verified on its own unit bench against the fixed-point
-  model. The CD build (`CD_BUILD=1`) carries it in its file list but does not yet
-  connect it at the top, so a CD job still runs as an ordinary search.
+- Collective detection in the CD build (`CD_BUILD=1`): validation of the grid words with
+  the scan length and scan-slot count, a geometry read per job, scan slots granted from
+  the job's own share behind its last block, a polar rho-theta and clock-bias scan of the
+  accumulator cells in four bank lanes with interpolation and per-satellite weights over
+  the cell mean, coarse and fine candidate lists, and the collective result block as the
+  job's commit point. The base build contains none of it and refuses CD jobs.
 
 ## Building and testing
 
@@ -54,12 +55,14 @@ make lint    # Verible format check, then Verilator -Wall and slang on every uni
 make test    # model checks, then the cocotb suites on the simulator
 make elab    # synthesis lint: no latch, combinational loop, undriven or multiply driven net
 make mutants # the drawn RTL faults against their tests, and the equivalence proofs
+make formal  # the formal proofs of the release queue, the spectrum cache and the arbiter
 make synth   # synthesis of the base build with a timing report (not run in CI)
+make synth-cd # the same for the CD build (not run in CI)
 ```
 
 The test command is `make test`. `.ci/run` installs the Python packages in a virtual
 environment and runs `make ci`, which puts the model checks, lint, elab, every test
-build and the mutants in one pool of as many jobs as the machine has cores. The tools behind each step, with versions, are listed
+build, the formal proofs and the mutants in one pool of as many jobs as the machine has cores. The tools behind each step, with versions, are listed
 in `tools/README.rst`.
 
 | path | contents |
