@@ -933,13 +933,16 @@ state.
      - engine and depth
      - time
    * - ``release``
-     - ``brq_sched_release``, 5 push ports and 16 entries as in sched
-     - every release leaves exactly once and in push order (port 0 first within a
-       cycle), the queue pulses exactly when a release pushed before the last cycle is
-       still held, ``empty`` holds exactly when nothing is held and ``room`` exactly
-       when at most 6 releases wait
-     - k-induction of depth 10 (bitwuzla), unbounded
-     - 31 s
+     - ``brq_sched_release`` with 2 push ports and 6 entries, 2-bit entries and 2-bit
+       job numbers (context and job)
+     - every release is sent exactly once. A release that matches none of the last
+       three launches is sent in the cycle after it reaches the head, so these keep
+       push order (port 0 first within a cycle). A held release is sent only after the
+       third launch pulse after its newest matching block, within 8 cycles of that pulse
+       and by the fourth cycle without a send from the queue. A hold always finds a free
+       place. ``empty``, ``idle`` and ``room`` are exact
+     - bounded, 20 cycles (bitwuzla)
+     - see below
    * - ``cache``
      - ``brq_code_cache`` with ``brq_code_lru``, 4 entries, 2-bit code and rate fields
      - every answer comes 4 cycles after its request, a referenced entry is never given
@@ -971,11 +974,34 @@ state.
      - k-induction of depth 12 (bitwuzla), unbounded
      - 28 s
 
-The release harness lets the neighbours push on any ports, but after a cycle with
-``room`` only two cycles of pushes on every port until ``room`` is seen again, which is
-what a kill and the drops of its cycle need. One release of the run, picked freely,
-carries a marked entry and every other release zero. The queue moves entries without
-reading them, so the marked one stands for every release and every entry value.
+The release harness keeps its own queue of the pushed job and entry pairs and its own
+list of the last three launch pulses. The head of that queue is decided in every cycle:
+it is expected on ``rel_sched`` in the next cycle, or it is held with the number of
+pulses seen since its newest matching block, and it is due once three pulses have passed.
+A send that the queue does not explain must be a held release that was due in the cycle
+before, which is then removed. ``empty`` must mean that nothing is queued, sent or due,
+``idle`` that nothing is queued, sent or held, and ``room`` that at most
+``DEPTH - 2 * PORTS`` releases are queued.
+
+The harness assumes of the neighbours:
+
+* no push or launch in reset, and after a cycle with ``room`` at most two cycles of
+  pushes on every port until ``room`` is seen again, which is what a kill and the drops
+  of its cycle need
+* launch pulses at least 5 cycles apart, at most one per slot as the specification
+  gives, scaled down with the queue
+* at most 3 releases pushed from one launch pulse to the next, so the queue drains
+  between pulses
+* a pushed job and entry pair is never queued or held already, nor pushed on another
+  port of the cycle, because a job names each code once
+
+The queue logic is the same at any number of ports and entries. The proof at the size of
+sched (5 ports, 16 entries) reached only 11 cycles in a minute, and the k-induction needs
+invariants that tie every holding place to the harness, which we have not written, so
+the proof is bounded. The simulation checker asserts the same properties with a reference
+queue at full size, the 512-cycle slot and a send within 24 cycles of the third pulse,
+and it also asserts that the launch pulses are at least 64 cycles apart (the short-slot
+build of the sched tests) and that no push repeats a held pair.
 
 The cache harness lets sched hold a request until it is taken and release only a
 referenced entry (one entry in both ports of a cycle only with two references). A fill
@@ -989,12 +1015,11 @@ reach a full cache, hits, misses, replacement by release order, reloads and stal
 entries. The same proof at 8 entries, 3-bit codes and 4-bit rates (``cache8``,
 k-induction of depth 12) passes in 28 s.
 
-The inductions carry invariants that tie the unit to the harness: the queue's count and
-slots against the releases held, the cache's counts, states, tags, compare stage and
-release order against the references answered and released, and the order matrix of
-``brq_code_lru`` against a ranked list of the entries. The list model needs no reduction
-in principle, but at 16 and 32 entries the induction gave no answer within five minutes,
-so the ``lru`` proof runs at 8. The arbiter proof picks both contexts and the first
+The inductions carry invariants that tie the unit to the harness: the cache's counts,
+states, tags, compare stage and release order against the references answered and
+released, and the order matrix of ``brq_code_lru`` against a ranked list of the entries.
+The list model needs no reduction in principle, but at 16 and 32 entries the induction
+gave no answer within five minutes, so the ``lru`` proof runs at 8. The arbiter proof picks both contexts and the first
 quota freely (each quota at least 1, the two summing to 256) and ties the two deficits
 to the ledger and its negation between decisions.
 
@@ -1019,8 +1044,9 @@ A fault planted in a scratch copy of each unit makes its proof fail:
      - planted fault
      - result
    * - ``release``
-     - ``empty`` without the pending output pulse
-     - ``a_empty`` fails at cycle 4
+     - the head is compared with the two newest launches only
+     - ``a_held_send`` fails at cycle 13, where a release matching the third launch back
+       is sent at once
    * - ``cache``
      - the release-order pick takes referenced valid entries too
      - ``a_counts`` fails at cycle 18, where a referenced entry is taken again
