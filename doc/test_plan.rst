@@ -941,7 +941,7 @@ state.
        third launch pulse after its newest matching block, within 8 cycles of that pulse
        and by the fourth cycle without a send from the queue. A hold always finds a free
        place. ``empty``, ``idle`` and ``room`` are exact
-     - bounded, 20 cycles (bitwuzla)
+     - bounded, 18 cycles (bitwuzla)
      - see below
    * - ``cache``
      - ``brq_code_cache`` with ``brq_code_lru``, 4 entries, 2-bit code and rate fields
