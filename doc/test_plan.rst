@@ -942,7 +942,7 @@ state.
        and by the fourth cycle without a send from the queue. A hold always finds a free
        place. ``empty``, ``idle`` and ``room`` are exact
      - bounded, 18 cycles (bitwuzla)
-     - see below
+     - 303 s
    * - ``cache``
      - ``brq_code_cache`` with ``brq_code_lru``, 4 entries, 2-bit code and rate fields
      - every answer comes 4 cycles after its request, a referenced entry is never given
