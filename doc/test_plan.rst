@@ -938,8 +938,8 @@ state.
      - every release is sent exactly once. A release that matches none of the last
        three launches is sent in the cycle after it reaches the head, so these keep
        push order (port 0 first within a cycle). A held release is sent only after the
-       third launch pulse after its newest matching block, within 8 cycles of that pulse
-       and by the fourth cycle without a send from the queue. A hold always finds a free
+       third launch pulse after its newest matching block, within 8 cycles of the cycle
+       after that pulse and by the fourth cycle without a send from the queue. A hold always finds a free
        place. ``empty``, ``idle`` and ``room`` are exact
      - bounded, 18 cycles (bitwuzla)
      - 303 s
