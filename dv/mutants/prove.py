@@ -68,7 +68,9 @@ def mutate_copy(repo, row, target):
 
 # EQY
 # Both trees are read with the memory macros as black boxes, so the macros are compared at
-# their pins. SAT on each partition settles nearly all of them; sby takes the rest.
+# their pins. SAT on each partition settles nearly all of them; sby takes the rest. Constant
+# tables that proc turns into ROMs are mapped to logic, because the sby strategy cannot mark
+# unknown values through a memory cell.
 
 
 def eqy_script(rtl, top, parameters):
@@ -78,6 +80,7 @@ def eqy_script(rtl, top, parameters):
         f"read_verilog -defer -I {rtl} {rtl}/brq_*.v",
         f"hierarchy -top {top}{settings}",
         f"prep -top {top}",
+        "memory_map",
     ])
 
 
