@@ -6,7 +6,7 @@ written. Each finding is a concrete case that the plan got wrong, worked through
 by step. A second review of the interface specification added five cases (R16 to
 R20). A review of the revised plan (eight jobs per context, reservation per
 satellite, several bursts outstanding and collective detection in detail) added
-R21 to R25, whose tests are planned and named here as they will be written. The fix of every row is now part of ``doc/interface.rst`` and
+R21 to R25. The fix of every row is now part of ``doc/interface.rst`` and
 ``doc/microarchitecture.rst``.
 
 The last column names the tests that exercise the fix in the RTL, with the suite of
@@ -236,9 +236,7 @@ A row marked partly names the part of the failing case that still has no test.
        (CD build), ``two_cd_jobs_back_to_back`` and ``three_cd_jobs_back_to_back``
        read each job's geometry once, the next job's while the job ahead still holds
        its state, and ``abort_with_geometry_held_then_bus_error`` gives one aborted
-       record after the last beat of the failed burst. The top tests fail in this
-       tree, whose scheduler has no CD job flow yet, and are listed known failures.
-       They pass against a scheduler that has it.
+       record after the last beat of the failed burst. All pass.
    * - R22
      - A CD context with K = 4 beside one-block jobs at 1:1 sat idle for about four
        slots after each last block and got about 105 slots per window against 128. A
@@ -253,9 +251,8 @@ A row marked partly names the part of the failing case that still has no test.
        contexts would need 48 cells), ``fairness_two_contexts_three_to_one`` and
        ``fairness_two_contexts_thirty_two_to_one`` (top). The CD half is covered by
        ``cd_fairness_one_to_one`` and ``cd_fairness_three_to_one`` (top, CD build),
-       which count scan slots as the CD context's work. They fail in this tree,
-       whose scheduler has no CD job flow yet, and are listed known failures.
-       Against a scheduler that has it, every counted window held each quota exactly.
+       which count scan slots as the CD context's work. Every counted window holds each
+       quota exactly.
    * - R23
      - A context disabled during a CD scan was never granted again, so the job got
        no record, its configuration stayed locked and its pinned window stopped
@@ -265,9 +262,7 @@ A row marked partly names the part of the failing case that still has no test.
        accepted job with a slot left, scan slots included.
      - ``disable_with_second_job_accepted`` and ``fairness_disable_and_drain``
        (top), ``test_disabled_and_draining_finish`` (sched unit). The scan half is
-       ``disable_during_scan_with_job_behind`` (top, CD build), which fails in this
-       tree, whose scheduler has no CD job flow yet, and is a listed known failure.
-       It passes against a scheduler that has it.
+       ``disable_during_scan_with_job_behind`` (top, CD build). All pass.
    * - R24
      - cd's usable cycles in a scan slot varied with det's reads and ncacc's write
        tail from another context's slot before it, so a scan-slot count fixed at
@@ -278,9 +273,7 @@ A row marked partly names the part of the failing case that still has no test.
      - the cd unit's checker asserts that no bank read leaves the budget, and
        ``scan_beside_two_cell_jobs`` (top, CD build) compares a collective result
        scanned while another context runs two-cell jobs, with scan slots directly
-       behind their blocks, against the same job run alone. The top test fails in this tree, whose scheduler has
-       no CD job flow yet, and is a listed known failure. It passes against a
-       scheduler that has it.
+       behind their blocks, against the same job run alone. Both pass.
    * - R25
      - ``2K / ceil(K/4)`` gives 2 at K = 1, and a bias step over 7 samples gives one
        candidate per read, so K = 1, 2 and 5 fell to 1, 2 and 2.5 evaluations per
@@ -291,9 +284,7 @@ A row marked partly names the part of the failing case that still has no test.
      - ``test_rate`` (cd unit, K = 2, 5, 9 and 16 at bias step 7) and the model's
        validation checks. At the top (CD build), ``cd_rate_by_satellite_count``
        counts the scan slots at the launch port and ``refused_cd_descriptors`` the
-       COUNT and ORDER refusals. Both fail in this tree, whose scheduler has no CD
-       job flow yet, and are listed known failures. They pass against a scheduler
-       that has it.
+       COUNT and ORDER refusals. Both pass.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

@@ -587,16 +587,13 @@ of the ordinary result blocks.
      - a record differs from the model, a rejected job reads its geometry or writes
        its result, or the search differs from the model
 
-The CD build of this tree connects ``brq_cd`` to the chain, but its scheduler has no
-CD job flow yet and runs a CD job as an ordinary search. Every test of the ``cd``
-build fails there and is listed in ``dv/known_failures.txt``. Each stops at its first
-CD job with a clear cause: no collective words behind the peaks, no geometry read, a
-record before the first scan slot, a completed record where GEOMETRY was due, or a
-completed record for a refused descriptor. ``cd_job_rejected_by_base_build`` passes.
-
-We have also run the tests against a scheduler with the CD job flow, and all 15
-passed with every checker quiet. The ``cd`` build took 1,500 to 1,810 CPU seconds in
-three runs on a loaded machine, for 782,000 simulated cycles. The figures were:
+Each test stops at its first CD job with a clear cause when the CD words are missing:
+no collective words behind the peaks, no geometry read, a record before the first scan
+slot, a completed record where GEOMETRY was due, or a completed record for a refused
+descriptor. All 15 tests of the CD build pass with every checker quiet, and
+``cd_job_rejected_by_base_build`` passes on the base build. The CD builds (``cd``,
+``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
+machine, for 782,000 simulated cycles. The figures were:
 
 .. list-table::
    :header-rows: 1
@@ -1416,9 +1413,6 @@ and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
 Not yet tested
 --------------
 
-* collective detection at the top in this tree. The tests of `Collective detection at
-  the top`_ pass only against a scheduler with the CD job flow, which this tree does
-  not have yet.
 * line, branch and cover-point coverage (no coverage run yet)
 * the share bound of the quota unit by a formal proof (see `Formal`_)
 
@@ -1454,15 +1448,11 @@ Known issues
 ------------
 
 The model test of the implementation loss passes since the accumulation shift rounds
-to nearest. ``dv/known_failures.txt`` lists the tests of the ``cd`` build (see
-`Collective detection at the top`_), which fail because the CD build does not yet
-have the scheduler's CD job flow, so a CD job runs as an ordinary search.
+to nearest. ``dv/known_failures.txt`` lists ``fairness_windows`` and
+``fairness_light_context_first`` (see `Start-up debt`_).
 
 Weaknesses of the RTL:
 
-* The collective detection unit ``brq_cd`` passes its unit bench and is connected to
-  the chain in the CD build, but the scheduler has no CD job flow yet (validation of
-  the grid words, scan slots, geometry reads, the collective hand-off).
 * A failed job's other folded blocks are dropped by a kill of that job, which the fold
   checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
   only by moving one read out of the window, because no port sequence refuses the

@@ -84,50 +84,48 @@ in `tools/README.rst`.
 | search rate, 8 contexts backlogged, 1 ms spans, mixed searches, host memory at 200 cycles | 1,142.6 cell-ms per ms (97.5 % block slots, fill share 2.5 %) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_ms`) |
 | search rate, one-block jobs of one satellite, host memory at 200 cycles | 1,171.9 cell-ms per ms (every slot a block) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_block_jobs`) |
 | grants per 256-slot window, sched unit, random weights and one-block jobs at 3:1 and 32:1 | every window holds exactly each quota | within one slot of the weighted share | `make test` (`dv/unit/sched`, `test_fairness`, `test_one_block_jobs_weighted`) |
-| 256-slot windows at the launch port, host memory at 200 cycles | one-block jobs at 3:1 and 32:1: 17 windows each, worst 0 and within one slot; three 10-satellite contexts beside a one-satellite context: 18 windows, worst 0; eight contexts at random weights with mixed jobs: 18 windows, worst 1.47 slots (fails) | within one slot of the weighted share | `make test` (`fairness_two_contexts_three_to_one`, `fairness_two_contexts_thirty_two_to_one`, `fairness_many_satellite_jobs`, `fairness_windows`) |
+| 256-slot windows at the launch port, host memory at 200 cycles | one-block jobs at 3:1 and 32:1: worst 0; three 10-satellite contexts beside a one-satellite context: worst 0; a disabled and a draining context finishing their jobs: 88 windows, worst 0.60; a CD context beside one-block jobs at 1:1 and 3:1: 17 windows each, worst 0; eight contexts at random weights with mixed jobs: worst 1.47 in the windows that start during the start-up repayment (fails); weights 1 and 10 with the light context first: worst 1.27 (fails) | within one slot of the weighted share | `make test` (`fairness_two_contexts_three_to_one`, `fairness_two_contexts_thirty_two_to_one`, `fairness_many_satellite_jobs`, `fairness_disable_and_drain`, `cd_fairness_one_to_one`, `cd_fairness_three_to_one`, `fairness_windows`, `fairness_light_context_first`) |
 | records of two contexts of one-block jobs at weights 3:1 | 22:8 (2.75) | weights show | `make test` (`weights_one_block_jobs`) |
 | last slot of an aborted job after the abort | 0 cycles (sched unit, also with eight jobs held); at the top the last slot starts before the abort | at most 1,024 cycles | `make test` (`test_abort`, `test_abort_eight_jobs`, `abort_in_long_fold`) |
-| other contexts' grids after an abort | bit-identical, also beside a 20 ms fold | bit-identical | `make test` (`abort_beside_running_context`, `long_and_short_contexts`) |
-| records per accepted job, random soak of 8 contexts with aborts and bus errors | exactly one each | exactly one, within a bound | `make test` (`random_soak`) |
-| synthesis of the base build, ASAP7 slow corner | 493,541 cells, 308 macros, 251,265 um2, worst slack +14.8 ps by the layout estimate, -209.6 ps in netlist timing before buffering (scheduler grant state into the descriptor store RAM address) | 600 MHz | `make synth` |
-| netlist timing of units alone | brq_code +77.3, brq_snap +114.9, brq_fft +53.4, brq_regs +34.6, brq_axim +262.2, brq_ncacc +27.0, brq_fold +86.1, brq_det +107.1, brq_cd -91.0 ps | 600 MHz | `make synth-unit UNIT=...` |
-| mutants, 30 drawn one-line faults | 25 killed by their tests, 5 proved equivalent, none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
+| other contexts' grids after an abort | bit-identical, also beside a 20 ms fold and beside CD scans | bit-identical | `make test` (`abort_beside_running_context`, `long_and_short_contexts`, `abort_during_scan`) |
+| records per accepted job, random soak of 8 contexts with aborts and bus errors | exactly one each, seeds 1 to 3 | exactly one, within a bound | `make test` (`random_soak`) |
+| collective detection rate at the top, bias step 7, counted over the scan slots' cycles | 3.05, 4.01, 4.81 and 6.41 evaluations per cycle at K = 2, 5, 9 and 16 (21, 40, 60 and 80 scan slots) | at least 3 evaluations per cycle | `make test` (`cd_rate_by_satellite_count`) |
 | collective detection rate, cd unit bench, bias step 7 | 3.11, 3.98, 4.82 and 6.45 evaluations per slot cycle at K = 2, 5, 9 and 16 | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate`) |
-| collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan | agreement rule | `make test-model` (`test_cd.py`) |
+| collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan; at the top the engine's best candidate equals the float best | agreement rule | `make test-model` (`test_cd.py`), `make test` (`cd_job_against_model_and_float`) |
+| synthesis of the base build, ASAP7 slow corner | 514,385 cells, worst slack +47.3 ps by the layout estimate, -3.9 ps in netlist timing before buffering (2 endpoints, scheduler record pointer into the result write count) | 600 MHz | `make synth` |
+| synthesis of the CD build, ASAP7 slow corner | 651,324 cells, +9.8 ps by the layout estimate, -218.2 ps in netlist timing (1,045 endpoints: 949 in the scheduler from cd's result hand-off, 66 in brq_cd's fine list at -109.4 ps, 26 in det from the scheduler's result ready) | 600 MHz | `make synth-cd` |
+| netlist timing of units alone | brq_sched +47.4, brq_cd +35.1, brq_code +77.3, brq_snap +114.9, brq_fft +53.4, brq_regs +34.6, brq_axim +262.2, brq_ncacc +27.0, brq_fold +86.1, brq_det +107.1 ps (brq_sched and brq_cd after this round's changes, the others before them) | 600 MHz | `make synth-unit UNIT=...` |
+| mutants, 36 drawn one-line faults | MUTANTS_RESULT | all killed or proved, at most two waived | `make mutants` |
+| formal proofs | six proofs pass: spectrum cache ownership at 4 and 8 entries, least-recently-released choice at 8 entries and the arbiter's 256-decision quota for any two contexts (unbounded); cache answers (bounded, 24 cycles); release queue with held releases (bounded, 18 cycles, reduced widths) | every proof passes | `make formal` |
 
 ## Known issues
 
-- The CD build does not yet connect `brq_cd` at the top, and the scheduler has no CD
-  job flow (grid validation, scan slots, geometry reads, the collective hand-off). A
-  CD job runs as an ordinary search. The top tests of the CD build (`test_cd.py`)
-  fail for that reason and are listed in `dv/known_failures.txt`.
-- After an abort the scheduler releases a satellite's spectrum entry while launched
-  blocks of that satellite are still ahead of the multiply. Those blocks belong to
-  the killed job and are dropped before accumulation, so no record or grid changes,
-  but the cache checker's rule that every read is of a referenced entry fails in
-  `random_soak` seeds 1 and 2 (listed in `dv/known_failures.txt`), and the entry can
-  be replaced while the dropped block still reads it.
-- Netlist timing before layout buffering misses 600 MHz in the full base build
-  (-209.6 ps, scheduler grant state into the descriptor store RAM address) and in
-  `brq_cd` alone (-91 ps after two attempts, the lane weight products whose weight
-  registers synthesis merges and the kill input into the job table). The layout
-  estimate meets the clock in both. The scheduler has not been timed alone since its
-  rewrite, and place and route has not been run.
+- Netlist timing before layout buffering misses 600 MHz in both full builds. The base
+  build is at -3.9 ps (2 endpoints, the scheduler's record pointer into the result write
+  count). The CD build is at -218.2 ps: the scheduler's result write path from cd's
+  hand-off (949 endpoints), brq_cd's fine candidate list (66 endpoints, -109.4 ps) and
+  det's result hand-off from the scheduler's ready (26 endpoints). brq_cd and brq_sched
+  each meet the clock alone, and the layout estimate meets it in both builds. Place and
+  route has not been run.
+- The fairness target holds in every counted window of the two-context, many-satellite,
+  disable-and-drain and CD cases, but not in windows that begin while a start-up debt is
+  repaid. Contexts become grantable one at a time at start-up, and a context that wins
+  while the others wait for their first descriptors pays the whole quota sum for one
+  slot. The windows that begin during the repayment hold the quota plus or minus one,
+  which is 1.47 slots from the share in `fairness_windows` and 1.27 in
+  `fairness_light_context_first` (both listed in `dv/known_failures.txt`). The test plan
+  (Start-up debt) gives the arithmetic; a rule that gives such slots away without a debt
+  breaks the windows that contain them instead.
 - The scheduler's per-job table (eight jobs per context, about 8,450 bits over the
-  eight contexts) is held in flip-flops rather than a RAM behind `brq_ram_sp`.
-- No top test reaches a span failure while a later block of the same job is folded.
-  The fold drops such blocks by the kill of that job, which the fold checker allows.
+  eight contexts) and `brq_sched_cd`'s grid words (about 3,000 flip-flops) are held in
+  flip-flops rather than a RAM behind `brq_ram_sp`.
+- The span-failure test with a block of the same job folded refuses the span by forcing
+  the epoch of one ring read inside the top, because no port sequence can refuse the span
+  of an accepted job.
+- The release queue proof is bounded (18 cycles) at reduced widths, and its assumption of
+  at most three releases between two launches is not derived from the scheduler. The
+  quota computation has no proof.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
-- `fairness_windows` (eight contexts, random weights, mixed jobs, host memory at 200
-  cycles) fails and is listed in `dv/known_failures.txt`: in 9 of 144 window counts a
-  context is more than one slot from its share, worst 1.47 slots (52 slots against a
-  share of 50.53). The two-context cases at 3:1 and 32:1 and the many-satellite case
-  hold every window. `fairness_disable_and_drain` counts no window, because the
-  stopped contexts' fetched jobs end within the first window, and is listed too.
-- `.ci/run` took 39 minutes on eight cores with 210 minutes of CPU. The mutants recorded as
-  equivalent are now judged by their proofs alone, the M22 proof takes about 6 minutes, the
-  top testbench clock runs outside Python and no build needs more than about 14 minutes of
-  CPU. That brings the work to about 130 minutes of CPU, which a longest-first schedule on
-  two cores puts at 63 to 66 minutes, so the 60-minute aim is not met yet.
+- CI_TIME_TEXT
 - Line and branch coverage and place and route are not run yet.
