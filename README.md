@@ -95,7 +95,7 @@ in `tools/README.rst`.
 | synthesis of the base build, ASAP7 slow corner | 514,385 cells, worst slack +47.3 ps by the layout estimate, -3.9 ps in netlist timing before buffering (2 endpoints, scheduler record pointer into the result write count) | 600 MHz | `make synth` |
 | synthesis of the CD build, ASAP7 slow corner | 651,324 cells, +9.8 ps by the layout estimate, -218.2 ps in netlist timing (1,045 endpoints: 949 in the scheduler from cd's result hand-off, 66 in brq_cd's fine list at -109.4 ps, 26 in det from the scheduler's result ready) | 600 MHz | `make synth-cd` |
 | netlist timing of units alone | brq_sched +47.4, brq_cd +35.1, brq_code +77.3, brq_snap +114.9, brq_fft +53.4, brq_regs +34.6, brq_axim +262.2, brq_ncacc +27.0, brq_fold +86.1, brq_det +107.1 ps (brq_sched and brq_cd after this round's changes, the others before them) | 600 MHz | `make synth-unit UNIT=...` |
-| mutants, 36 drawn one-line faults | MUTANTS_RESULT | all killed or proved, at most two waived | `make mutants` |
+| mutants, 36 drawn one-line faults (30, then 6 in brq_cd) | 30 killed by their tests, 6 proved equivalent (M01, M22, M25, M27, M29, M40), none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
 | formal proofs | six proofs pass: spectrum cache ownership at 4 and 8 entries, least-recently-released choice at 8 entries and the arbiter's 256-decision quota for any two contexts (unbounded); cache answers (bounded, 24 cycles); release queue with held releases (bounded, 18 cycles, reduced widths) | every proof passes | `make formal` |
 
 ## Known issues
@@ -127,5 +127,10 @@ in `tools/README.rst`.
   quota computation has no proof.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
-- CI_TIME_TEXT
+- `.ci/run` does not meet the 60-minute aim on two cores. Before this round a longest-first
+  schedule of the measured CPU on two cores gave 63 to 66 minutes. This round added the
+  collective detection tests of the CD build (each of its three builds took 9 to 33
+  minutes of wall time on a shared eight-core machine), six mutants of `brq_cd`, the
+  eqy proof of M40 (about 12 minutes of CPU) and the formal proofs (about 10 minutes,
+  the release proof about 5 to 7). A run on a two-core machine has not been made.
 - Line and branch coverage and place and route are not run yet.
