@@ -1457,6 +1457,9 @@ Weaknesses of the RTL:
   checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
   only by moving one read out of the window, because no port sequence refuses the
   span of an accepted job.
+* A kill in the cycle in which cd pops a scan state for its hand-off is missed, so the
+  job's collective words can go out under the number of the job promoted next. No test
+  reaches that cycle.
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage run has been made yet.

@@ -116,6 +116,10 @@ in `tools/README.rst`.
   `fairness_light_context_first` (both listed in `dv/known_failures.txt`). The test plan
   (Start-up debt) gives the arithmetic; a rule that gives such slots away without a debt
   breaks the windows that contain them instead.
+- A kill that arrives in the very cycle in which cd takes a scan state off its queue for
+  the hand-off is missed, so that job's collective words can be offered under the job
+  number of the state promoted next. The pop must also require that the state was not
+  killed. No test reaches that cycle, and the fix has not been made.
 - The scheduler's per-job table (eight jobs per context, about 8,450 bits over the
   eight contexts) and `brq_sched_cd`'s grid words (about 3,000 flip-flops) are held in
   flip-flops rather than a RAM behind `brq_ram_sp`.
