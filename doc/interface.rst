@@ -37,9 +37,8 @@ While ``rst_n`` is low, and in the cycle in which it is sampled low:
 
 The first cycle after reset accepts transfers on every port. There is a single
 clock domain, so a reset always resets the whole block. A transfer that was in
-flight on the AXI master when reset rose is abandoned. Reset must be held until the
-interconnect has completed every such transfer, because a late response after reset
-would be taken as part of a new burst.
+flight on the AXI master when reset rose is abandoned. ``rst_n`` also resets the
+interconnect ports that face the engine, on the AXI4 master and the AXI4-Lite slave.
 
 Top-level ports
 ---------------
@@ -120,10 +119,11 @@ Normal operation:
   takes the next epoch.
 * A millisecond whose first beat carried the mark and which reached 512 beats is
   stamped valid when its 512th beat is written. The stamp holds the epoch, a
-  valid bit and a written bit.
+  valid bit and a written bit. The written bit is set when a millisecond's 512th
+  beat is written, whether or not it is stamped valid.
 * In count mode (``CAP_CTRL.mode`` = 1) capture stops after ``CAP_COUNT``
-  milliseconds have been stamped or invalidated and raises ``cap_done``. In
-  continuous mode it runs until ``CAP_CTRL.stop``.
+  milliseconds have been stamped or invalidated and raises ``cap_done``. A
+  ``CAP_COUNT`` of 0 acts as 1. In continuous mode it runs until ``CAP_CTRL.stop``.
 
 Mark errors. A mark on beat 1 to 511 of a millisecond is early: the millisecond
 ends there without a valid stamp, the marked beat starts the next epoch, and
@@ -143,10 +143,12 @@ and written low, epoch set) at its first beat. Pin changes caused by enabling a
 context or accepting a job take effect for milliseconds whose first beat arrives
 four or more cycles later; for earlier ones the order is free.
 
-A ``CAP_CTRL`` write with both start and stop set re-arms capture. Stopping by
-``CAP_CTRL.stop`` takes effect at the next beat. The millisecond in
-progress is left without a valid stamp. Restarting resets the epoch to
-``CAP_EPOCH``.
+A ``CAP_CTRL`` write with both start and stop set re-arms capture, and so does
+``CAP_CTRL.start`` alone. Stopping by ``CAP_CTRL.stop`` takes effect at the next
+beat. The millisecond in progress is left without a valid stamp. A stop also ends
+the overflow state at that beat, and ``CAP_DROPPED`` stops counting there.
+``CAP_STATUS`` shows capture running until the beat at which a stop takes effect.
+Restarting resets the epoch to ``CAP_EPOCH``.
 
 Ring reads. The engine reads a span of ``S`` milliseconds from epoch ``e0`` as
 ``32 S`` consecutive words starting at word ``32 (e0 mod 128)``, wrapping from word
@@ -166,8 +168,10 @@ Registers
 
 Registers are 32 bits wide at 4-byte aligned addresses. ``wstrb`` is ignored and
 every write is a full-word write. A read or write of an address that is not in the
-map answers SLVERR, with read data zero. A write to a read-only register is
-ignored and answers OKAY. A write and a read in the same cycle are independent;
+map answers SLVERR, with read data zero, and an address with bits 1:0 not zero is
+outside the map. Bits outside a register's fields, and address bits below a stated
+alignment (``CODE_ADDR`` 2:0, ``DRING_BASE`` 8:0, ``RRING_BASE`` 3:0), read as zero
+and ignore writes. A write to a read-only register is ignored and answers OKAY. A write and a read in the same cycle are independent;
 their order is free. Reset values are zero unless given.
 
 Global registers
@@ -374,7 +378,9 @@ the load with the code not loaded, sets bit 3 and raises ``code_error``.
 Load against validation. The in-use check is made two cycles after the loaded bit
 drops. A descriptor that is accepted in those two cycles makes the load refused,
 and the loaded bit rises again. A descriptor validated after the bit has dropped is
-rejected with cause CODE. Either way no job ever uses a partly loaded code.
+rejected with cause CODE. Either way no job ever uses a partly loaded code. A job
+names its codes for the in-use check from its acceptance until its record is
+written.
 
 Descriptors
 -----------
@@ -382,7 +388,8 @@ Descriptors
 Each descriptor is a slot of 64 words of 64 bits (512 bytes) in the context's
 descriptor ring. The engine reads words 0 to 3, then the words up to
 ``1 + NSAT + NCELL``, and in the CD build the three words after them when ``CD`` is
-set (see `CD descriptor words`_).
+set (see `CD descriptor words`_). For a descriptor that is rejected, the words read
+after words 0 to 3 are free.
 
 Word 0:
 
@@ -779,7 +786,7 @@ with the rest of the descriptor. A job without ``CD`` has no such words.
    * - G1
      - 15:0
      - ``RSTEP``
-     - coarse rho step, rho units
+     - coarse rho step, rho units, unsigned
    * - G1
      - 23:16
      - ``BSTEP``
@@ -791,7 +798,7 @@ with the rest of the descriptor. A job without ``CD`` has no such words.
    * - G2
      - 15:0
      - ``FRSTEP``
-     - fine rho step, rho units
+     - fine rho step, rho units, unsigned
    * - G2
      - 18:16
      - ``FRN``
@@ -920,8 +927,7 @@ candidates are, in scan order:
 Bearings wrap modulo the full turn. A candidate with ``rho`` below zero is scanned
 but not entered in the list, so the scan length does not depend on the best
 candidate. The fine list is kept by the same insertion rule and is the final
-ranking. It always holds the centre, whose metric equals that of the best coarse
-candidate.
+ranking. The metric of the centre equals that of the best coarse candidate.
 
 Scan slots
 ~~~~~~~~~~

@@ -73,38 +73,54 @@ The tag (``BRQ_TAG_*``) travels with the block through fft, ncacc and det:
    :header-rows: 1
 
    * - field
+     - bits
      - meaning
    * - ``KIND``
+     - 1:0
      - idle, block, fill or scan
    * - ``CTX``, ``JOB``
+     - 4:2, 7:5
      - context and the job number (0 to 7, fetch order modulo 8); a context has at
        most eight jobs from fetch to record
    * - ``CELL``
+     - 12:8
      - accumulator cell
    * - ``ORD``
+     - 17:13
      - position of the cell in the job's cell list
    * - ``SAT``
+     - 21:18
      - satellite index in the job
    * - ``CFIRST``, ``CLAST``
+     - 22, 23
      - first and last block of the cell
    * - ``JFIRST``, ``JLAST``
+     - 24, 25
      - first and last block of the job
    * - ``DLO``, ``DHI``
+     - 26, 27
      - the cell is the first or last cell of its satellite
    * - ``SATLAST``
+     - 63
      - the cell belongs to the job's last satellite
    * - ``ENTRY``
+     - 32:28
      - spectrum cache entry read by the multiply, or written by a fill
    * - ``SLIDE``
+     - 43:33
      - phase slide of this block, ``s_b`` of the specification
    * - ``EXP``
+     - 50:44
      - block exponent, signed: fold writes ``sf``, fft replaces it with
        ``sf + sn + 22``
    * - ``NCLOG``
+     - 54:51
      - ``h = bitlen(N - 1)``
    * - ``THR``
+     - 62:55
      - detection threshold of the job
    * - ``GEN``
+     - 64
      - generation of the context and job number, flipped by each kill of that pair
 
 Lane order. Fold output, code chips and the forward input carry, at cycle ``t`` (0
@@ -501,8 +517,8 @@ pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
   several jobs of a context can delay some of them by a few cycles.
 * Means. det sends exactly one mean per satellite of the job, after the job's
   ``job_valid``, and at most one mean in any 64 cycles. The job's last mean must
-  arrive no later than cycle 40 of its first scan slot. Means of a job that holds
-  no state are ignored.
+  arrive no later than cycle 40 of its first scan slot. Means of a job that neither
+  holds nor waits for a scan state are ignored.
 * Scan slots. ``scan_first`` may pulse for every slot, and cd acts only on kind
   SCAN with the job's current ``GEN``. Pulses are at least 512 cycles apart. A job's
   scan slots carry ``SFIRST`` on the first, ``SLAST`` on the last and the job's state
@@ -986,10 +1002,13 @@ little to spare. The record write waits for the result block's response, so one 
 keeps the write channel busy for about 410 of the 512 cycles, and the read channel
 must take the descriptor prefetches of several contexts and the two bursts of a code
 load in the same slots. Each burst that queues behind another costs another 200
-cycles. Four bursts per direction carry about nine bursts per slot, so the 16
-descriptor fetches of eight contexts that start together take about four burst times
-instead of sixteen, and a code load is not held up behind them. The owner and length
-queues and the 3-bit counters are small, so we did not trim the depth to two.
+cycles. In practice the clients keep fewer bursts outstanding than the master
+allows. Sched fetches descriptors one at a time for all contexts, a code load and a
+geometry read each issue one burst at a time, and a result burst waits for its own
+response, so at most one burst per read client (two in the base build, three in the
+CD build) and two write bursts (a result burst and a record) are outstanding. The
+depth of four leaves room for a client that pipelines its requests. The owner and
+length queues and the 3-bit counters are small, so we did not trim the depth to two.
 
 Result buffers
 --------------

@@ -178,7 +178,8 @@ enum brq_cause {
     BRQ_CAUSE_ORDER = 7,
     BRQ_CAUSE_CD = 8,
     BRQ_CAUSE_SPAN = 9,
-    BRQ_CAUSE_RESULT = 10
+    BRQ_CAUSE_RESULT = 10,
+    BRQ_CAUSE_GEOMETRY = 11
 };
 
 /* RESULT BLOCK, two 64-bit words per peak at RESADDR + 64 s + 16 k */

@@ -40,7 +40,8 @@ and `doc/test_plan.rst` the tests.
   fetch to record, validation with rejected records, abort, drain and weighted
   arbitration over a 256-slot frame, with a result buffer promised at the grant of
   each job's last block.
-- AXI4 master with four read and four write bursts outstanding.
+- AXI4 master that accepts up to four read and four write bursts outstanding. The
+  engine's clients keep at most one read burst each and two write bursts outstanding.
 - Collective detection in the CD build (`CD_BUILD=1`): validation of the grid words with
   the scan length and scan-slot count, a geometry read per job, scan slots granted from
   the job's own share behind its last block, a polar rho-theta and clock-bias scan of the
