@@ -21,14 +21,34 @@ runs the collective detection tests on the CD build (see `Collective detection a
 top`_).
 
 ``make test`` runs the model tests first (``make test-model`` alone), then every suite
-of ``dv/suites.txt``. A test listed in ``dv/known_failures.txt`` is reported but does
-not fail the run.
+of ``dv/suites.txt``.
 
 In the top-level tests every random choice comes from a seed derived from a readable
 name (a SHA-256 of the name), so a failing case is rerun by its name alone. The unit
 benches draw from the suite seed (``seed`` in ``suite.toml``, 1 unless the runner's
 ``--seed`` overrides it) plus a fixed offset per test. Inputs that the project writes
 itself are in ``dv/tests/cases/``.
+
+Known failures
+--------------
+
+A test that fails for a known reason is listed in ``dv/known_failures.txt`` with a
+pattern of its own failure message and, when the message carries a figure, the bound
+that figure may reach (for example ``<= 1.47`` slots of deviation or ``>= 2.54``
+evaluations per cycle). Such a failure is reported and does not fail the run. A listed
+test fails the run when:
+
+* a line of its failure message does not match the pattern, as when another check of
+  the same test fails as well;
+* the figure that the pattern captures lies beyond the bound;
+* the simulator reports an error or a failed assertion while the test runs;
+* it passes.
+
+A crash or a time-out fails its suite whatever is listed. The model checks under pytest
+are listed by their id from the repository root
+(``dv/model/tests/FILE.py::TEST``) and judged in the same way by their ``conftest.py``,
+which reports a matching failure as an expected failure. A formal proof is listed as
+``formal::NAME`` with its reason alone (see `Formal`_).
 
 Synthetic snapshots
 -------------------

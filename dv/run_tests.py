@@ -340,8 +340,19 @@ def run_verilator(job, coverage):
     return proc.returncode, False
 
 
+@dataclasses.dataclass
+class Outcome:
+    verdict: str
+    message: str = ""                                       # of the test's own failure
+    printed: list = dataclasses.field(default_factory=list)  # by the simulator
+
+    def note(self):
+        notes = self.message.splitlines()[0:1] + self.printed
+        return "; ".join(notes[:3]) + (f"; {len(notes) - 3} more" if len(notes) > 3 else "")
+
+
 def run_job(job, args, simulator):
-    """Run one build of a suite and return its outcomes as (test id, verdict, note)."""
+    """Run one build of a suite and return its outcomes as (test id, Outcome), sorted."""
     os.makedirs(job.build_dir, exist_ok=True)
     for stale in (job.results, job.log):
         if os.path.exists(stale):
@@ -366,13 +377,14 @@ def run_job(job, args, simulator):
         cases = []
     for case in cases:
         test = f"{job.suite}::{case.get('classname')}.{case.get('name')}"
-        failure = case.find("failure") if case.find("failure") is not None else case.find("error")
+        failure = case.find("failure")
+        failure = case.find("error") if failure is None else failure
         if failure is not None:
-            outcomes[test] = ["failed", (failure.get("message") or "").splitlines()[0:1]]
+            outcomes[test] = Outcome("failed", failure.get("message") or "")
         elif case.find("skipped") is not None:
-            outcomes[test] = ["skipped", []]
+            outcomes[test] = Outcome("skipped")
         else:
-            outcomes[test] = ["passed", []]
+            outcomes[test] = Outcome("passed")
 
     # Failures printed by the simulator belong to the test that was running when they appeared.
     current = None
@@ -383,21 +395,22 @@ def run_job(job, args, simulator):
             current = f"{job.suite}::{started.group(1)}"
         if index in reported_at:
             key = current if current in outcomes else f"{job.suite}::(simulator)"
-            entry = outcomes.setdefault(key, ["failed", []])
-            entry[0] = "failed"
-            entry[1].append(reported_at[index].strip())
+            outcome = outcomes.setdefault(key, Outcome("failed"))
+            outcome.verdict = "failed"
+            outcome.printed.append(reported_at[index].strip())
 
     suite_key = f"{job.suite}::(simulator)"
     if timed_out:
-        outcomes[suite_key] = ["failed", [f"timed out after {job.timeout:.0f} s"]]
+        outcomes[suite_key] = Outcome("failed", f"timed out after {job.timeout:.0f} s")
     elif not os.path.exists(job.results):
-        outcomes.setdefault(suite_key, ["failed", []])[1].append(f"no results file, exit code {code}")
+        outcomes.setdefault(suite_key, Outcome("failed")).printed.append(
+            f"no results file, exit code {code}")
     elif not cases and not job.filtered:
-        outcomes.setdefault(suite_key, ["failed", []])[1].append(f"no test in the results, exit code {code}")
-    elif code != 0 and not any(v[0] == "failed" for v in outcomes.values()):
-        outcomes[suite_key] = ["failed", [f"exit code {code}"]]
-    return [(test, verdict, "; ".join(notes[:3]) + (f"; {len(notes) - 3} more" if len(notes) > 3 else ""))
-            for test, (verdict, notes) in outcomes.items()]
+        outcomes.setdefault(suite_key, Outcome("failed")).printed.append(
+            f"no test in the results, exit code {code}")
+    elif code != 0 and not any(o.verdict == "failed" for o in outcomes.values()):
+        outcomes[suite_key] = Outcome("failed", f"exit code {code}")
+    return sorted(outcomes.items())
 
 
 def wildcard(pattern):
@@ -405,19 +418,86 @@ def wildcard(pattern):
     return re.compile(re.escape(pattern).replace(r"\*", ".*").replace(r"\?", ".") + "$")
 
 
+# KNOWN FAILURES
+# One entry per line with four fields separated by " | ": the test id (* and ? are
+# wildcards), a regular expression that every line of the test's failure message must match,
+# the bound on the figure that the expression's first group captures (as <= 1.5 or >= 2.5, or
+# - for none) and the reason. A formal proof is listed as formal::NAME and its reason, which
+# the Makefile reads and this runner skips.
+BOUND = re.compile(r"^(<=|>=)\s*(-?[0-9.]+)$")
+PSEUDO_TESTS = ("::(simulator)", "::(runner)")
+
+
+@dataclasses.dataclass
+class KnownFailure:
+    test: str
+    pattern: re.Pattern
+    bound: tuple            # (operator, value) or None
+    reason: str
+
+    def covers(self, test):
+        return not test.endswith(PSEUDO_TESTS) and wildcard(self.test).match(test) is not None
+
+    def mismatch(self, message, printed=()):
+        """Why a failure is not the listed one, or None when it is."""
+        if printed:
+            return f"the simulator reported {printed[0]}"
+        lines = [line for line in message.splitlines() if line.strip()]
+        if not lines:
+            return "no failure message"
+        figures = []
+        for line in lines:
+            found = self.pattern.search(line)
+            if not found:
+                return f"'{line.strip()}' is not the listed failure"
+            if self.bound:
+                try:
+                    figures.append(float(found.group(1)))
+                except (IndexError, TypeError, ValueError):
+                    return f"no figure in '{line.strip()}'"
+        if self.bound:
+            operator, limit = self.bound
+            for figure in figures:
+                if (figure > limit) if operator == "<=" else (figure < limit):
+                    return f"figure {figure:g} beyond the listed bound {operator} {limit:g}"
+        return None
+
+
 def read_known_failures(path):
-    known = {}
+    known = []
     if not path.exists():
         return known
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        words = line.split(None, 1)
-        if len(words) < 2:
-            sys.exit(f"{path}:{number}: a known failure needs a reason")
-        known[words[0]] = (wildcard(words[0]), words[1])
+        if line.startswith("formal::"):
+            if len(line.split(None, 1)) < 2:
+                sys.exit(f"{path}:{number}: a known failure needs a reason")
+            continue
+        fields = [field.strip() for field in line.split(" | ", 3)]
+        if len(fields) < 4 or not all(fields):
+            sys.exit(f"{path}:{number}: a known failure needs a test, a pattern, a bound and a "
+                     "reason, separated by ' | '")
+        test, pattern, bound, reason = fields
+        try:
+            compiled = re.compile(pattern)
+        except re.error as error:
+            sys.exit(f"{path}:{number}: bad pattern: {error}")
+        limit = None
+        if bound != "-":
+            found = BOUND.match(bound)
+            if not found:
+                sys.exit(f"{path}:{number}: the bound must read <= NUMBER, >= NUMBER or -")
+            if compiled.groups < 1:
+                sys.exit(f"{path}:{number}: a bound needs a group in the pattern")
+            limit = (found.group(1), float(found.group(2)))
+        known.append(KnownFailure(test, compiled, limit, reason))
     return known
+
+
+def known_entry(known, test):
+    return next((entry for entry in known if entry.covers(test)), None)
 
 
 # POOL
@@ -482,20 +562,23 @@ class Report:
 
     def build(self, job, args, simulator):
         try:
-            results = sorted(run_job(job, args, simulator))
+            results = run_job(job, args, simulator)
         except Exception as error:  # a broken build must not hide the other suites
-            results = [(f"{job.suite}::(runner)", "failed", repr(error))]
+            results = [(f"{job.suite}::(runner)", Outcome("failed", repr(error)))]
         with self.lock:
-            for test, verdict, note in results:
-                reason = next((r for pattern, r in self.known.values() if pattern.match(test)), None)
-                if verdict == "failed" and reason:
-                    self.expected.append(f"known failure: {test} ({reason})")
-                    continue
+            for test, outcome in results:
+                entry = known_entry(self.known, test)
+                verdict, detail = outcome.verdict, outcome.note()
+                if entry and verdict == "failed":
+                    problem = entry.mismatch(outcome.message, outcome.printed)
+                    if problem is None:
+                        self.expected.append(f"known failure: {test} ({entry.reason})")
+                        continue
+                    detail = f"listed as a known failure, but {problem}"
+                elif entry and verdict == "passed":
+                    verdict, detail = "failed", "listed as a known failure: remove it from the list"
                 self.counts[verdict] += 1
-                detail = f" ({note})" if note else ""
-                if verdict == "passed" and reason:
-                    detail = " (listed as a known failure: remove it from the list)"
-                print(f"{verdict.upper():8} {test}{detail}")
+                print(f"{verdict.upper():8} {test}" + (f" ({detail})" if detail else ""))
             cpu = getattr(job, "cpu_seconds", 0.0)
             print(f"log: {job.log} (CPU {cpu:.0f} s, wall {job.wall_seconds:.0f} s)", flush=True)
 

@@ -8,8 +8,9 @@ import cocotb
 
 import regmap as rm
 from brq_model import Cell, Descriptor, Satellite
-from env import (HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, SLOT, Env, HostRings,
-                 fairness_run)
+from brq_model.sched_model import launch_windows, quotas, shares
+from env import (HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, SLOT, WARM_SLOTS,
+                 WINDOW_EXTRA, Env, HostRings, backlog_by_slot)
 from launches import KIND_BLOCK, KIND_FILL, KIND_IDLE
 from scenes import SatelliteSpec, code_rate, fcw_of, make_scene, search_job
 
@@ -231,6 +232,48 @@ async def search_rate_two_contexts_three_to_one(dut):
 
 
 # FAIRNESS
+# The failure gives the worst deviation of any counted window, because a listed failure is
+# bounded by that figure.
+
+
+def judge_worst(env, text, launches, weights, since):
+    log = env.dut._log.info
+    owners = [launch.owner for launch in launches]
+    report = launch_windows(owners, backlog_by_slot(env, launches, weights, since), weights)
+    quota, share = quotas(weights), shares(weights)
+    for c in sorted(weights):
+        log(f"{text}: context {c} weight {weights[c]}, share {share[c]:.2f}, quota {quota[c]}, "
+            f"block and fill slots per window {report.low.get(c, '-')} to "
+            f"{report.high.get(c, '-')}, worst deviation {report.deviation[c]:.2f}")
+    idle = sum(1 for owner in owners if owner is None)
+    fills = sum(1 for launch in launches if launch.kind == KIND_FILL)
+    log(f"{text}: {len(launches)} slots ({idle} idle, {fills} fills), {report.counted} windows "
+        f"counted, {report.excluded} excluded with a context not backlogged, "
+        f"{report.off_quota} context counts off the quota, worst deviation "
+        f"{report.worst:.2f} slots")
+
+    gaps = env.launches.gaps()
+    if gaps:
+        env.fail(f"{text}: launches not one slot apart: {gaps[:4]}")
+    if report.counted == 0:
+        env.fail(f"{text}: no 256-slot window with every context backlogged")
+    if report.outside:
+        start, c, count = max(report.outside, key=lambda item: abs(item[2] - share[item[1]]))
+        env.fail(f"{text}: worst window {report.worst:.2f} slots from the share, "
+                 f"{len(report.outside)} context counts more than one slot off (context {c} "
+                 f"with {count} slots against {share[c]:.2f} in the window from slot {start})")
+    return report
+
+
+async def windows_run(env, text, weights, jobs, warm_slots=WARM_SLOTS, extra=WINDOW_EXTRA):
+    monitor = env.watch_launches()
+    host = HostRings(env, list(weights), jobs)
+    await host.start()
+    since = host.doorbell + warm_slots * SLOT
+    await host.serve(since + (256 + extra) * SLOT)
+    await host.sweep()
+    return judge_worst(env, text, monitor.since(host.doorbell), weights, since)
+
 
 @cocotb.test()
 async def fairness_two_contexts_three_to_one(dut):
@@ -241,8 +284,7 @@ async def fairness_two_contexts_three_to_one(dut):
     weights = {0: 3, 1: 1}
     await prepare(env, "throughput/fairness 3:1 scene", 2, POOL[:2])
     await setup_contexts(env, regions, weights, 2)
-    await fairness_run(env, "one-block jobs at 3:1", weights,
-                       OneBlockJobs(regions, {0: 0, 1: 1}))
+    await windows_run(env, "one-block jobs at 3:1", weights, OneBlockJobs(regions, {0: 0, 1: 1}))
     wall_time(env, started)
     env.finish()
 
@@ -256,8 +298,8 @@ async def fairness_two_contexts_thirty_two_to_one(dut):
     weights = {0: 32, 1: 1}
     await prepare(env, "throughput/fairness 32:1 scene", 2, POOL[:2])
     await setup_contexts(env, regions, weights, 2)
-    await fairness_run(env, "one-block jobs at 32:1", weights,
-                       OneBlockJobs(regions, {0: 0, 1: 1}))
+    await windows_run(env, "one-block jobs at 32:1", weights,
+                      OneBlockJobs(regions, {0: 0, 1: 1}))
     wall_time(env, started)
     env.finish()
 
@@ -273,8 +315,8 @@ async def fairness_light_context_first(dut):
     weights = {0: 1, 1: 10}
     await prepare(env, "throughput/fairness light first scene", 2, POOL[:2])
     await setup_contexts(env, regions, weights, 2)
-    await fairness_run(env, "one-block jobs at 1:10", weights,
-                       OneBlockJobs(regions, {0: 0, 1: 1}))
+    await windows_run(env, "one-block jobs at 1:10", weights,
+                      OneBlockJobs(regions, {0: 0, 1: 1}))
     wall_time(env, started)
     env.finish()
 
@@ -289,7 +331,7 @@ async def fairness_windows(dut):
     weights = {c: env.rng.randint(1, 32) for c in regions}
     await prepare(env, "throughput/fairness scene", milliseconds, POOL)
     await setup_contexts(env, regions, weights, milliseconds)
-    await fairness_run(env, "mixed jobs, 8 contexts, random weights", weights,
-                       MixedJobs(env.rng, regions, milliseconds))
+    await windows_run(env, "mixed jobs, 8 contexts, random weights", weights,
+                      MixedJobs(env.rng, regions, milliseconds))
     wall_time(env, started)
     env.finish()
