@@ -1125,10 +1125,10 @@ exactly each context's quota, which is within one slot of its weighted share
 ``256 w / W``. A context that wins while others are backlogged with nothing to grant,
 as at start-up while their first descriptors are read, pays the whole quota sum for one
 slot and repays the difference at its quota per decision. A window that begins during
-that repayment holds the quota plus or minus one, which can lie more than one slot
-from the share. A context of one-block
-jobs fills its share as long as the host keeps its descriptor ring ahead and takes
-its records, because a context holds up to eight jobs from fetch to record.
+that repayment is not bound to the quota, and a context's count in it can differ by more
+than one slot from its quota and from its share. A context of one-block jobs fills its
+share as long as the host keeps its descriptor ring ahead and takes its records,
+because a context holds up to eight jobs from fetch to record.
 
 Spectrum entries. The engine caches 32 spectra. A job reserves the entry of a
 satellite when its first cell of that satellite is loaded, just before the

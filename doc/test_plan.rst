@@ -669,7 +669,10 @@ fill slots of every context must lie within one slot of its share ``256 w / W``,
 the launches must stay exactly 512 cycles apart. Counts that differ from the quota
 are printed but do not fail, and every test prints its worst deviation, its windows
 counted and excluded, and its simulated cycles. Windows are counted over the 272 slots
-after the first 16, so that 17 windows are counted when nothing is excluded.
+after the first 16, so that 17 windows are counted when nothing is excluded. A failure
+names the worst deviation of any counted window, which the known-failure entries bound.
+``fairness_start_up`` counts from the doorbell instead, over 352 slots, so that it
+includes every window that begins during the start-up repayment.
 
 The search rate is the block slots over all slots of the measured interval times
 1,171.875, because a block slot of a 1 ms span is one cell-ms and 1 ms holds 1,171.875
@@ -695,6 +698,11 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
    * - ``fairness_light_context_first``
      - two contexts of one-block jobs at weights 1 and 10, the lighter one rung first,
        so that it takes the first decisions alone (see `Start-up debt`_)
+     - as above
+   * - ``fairness_start_up``
+     - eight contexts of one-block jobs of one satellite at weights 13, 3, 8, 8, 2, 8,
+       32 and 1, descriptors posted before the doorbell, windows from the first slot
+       (build ``throughput_start_up``)
      - as above
    * - ``fairness_many_satellite_jobs`` (``test_contexts.py``)
      - three contexts of ten cells running ten-satellite jobs, each satellite at a new
@@ -793,16 +801,17 @@ such win it is granted less than on the steady sequence and the others more:
   contexts still waiting for their descriptors, and drops to -231. It takes 46 decisions to
   repay that.
 
-A window that starts while such a debt is repaid holds the quota plus or minus one, even
-though every context has a slot to grant at every decision inside it. This is more than
-one slot from the share when the quota was rounded the other way, as 52 against 50.53
-for a quota of 51, or 4 against 5.05 for a quota of 5. The fairness target therefore
-cannot hold under this rule for windows that begin within about ``(256 - q) / q``
-decisions of the start-up. The statement of the specification that every window holds
-exactly each quota when every backlogged context has a slot to grant needs that
-condition to have held since the deficits last settled. The two tests keep counting from
-slot 16 and stay listed in ``dv/known_failures.txt`` until the rule or the bound is
-changed.
+A window that starts while such a debt is repaid is not bound to the quota, even though
+every context has a slot to grant at every decision inside it. In ``fairness_windows``
+and ``fairness_light_context_first`` such windows hold one slot off the quota, which is
+more than one slot from the share when the quota was rounded the other way, as 52
+against 50.53 for a quota of 51. In ``fairness_start_up``, counted from the first slot,
+the window from slot 3 gives context 0 (quota 45, share 44.37) 43 slots. The fairness
+target therefore cannot hold under this rule for windows that begin within about
+``(256 - q) / q`` decisions of the start-up. The statement of the specification that
+every window holds exactly each quota when every backlogged context has a slot to grant
+needs that condition to have held since the deficits last settled. The three tests stay
+listed in ``dv/known_failures.txt`` until the rule or the bound is changed.
 
 The bound of ``disable_with_second_job_accepted`` is derived from slot counts. With
 both contexts backlogged at weight 1 the deficit rule grants the ``n`` blocks left at
@@ -1468,8 +1477,8 @@ Known issues
 ------------
 
 The model test of the implementation loss passes since the accumulation shift rounds
-to nearest. ``dv/known_failures.txt`` lists ``fairness_windows`` and
-``fairness_light_context_first`` (see `Start-up debt`_).
+to nearest. ``dv/known_failures.txt`` lists ``fairness_windows``,
+``fairness_light_context_first`` and ``fairness_start_up`` (see `Start-up debt`_).
 
 Weaknesses of the RTL:
 

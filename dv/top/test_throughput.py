@@ -234,6 +234,7 @@ async def search_rate_two_contexts_three_to_one(dut):
 # FAIRNESS
 # The failure gives the worst deviation of any counted window, because a listed failure is
 # bounded by that figure.
+START_UP_EXTRA = 96        # windows counted beyond the first from slot 0
 
 
 def judge_worst(env, text, launches, weights, since):
@@ -333,5 +334,23 @@ async def fairness_windows(dut):
     await setup_contexts(env, regions, weights, milliseconds)
     await windows_run(env, "mixed jobs, 8 contexts, random weights", weights,
                       MixedJobs(env.rng, regions, milliseconds))
+    wall_time(env, started)
+    env.finish()
+
+
+# Descriptors are posted before the doorbell and every window from the first slot is counted,
+# so the windows that begin while a start-up win is repaid are included.
+@cocotb.test()
+async def fairness_start_up(dut):
+    started = time.monotonic()
+    env = host_env(dut, "throughput/fairness start-up")
+    await env.start()
+    regions = {c: (4 * c, 4) for c in range(rm.NCTX)}
+    weights = dict(enumerate([13, 3, 8, 8, 2, 8, 32, 1]))
+    await prepare(env, "throughput/fairness start-up scene", 2, POOL)
+    await setup_contexts(env, regions, weights, 2)
+    await windows_run(env, "one-block jobs from the start, 8 contexts", weights,
+                      OneBlockJobs(regions, {c: c for c in regions}), warm_slots=0,
+                      extra=START_UP_EXTRA)
     wall_time(env, started)
     env.finish()
