@@ -118,6 +118,22 @@ shifted right by 11 and reads up to one unit below the exact mean.
        satellites, spans of 1, 2 and 4 ms, 2 or 3 blocks and one cell per satellite,
        to keep the simulation to about 200 block slots
      - ``implementation_loss`` in ``dv/top/test_implementation_loss.py``
+   * - model
+     - ``implementation_loss_many_blocks.json``: four seeds, each one 20 ms snapshot of
+       eight random codes at amplitudes 0.35, 0.12 and 0.07 in turn against unit
+       noise, Doppler within 4 kHz. Every satellite has a job of ``S = 1``, ``N = 10``
+       and one of ``S = 4``, ``N = 5``, each on the one cell at its true Doppler, which
+       gives 64 jobs.
+     - ``test_implementation_loss_many_blocks`` in
+       ``dv/model/tests/test_implementation_loss.py``
+   * - top
+     - the six jobs of the first seed's codes 0, 1 and 2, in build
+       ``implementation_loss_many_blocks``
+     - ``implementation_loss_many_blocks`` in ``dv/top/test_implementation_loss.py``
+
+The many-block cases are counted per job and take the engine's PNR from the rank-0
+peak over the reported mean, at the model level as at the top. The top case checks
+every result word against the model as well, so its PNR is the model's.
 
 The same file checks the references themselves:
 
@@ -269,7 +285,11 @@ Targets
      - none yet
 
 The model test of the implementation loss holds 40 of 40 snapshots within 0.5 dB
-(``make test-model``).
+(``make test-model``). With 5 and 10 blocks, 55 of 64 jobs are within 0.5 dB
+(85.9 %, ``test_implementation_loss_many_blocks``), and the six jobs at the top give 5
+of 6 (``implementation_loss_many_blocks``). Every miss lies 0.52 to 1.20 dB above
+floating point with a reported mean of 4 to 8, which reads up to one unit below the
+exact mean.
 
 CD scan rate from the scan length and scan-slot count of the specification, in
 evaluations per slot cycle (``test_scan_slots_and_rate``):
@@ -1478,7 +1498,9 @@ Known issues
 
 The model test of the implementation loss passes since the accumulation shift rounds
 to nearest. ``dv/known_failures.txt`` lists ``fairness_windows``,
-``fairness_light_context_first`` and ``fairness_start_up`` (see `Start-up debt`_).
+``fairness_light_context_first`` and ``fairness_start_up`` (see `Start-up debt`_), and
+``test_implementation_loss_many_blocks`` and ``implementation_loss_many_blocks``, whose
+reported noise mean is too coarse for 0.5 dB once 5 to 10 blocks leave it at 4 to 8.
 
 Weaknesses of the RTL:
 

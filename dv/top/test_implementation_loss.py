@@ -1,3 +1,4 @@
+import copy
 import math
 import sys
 from pathlib import Path
@@ -5,9 +6,11 @@ from pathlib import Path
 import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model" / "tests"))
 
 import brq_float  # noqa: E402
 import brq_rf  # noqa: E402
+import loss_snapshots  # noqa: E402
 from brq_model import Descriptor, words  # noqa: E402
 from env import CheckError, Env  # noqa: E402
 
@@ -99,3 +102,50 @@ async def implementation_loss(dut):
     if problems:
         raise CheckError("\n".join(problems))
 
+
+# FIVE TO TEN BLOCKS
+# The env checks every record and result word against the model, so the PNR read from the
+# RTL's words is the model's.
+FIRST_EPOCH = 0x0100
+
+
+@cocotb.test()
+async def implementation_loss_many_blocks(dut):
+    env = Env(dut, "top/implementation loss many blocks")
+    await env.start()
+    case = loss_snapshots.load_case()
+    top = case["top"]
+    shot = loss_snapshots.make_snapshot(case, case["seeds"][top["seed"]])
+    jobs = [job for job in shot.jobs if job.descriptor.sats[0].code in top["satellites"]]
+
+    await env.capture(FIRST_EPOCH, shot.beats, count=case["milliseconds"])
+    for job in jobs:
+        await env.load_code(job.descriptor.sats[0].code, job.chips)
+    await env.setup_context(CONTEXT, (0, 1), (FIRST_EPOCH, case["milliseconds"]))
+
+    misses = []
+    for job in jobs:
+        descriptor = copy.deepcopy(job.descriptor)
+        descriptor.epoch = FIRST_EPOCH + job.descriptor.epoch
+        await env.run_jobs(CONTEXT, [descriptor])
+        block = env.mem.read_words(descriptor.resaddr, 2)
+        engine, peak = loss_snapshots.engine_pnr(block)
+        reference = loss_snapshots.float_pnr(shot, job)
+        line = (f"{job.name}: amplitude {job.amplitude}, float {reference:.2f} dB, engine "
+                f"{engine:.2f} dB ({peak['value']} over a reported mean of {peak['mean']}), "
+                f"difference {engine - reference:+.2f} dB")
+        dut._log.info(line)
+        if not abs(engine - reference) <= TOLERANCE_DB:
+            misses.append(line)
+
+    within = len(jobs) - len(misses)
+    problems = []
+    if within < TARGET_FRACTION * len(jobs):
+        problems.append(f"{within} of {len(jobs)} jobs within {TOLERANCE_DB} dB, target "
+                        f"{100 * TARGET_FRACTION:.0f} %")
+    try:
+        env.finish()
+    except CheckError as error:
+        problems.append(str(error))
+    if problems:
+        raise CheckError("\n".join(problems))

@@ -8,6 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import brq_float  # noqa: E402
 import brq_rf  # noqa: E402
+import loss_snapshots  # noqa: E402
 from brq_model import CodeEntry, Descriptor, fixed, run_job, words  # noqa: E402
 
 CASE_FILE = "implementation_loss.json"
@@ -233,3 +234,34 @@ def test_sign_wipe_off_restores_coherence():
     plan.sign = False
     plain = brq_float.pnr_db(float_grids(snapshot, plan)[0])
     assert wiped > plain + 3.0, f"PNR {wiped:.1f} dB with sign wipe-off, {plain:.1f} dB without"
+
+
+# FIVE TO TEN BLOCKS
+
+
+def test_implementation_loss_many_blocks(capsys):
+    """Engine PNR from the reported rank-0 peak and noise mean, against floating point."""
+    case = loss_snapshots.load_case()
+    rows = []
+    for seed in case["seeds"]:
+        shot = loss_snapshots.make_snapshot(case, seed)
+        for job in shot.jobs:
+            result = loss_snapshots.model_result(shot, job)
+            engine, peak = loss_snapshots.engine_pnr(result.result_words[0:2])
+            exact = float(result.grids[0].mean())
+            rows.append((job, loss_snapshots.float_pnr(shot, job), engine, peak, exact,
+                         result.job_exp))
+
+    misses = [row for row in rows if not abs(row[2] - row[1]) <= TOLERANCE_DB]
+    within = len(rows) - len(misses)
+    summary = (f"{within} of {len(rows)} jobs within {TOLERANCE_DB} dB "
+               f"({100 * within / len(rows):.1f} %, target {100 * TARGET_FRACTION:.0f} %)")
+    with capsys.disabled():
+        print(f"\nimplementation loss, 5 to 10 blocks: {summary}")
+        for job, reference, engine, peak, exact, job_exp in misses:
+            print(f"miss {job.name}: amplitude {job.amplitude}, A {job_exp}, float "
+                  f"{reference:.2f} dB, engine {engine:.2f} dB ({peak['value']} over a reported "
+                  f"mean of {peak['mean']}, exact mean {exact:.2f}), difference "
+                  f"{engine - reference:+.2f} dB")
+    if within < TARGET_FRACTION * len(rows):
+        pytest.fail(summary, pytrace=False)
