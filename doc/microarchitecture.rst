@@ -697,9 +697,13 @@ Sched for CD jobs:
   the record is written and the state is counted free.
 
 Rate. In every scan slot the budget holds 416 cycles, so ``2K / Q`` evaluations per
-budget cycle give at least 3.25 per slot cycle for any ``K`` from 2 to 16. The
-bearing minimum, the gap and the last partial slot take the rest of the margin over
-3 on grids of a few thousand candidates and more.
+budget cycle give at least 3.25 per slot cycle for any ``K`` from 2 to 16 while the
+pairs fill the budget. The 32-cycle minimum per bearing, the 64-cycle gap and the last
+partial slot come out of that margin, and on grids of a few thousand candidates they
+can take more than all of it, so such a scan can fall well below 3 evaluations per
+slot cycle. The minimum binds whenever ``NRHO NBIAS Q / 2`` is below 32, as with a
+short bias range and many bearings, and the gap and the partial slot weigh most on
+scans of a few slots.
 
 sched
 ~~~~~

@@ -263,8 +263,11 @@ Targets
        checks ``C``, the scan-slot count and the rate on three grids, the third being
        the grid of ``cd_rate_by_satellite_count``. ``test_rate``
        (cd unit) runs one job per ``K`` through the RTL in exactly that many scan
-       slots and compares its result with the model. ``cd_rate_by_satellite_count``
-       (top) counts the job's scan slots at the launch port.
+       slots and compares its result with the model. ``test_rate_grids`` (cd unit)
+       does the same on four grids of a few thousand candidates and also checks the
+       slot count against ``ceil(C / 416)`` written out from the specification.
+       ``cd_rate_by_satellite_count`` (top) counts the job's scan slots at the launch
+       port.
      - ``make test``
    * - grids and records
      - bit-identical to the model
@@ -323,6 +326,51 @@ the RTL when ``test_rate`` matches the model, which it does at every ``K``. The 
 reads the banks in ``C - 64`` budget cycles for these grids (no reads in the gap
 between the grids), and the last read of ``K = 16`` falls at cycle 431 of the last
 scan slot.
+
+On grids of a few thousand candidates the target is missed. ``test_rate_grids`` counts
+the rate in the same way, ``K`` times the candidates over 512 cycles per scan slot, and
+in every case the RTL matches the model in exactly ``ceil(C / 416)`` scan slots:
+
+.. list-table::
+   :header-rows: 1
+
+   * - grid
+     - ``K``
+     - coarse, fine
+     - candidates
+     - ``C``
+     - scan slots
+     - evaluations per slot cycle
+   * - ``biases24``
+     - 2
+     - 8 x 16 x 24, 5 x 5 x 7
+     - 3,247
+     - 1,760
+     - 5
+     - 2.54
+   * - ``bearings64``
+     - 2
+     - 64 x 8 x 4, 5 x 5 x 5
+     - 2,173
+     - 2,272
+     - 6
+     - 1.41
+   * - ``b256_k2``
+     - 2
+     - 256 x 1 x 2, 15 x 15 x 15
+     - 3,887
+     - 10,056
+     - 25
+     - 0.61
+   * - ``b256_k9``
+     - 9
+     - 256 x 1 x 2, 15 x 15 x 15
+     - 3,887
+     - 13,656
+     - 33
+     - 2.07
+
+The four are listed in ``dv/known_failures.txt`` with these figures as lower bounds.
 
 Features
 --------
@@ -1500,7 +1548,8 @@ The model test of the implementation loss passes since the accumulation shift ro
 to nearest. ``dv/known_failures.txt`` lists ``fairness_windows``,
 ``fairness_light_context_first`` and ``fairness_start_up`` (see `Start-up debt`_), and
 ``test_implementation_loss_many_blocks`` and ``implementation_loss_many_blocks``, whose
-reported noise mean is too coarse for 0.5 dB once 5 to 10 blocks leave it at 4 to 8.
+reported noise mean is too coarse for 0.5 dB once 5 to 10 blocks leave it at 4 to 8. The
+four grids of ``test_rate_grids`` are listed because their CD scan rate is below 3.
 
 Weaknesses of the RTL:
 

@@ -34,14 +34,38 @@ def interleave(bench, *lists):
 
 
 # RATE
+RATE_TARGET = 3.0
+BUDGET = 416
 
-@cocotb.test()
-@cocotb.parametrize(k=[2, 5, 9, 16])
-async def test_rate(dut, k):
-    bench = CdBench(dut, seed=k)
+# Grids of a few thousand candidates as (K, grid, candidates, scan slots, truth) by name. The
+# fine grid is 2 FRN + 1 by 2 FTN + 1 by 2 FBN + 1. A grid of one rho and two biases is too
+# small for a drawn truth, so its truth (bearing, rho, bias) is given.
+WIDE_FINE = dataclasses.replace(RATE_GRID, thlog=8, nrho=1, nbias=2, frn=7, ftn=7, fbn=7)
+FEW_THOUSAND = {
+    "biases24": (2, dataclasses.replace(RATE_GRID, thlog=3, nbias=24, frn=2, ftn=2, fbn=3),
+                 3247, 5, None),
+    "bearings64": (2, dataclasses.replace(RATE_GRID, thlog=6, nrho=8, nbias=4, frn=2, ftn=2,
+                                          fbn=2), 2173, 6, None),
+    "b256_k2": (2, WIDE_FINE, 3887, 25, (340, 8, 24)),
+    "b256_k9": (9, WIDE_FINE, 3887, 33, (340, 8, 24)),
+}
+
+
+def specified_slots(params, k):
+    """ceil(C / 416) with C written out as the interface specification gives it."""
+    q = -(-k // 4)
+    fine = max((2 * params.frn + 1) * (params.fbn + 1) * q, 32)
+    cycles = ((1 << params.thlog) * max(params.nrho * params.nbias * q // 2, 32) + 64
+              + (2 * params.ftn + 1) * fine)
+    return -(-cycles // BUDGET)
+
+
+async def scan_rate(dut, name, k, params, seed, truth=None):
+    """Runs one job through its scan and returns the evaluations per slot cycle."""
+    bench = CdBench(dut, seed=seed)
     await bench.start()
-    job = bench.add_job(scene_job(f"rate-k{k}", k, ctx=3, job=1, state=0, cell=16 - k // 2,
-                                  params=RATE_GRID))
+    job = bench.add_job(scene_job(name, k, ctx=3, job=1, state=0, cell=16 - k // 2,
+                                  params=params, truth=truth))
     blocks, scans = bench.plan_job(job)
     await bench.run_plan(blocks + scans)
 
@@ -49,16 +73,39 @@ async def test_rate(dut, k):
     bench.check_geo_done(job)
     bench.check_clean()
     last_scan = bench.scan_log[job.key][-1]
+    assert job.slots == specified_slots(params, k), \
+        f"{job.slots} scan slots, the specification gives {specified_slots(params, k)}"
     assert len(bench.scan_log[job.key]) == job.slots
     assert RESULT_EARLIEST <= offered - last_scan <= RESULT_LATEST, \
         f"result offered at cycle {offered - last_scan} of the last scan slot"
     slot_cycles = job.slots * SLOT
     rate = job.result.evaluations / slot_cycles
-    dut._log.info(f"K = {k}: C = {job.result.cycles}, {job.slots} scan slots, "
+    dut._log.info(f"{name}, K = {k}: C = {job.result.cycles}, {job.slots} scan slots, "
                   f"{job.result.evaluations} evaluations, {rate:.2f} per slot cycle, "
                   f"bank reads in {bench.read_cycles} cycles ({bench.lane_reads} lane reads), "
                   f"last read at cycle {bench.last_read[1]} of the last scan slot")
-    assert rate >= 3.0
+    return job, rate
+
+
+@cocotb.test()
+@cocotb.parametrize(k=[2, 5, 9, 16])
+async def test_rate(dut, k):
+    _, rate = await scan_rate(dut, f"rate-k{k}", k, RATE_GRID, seed=k)
+    assert rate >= RATE_TARGET
+
+
+# The rate is checked without assert, so that its failure is the one line that a known-failure
+# entry can match.
+@cocotb.test()
+@cocotb.parametrize(grid=sorted(FEW_THOUSAND))
+async def test_rate_grids(dut, grid):
+    k, params, candidates, slots, truth = FEW_THOUSAND[grid]
+    job, rate = await scan_rate(dut, f"rate-{grid}", k, params, seed=50 + k, truth=truth)
+    assert job.result.evaluations == k * candidates
+    assert job.slots == slots
+    if rate < RATE_TARGET:
+        raise AssertionError(f"{grid}: {rate:.2f} evaluations per slot cycle over {job.slots} "
+                             f"scan slots, target {RATE_TARGET:.0f}")
 
 
 # WRAP
