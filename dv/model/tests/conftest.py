@@ -18,7 +18,7 @@ KNOWN = run_tests.read_known_failures(ROOT / "dv" / "known_failures.txt")
 # A model check is listed by its id from the repository root, as
 # dv/model/tests/test_implementation_loss.py::test_name, and judged as the runner judges a
 # cocotb test: its failure must match the entry, and a listed check that passes fails.
-def test_id(item):
+def listed_id(item):
     return f"{Path(item.path).resolve().relative_to(ROOT).as_posix()}::{item.name}"
 
 
@@ -28,7 +28,7 @@ def pytest_runtest_makereport(item, call):
     report = outcome.get_result()
     if report.when != "call":
         return
-    entry = run_tests.known_entry(KNOWN, test_id(item))
+    entry = run_tests.known_entry(KNOWN, listed_id(item))
     if entry is None:
         return
     if report.failed:
