@@ -45,10 +45,10 @@ test fails the run when:
 * it passes.
 
 A crash or a time-out fails its suite whatever is listed. The model checks under pytest
-are listed by their id from the repository root
-(``dv/model/tests/FILE.py::TEST``) and judged in the same way by their ``conftest.py``,
-which reports a matching failure as an expected failure. A formal proof is listed as
-``formal::NAME`` with its reason alone (see `Formal`_).
+are listed by their id from the repository root (``dv/model/tests/FILE.py::TEST``) and
+judged in the same way by their ``conftest.py``, which reports a matching failure as an
+expected failure. A formal proof is listed as ``formal::NAME`` with its reason alone
+(see `Formal`_).
 
 Synthetic snapshots
 -------------------
