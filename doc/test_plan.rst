@@ -21,14 +21,34 @@ runs the collective detection tests on the CD build (see `Collective detection a
 top`_).
 
 ``make test`` runs the model tests first (``make test-model`` alone), then every suite
-of ``dv/suites.txt``. A test listed in ``dv/known_failures.txt`` is reported but does
-not fail the run.
+of ``dv/suites.txt``.
 
 In the top-level tests every random choice comes from a seed derived from a readable
 name (a SHA-256 of the name), so a failing case is rerun by its name alone. The unit
 benches draw from the suite seed (``seed`` in ``suite.toml``, 1 unless the runner's
 ``--seed`` overrides it) plus a fixed offset per test. Inputs that the project writes
 itself are in ``dv/tests/cases/``.
+
+Known failures
+--------------
+
+A test that fails for a known reason is listed in ``dv/known_failures.txt`` with a
+pattern of its own failure message and, when the message carries a figure, the bound
+that figure may reach (for example ``<= 1.47`` slots of deviation or ``>= 2.54``
+evaluations per cycle). Such a failure is reported and does not fail the run. A listed
+test fails the run when:
+
+* a line of its failure message does not match the pattern, as when another check of
+  the same test fails as well;
+* the figure that the pattern captures lies beyond the bound;
+* the simulator reports an error or a failed assertion while the test runs;
+* it passes.
+
+A crash or a time-out fails its suite whatever is listed. The model checks under pytest
+are listed by their id from the repository root (``dv/model/tests/FILE.py::TEST``) and
+judged in the same way by their ``conftest.py``, which reports a matching failure as an
+expected failure. A formal proof is listed as ``formal::NAME`` with its reason alone
+(see `Formal`_).
 
 Synthetic snapshots
 -------------------
@@ -98,6 +118,22 @@ shifted right by 11 and reads up to one unit below the exact mean.
        satellites, spans of 1, 2 and 4 ms, 2 or 3 blocks and one cell per satellite,
        to keep the simulation to about 200 block slots
      - ``implementation_loss`` in ``dv/top/test_implementation_loss.py``
+   * - model
+     - ``implementation_loss_many_blocks.json``: four seeds, each one 20 ms snapshot of
+       eight random codes at amplitudes 0.35, 0.12 and 0.07 in turn against unit
+       noise, Doppler within 4 kHz. Every satellite has a job of ``S = 1``, ``N = 10``
+       and one of ``S = 4``, ``N = 5``, each on the one cell at its true Doppler, which
+       gives 64 jobs.
+     - ``test_implementation_loss_many_blocks`` in
+       ``dv/model/tests/test_implementation_loss.py``
+   * - top
+     - the six jobs of the first seed's codes 0, 1 and 2, in build
+       ``implementation_loss_many_blocks``
+     - ``implementation_loss_many_blocks`` in ``dv/top/test_implementation_loss.py``
+
+The many-block cases are counted per job and take the engine's PNR from the rank-0
+peak over the reported mean, at the model level as at the top. The top case checks
+every result word against the model as well, so its PNR is the model's.
 
 The same file checks the references themselves:
 
@@ -227,8 +263,11 @@ Targets
        checks ``C``, the scan-slot count and the rate on three grids, the third being
        the grid of ``cd_rate_by_satellite_count``. ``test_rate``
        (cd unit) runs one job per ``K`` through the RTL in exactly that many scan
-       slots and compares its result with the model. ``cd_rate_by_satellite_count``
-       (top) counts the job's scan slots at the launch port.
+       slots and compares its result with the model. ``test_rate_grids`` (cd unit)
+       does the same on four grids of a few thousand candidates and also checks the
+       slot count against ``ceil(C / 416)`` written out from the specification.
+       ``cd_rate_by_satellite_count`` (top) counts the job's scan slots at the launch
+       port.
      - ``make test``
    * - grids and records
      - bit-identical to the model
@@ -249,7 +288,11 @@ Targets
      - none yet
 
 The model test of the implementation loss holds 40 of 40 snapshots within 0.5 dB
-(``make test-model``).
+(``make test-model``). With 5 and 10 blocks, 55 of 64 jobs are within 0.5 dB
+(85.9 %, ``test_implementation_loss_many_blocks``), and the six jobs at the top give 5
+of 6 (``implementation_loss_many_blocks``). Every miss lies 0.52 to 1.20 dB above
+floating point with a reported mean of 4 to 8, which reads up to one unit below the
+exact mean.
 
 CD scan rate from the scan length and scan-slot count of the specification, in
 evaluations per slot cycle (``test_scan_slots_and_rate``):
@@ -283,6 +326,51 @@ the RTL when ``test_rate`` matches the model, which it does at every ``K``. The 
 reads the banks in ``C - 64`` budget cycles for these grids (no reads in the gap
 between the grids), and the last read of ``K = 16`` falls at cycle 431 of the last
 scan slot.
+
+On grids of a few thousand candidates the target is missed. ``test_rate_grids`` counts
+the rate in the same way, ``K`` times the candidates over 512 cycles per scan slot, and
+in every case the RTL matches the model in exactly ``ceil(C / 416)`` scan slots:
+
+.. list-table::
+   :header-rows: 1
+
+   * - grid
+     - ``K``
+     - coarse, fine
+     - candidates
+     - ``C``
+     - scan slots
+     - evaluations per slot cycle
+   * - ``biases24``
+     - 2
+     - 8 x 16 x 24, 5 x 5 x 7
+     - 3,247
+     - 1,760
+     - 5
+     - 2.54
+   * - ``bearings64``
+     - 2
+     - 64 x 8 x 4, 5 x 5 x 5
+     - 2,173
+     - 2,272
+     - 6
+     - 1.41
+   * - ``b256_k2``
+     - 2
+     - 256 x 1 x 2, 15 x 15 x 15
+     - 3,887
+     - 10,056
+     - 25
+     - 0.61
+   * - ``b256_k9``
+     - 9
+     - 256 x 1 x 2, 15 x 15 x 15
+     - 3,887
+     - 13,656
+     - 33
+     - 2.07
+
+The four are listed in ``dv/known_failures.txt`` with these figures as lower bounds.
 
 Features
 --------
@@ -649,7 +737,10 @@ fill slots of every context must lie within one slot of its share ``256 w / W``,
 the launches must stay exactly 512 cycles apart. Counts that differ from the quota
 are printed but do not fail, and every test prints its worst deviation, its windows
 counted and excluded, and its simulated cycles. Windows are counted over the 272 slots
-after the first 16, so that 17 windows are counted when nothing is excluded.
+after the first 16, so that 17 windows are counted when nothing is excluded. A failure
+names the worst deviation of any counted window, which the known-failure entries bound.
+``fairness_start_up`` counts from the doorbell instead, over 352 slots, so that it
+includes every window that begins during the start-up repayment.
 
 The search rate is the block slots over all slots of the measured interval times
 1,171.875, because a block slot of a 1 ms span is one cell-ms and 1 ms holds 1,171.875
@@ -675,6 +766,11 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
    * - ``fairness_light_context_first``
      - two contexts of one-block jobs at weights 1 and 10, the lighter one rung first,
        so that it takes the first decisions alone (see `Start-up debt`_)
+     - as above
+   * - ``fairness_start_up``
+     - eight contexts of one-block jobs of one satellite at weights 13, 3, 8, 8, 2, 8,
+       32 and 1, descriptors posted before the doorbell, windows from the first slot
+       (build ``throughput_start_up``)
      - as above
    * - ``fairness_many_satellite_jobs`` (``test_contexts.py``)
      - three contexts of ten cells running ten-satellite jobs, each satellite at a new
@@ -773,16 +869,17 @@ such win it is granted less than on the steady sequence and the others more:
   contexts still waiting for their descriptors, and drops to -231. It takes 46 decisions to
   repay that.
 
-A window that starts while such a debt is repaid holds the quota plus or minus one, even
-though every context has a slot to grant at every decision inside it. This is more than
-one slot from the share when the quota was rounded the other way, as 52 against 50.53
-for a quota of 51, or 4 against 5.05 for a quota of 5. The fairness target therefore
-cannot hold under this rule for windows that begin within about ``(256 - q) / q``
-decisions of the start-up. The statement of the specification that every window holds
-exactly each quota when every backlogged context has a slot to grant needs that
-condition to have held since the deficits last settled. The two tests keep counting from
-slot 16 and stay listed in ``dv/known_failures.txt`` until the rule or the bound is
-changed.
+A window that starts while such a debt is repaid is not bound to the quota, even though
+every context has a slot to grant at every decision inside it. In ``fairness_windows``
+and ``fairness_light_context_first`` such windows hold one slot off the quota, which is
+more than one slot from the share when the quota was rounded the other way, as 52
+against 50.53 for a quota of 51. In ``fairness_start_up``, counted from the first slot,
+the window from slot 3 gives context 0 (quota 45, share 44.37) 43 slots. The fairness
+target therefore cannot hold under this rule for windows that begin within about
+``(256 - q) / q`` decisions of the start-up. The statement of the specification that
+every window holds exactly each quota when every backlogged context has a slot to grant
+needs that condition to have held since the deficits last settled. The three tests stay
+listed in ``dv/known_failures.txt`` until the rule or the bound is changed.
 
 The bound of ``disable_with_second_job_accepted`` is derived from slot counts. With
 both contexts backlogged at weight 1 the deficit rule grants the ``n`` blocks left at
@@ -1448,8 +1545,11 @@ Known issues
 ------------
 
 The model test of the implementation loss passes since the accumulation shift rounds
-to nearest. ``dv/known_failures.txt`` lists ``fairness_windows`` and
-``fairness_light_context_first`` (see `Start-up debt`_).
+to nearest. ``dv/known_failures.txt`` lists ``fairness_windows``,
+``fairness_light_context_first`` and ``fairness_start_up`` (see `Start-up debt`_), and
+``test_implementation_loss_many_blocks`` and ``implementation_loss_many_blocks``, whose
+reported noise mean is too coarse for 0.5 dB once 5 to 10 blocks leave it at 4 to 8. The
+four grids of ``test_rate_grids`` are listed because their CD scan rate is below 3.
 
 Weaknesses of the RTL:
 
