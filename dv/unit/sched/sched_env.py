@@ -115,6 +115,7 @@ class SchedEnv:
         self.memory = {}
         self.read_errors = set()
         self.write_errors = set()
+        self.write_errors_once = set()  # each answered SLVERR for its first write only
         self.stamps = set()
         self.codes = {}
         self.cache = SpectrumCacheModel()
@@ -352,6 +353,9 @@ class SchedEnv:
             self.memory[address] = sig("wr_data")
             self.writes.append((self.cycle, address, sig("wr_data")))
             err = err or address in self.write_errors
+            if address in self.write_errors_once:
+                self.write_errors_once.discard(address)
+                err = True
             if sig("wr_data_last") != int(beat == length - 1):
                 self.errors.append(f"write last flag wrong at beat {beat}")
             self.write_req[2] = beat + 1

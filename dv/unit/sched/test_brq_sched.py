@@ -306,17 +306,18 @@ async def test_bus_errors(dut):
     await wait_records(env, 5, 2, 30000)
     assert env.record_at(5, 1)["jobid"] == 51 and env.record_at(5, 1)["index"] == 1
 
-    # A failing record write names the job and ends the other job without a record
+    # A failing record write names the job, and the next record takes its slot
     third, fourth = job(52, [(0, 2, 0, 0)], nc=8), job(53, [(0, 3, 0, 0)], nc=8)
-    env.write_errors = {env.ctx[5].rring_base + 16 * 2}
+    env.write_errors_once = {env.ctx[5].rring_base + 16 * 2}
     env.post(5, [third.words(), fourth.words()])
     await env.run_until(lambda: env.ev_error[5] == 2, 40000, "record write error")
     await env.run_until(lambda: env.sig("ctx_busy") >> 5 & 1 == 0, 40000, "context idle")
     await env.step(20)
     env.check_clean()
     assert (env.sig("err_info") >> (17 * 5)) & 0x1FFFF == (1 << 16) | 52
-    assert env.ev_record[5] == 2
-    assert (env.sig("rring_head") >> 80) & 0xFFFF == 2
+    assert env.ev_record[5] == 3
+    assert (env.sig("rring_head") >> 80) & 0xFFFF == 3
+    assert env.record_at(5, 2)["jobid"] == 53 and env.record_at(5, 2)["index"] == 3
     assert env.sig("code_in_use") == 0
 
 
