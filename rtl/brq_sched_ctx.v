@@ -142,10 +142,8 @@ module brq_sched_ctx #(
     reg [NJOB-1:0] abt_reg;  // abort target
     reg [NJOB-1:0] ftg_reg;  // failed by a refused span
     reg [NJOB-1:0] gtg_reg;  // failed by a geometry read
-    reg [NJOB-1:0] etg_reg;  // ends without record
     reg [NJOB-1:0] kd_reg;  // kill issued
     reg [NJOB-1:0] fin_reg;  // record fields final
-    reg [NJOB-1:0] norec_reg;
     reg [NJOB*5-1:0] bout_reg;  // launched blocks not yet done
     reg [NJOB*2-1:0] status_reg;
     reg [NJOB*4-1:0] cause_reg;
@@ -183,14 +181,13 @@ module brq_sched_ctx #(
     wire alloc_slot = alloc_num_reg[0];
 
     // PER-JOB CONDITIONS
-    wire [NJOB-1:0] killed = abt_reg | ftg_reg | etg_reg | gtg_reg;
+    wire [NJOB-1:0] killed = abt_reg | ftg_reg | gtg_reg;
     wire [NJOB-1:0] ended;
     wire [NJOB-1:0] hold_job;
     wire [NJOB-1:0] bout_zero;
     // A geometry failure comes before the job's last grant, so the launch queue holds no
     // block of a later job and the kill need not wait for it
-    wire [NJOB-1:0] hard_target = (abt_reg | etg_reg | gtg_reg) & acc_reg & ~cmt_reg & ~kd_reg
-        & occ_reg;
+    wire [NJOB-1:0] hard_target = (abt_reg | gtg_reg) & acc_reg & ~cmt_reg & ~kd_reg & occ_reg;
     wire [NJOB-1:0] fail_target = ftg_reg & ~kd_reg & occ_reg;
 
     genvar j;
@@ -225,11 +222,7 @@ module brq_sched_ctx #(
 
     // RECORD REQUEST
     wire [JBW-1:0] rp = rec_ptr_reg;
-    wire rp_norec = occ_reg[rp] & norec_reg[rp];
-    // A job leaves only once its entries are released, so its codes stay in use until then
-    wire rp_abend = ended[rp] & ~etg_reg[rp];
-    wire rp_silent = ended[rp] & etg_reg[rp];
-    assign rec_req   = occ_reg[rp] & fin_reg[rp] & ~norec_reg[rp];
+    assign rec_req   = occ_reg[rp] & fin_reg[rp];
     assign rec_index = rec_index_reg;
 
     wire [`BRQ_AXI_DW-1:0] word0_build;
@@ -300,10 +293,8 @@ module brq_sched_ctx #(
             abt_reg         <= {NJOB{1'b0}};
             ftg_reg         <= {NJOB{1'b0}};
             gtg_reg         <= {NJOB{1'b0}};
-            etg_reg         <= {NJOB{1'b0}};
             kd_reg          <= {NJOB{1'b0}};
             fin_reg         <= {NJOB{1'b0}};
-            norec_reg       <= {NJOB{1'b0}};
             bout_reg        <= {NJOB * 5{1'b0}};
             status_reg      <= {NJOB * 2{1'b0}};
             cause_reg       <= {NJOB * 4{1'b0}};
@@ -358,10 +349,8 @@ module brq_sched_ctx #(
                 abt_reg[alloc_num_reg]       <= 1'b0;
                 ftg_reg[alloc_num_reg]       <= 1'b0;
                 gtg_reg[alloc_num_reg]       <= 1'b0;
-                etg_reg[alloc_num_reg]       <= 1'b0;
                 kd_reg[alloc_num_reg]        <= 1'b0;
                 fin_reg[alloc_num_reg]       <= 1'b0;
-                norec_reg[alloc_num_reg]     <= 1'b0;
                 fetch_job_reg                <= alloc_slot;
                 fetch_num_reg                <= alloc_num_reg;
                 alloc_num_reg                <= alloc_num_reg + ONE;
@@ -405,8 +394,7 @@ module brq_sched_ctx #(
                 end else begin
                     rej_reg[val_num]         <= 1'b1;
                     gdone_reg[val_num]       <= 1'b1;
-                    fin_reg[val_num]         <= ~etg_reg[val_num];
-                    norec_reg[val_num]       <= etg_reg[val_num];
+                    fin_reg[val_num]         <= 1'b1;
                     status_reg[2*val_num+:2] <= `BRQ_STATUS_REJECTED;
                     cause_reg[4*val_num+:4]  <= val_cause;
                     sat_reg[val_num]         <= 1'b0;
@@ -484,8 +472,7 @@ module brq_sched_ctx #(
 
                 // RESULTS WRITTEN
                 if (result_valid && result_jid == {ME, k[JBW-1:0]}) begin
-                    fin_reg[k]         <= ~etg_reg[k];
-                    norec_reg[k]       <= etg_reg[k];
+                    fin_reg[k]         <= 1'b1;
                     status_reg[2*k+:2] <= result_err ? `BRQ_STATUS_FAILED : `BRQ_STATUS_DONE;
                     cause_reg[4*k+:4]  <= result_err ? `BRQ_CAUSE_RESULT : `BRQ_CAUSE_NONE;
                     if (result_err) begin
@@ -495,15 +482,13 @@ module brq_sched_ctx #(
             end
 
             // ABNORMAL END
-            if (rp_abend && !fin_reg[rp]) begin
+            // A job leaves only once its entries are released, so its codes stay in use until then
+            if (ended[rp] && !fin_reg[rp]) begin
                 fin_reg[rp] <= 1'b1;
             end
-            if (rp_silent && !norec_reg[rp]) begin
-                norec_reg[rp] <= 1'b1;
-            end
 
-            // RECORD WRITTEN OR SKIPPED
-            if (here_rec || rp_norec) begin
+            // RECORD WRITTEN
+            if (here_rec) begin
                 occ_reg[rp]                          <= 1'b0;
                 acc_reg[rp]                          <= 1'b0;
                 codes_reg[`BRQ_NCODE*rp+:`BRQ_NCODE] <= {`BRQ_NCODE{1'b0}};
@@ -514,22 +499,14 @@ module brq_sched_ctx #(
                 rring_head <= rring_head + 16'd1;
                 ev_record  <= 1'b1;
             end
+
+            // The failed record leaves rring_head where it is, so the next record of the context
+            // takes the same ring slot. Its job is freed like any other, and the jobs behind it
+            // carry on to their own records while the context is in its error state.
             if (here_rec && record_err) begin
                 error    <= 1'b1;
                 err_info <= {1'b1, jobid_reg[32*rp+:16]};
                 ev_error <= 1'b1;
-
-                // The other jobs end without a record
-                for (k = 0; k < NJOB; k = k + 1) begin
-                    if (occ_reg[k] && k[JBW-1:0] != rp) begin
-                        etg_reg[k]   <= 1'b1;
-                        gdone_reg[k] <= 1'b1;
-                        if (fin_reg[k]) begin
-                            fin_reg[k]   <= 1'b0;
-                            norec_reg[k] <= 1'b1;
-                        end
-                    end
-                end
             end
         end
     end

@@ -265,7 +265,6 @@ module brq_sched_ctx_sva (
     input logic        rst_n,
     input logic [ 7:0] occ,
     input logic [ 7:0] fin,
-    input logic [ 7:0] norec,
     input logic [ 2:0] rec_ptr,
     input logic [ 2:0] alloc_num,
     input logic [ 7:0] hold,
@@ -284,7 +283,7 @@ module brq_sched_ctx_sva (
     // A record is written only for the oldest job, once its fields are final
     a_record_ready :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        rec_done |-> occ[rec_ptr] && fin[rec_ptr] && !norec[rec_ptr]);
+        rec_done |-> occ[rec_ptr] && fin[rec_ptr]);
 
     // RING ORDER
     // The jobs held are exactly the numbers from the record pointer up to the next number to
@@ -306,16 +305,15 @@ module brq_sched_ctx_sva (
         $past(occ[rec_ptr]) && !occ[$past(rec_ptr)] && !$past(fetch_err)
         |-> rec_ptr == 3'($past(rec_ptr) + 1));
 
-    // Every job is freed by its one record, a silent end after a context error, or a fetch error
+    // Every job is freed by its one record write, failed or not, or by a fetch error
     for (genvar j = 0; j < 8; j++) begin : g_job
         a_freed_once :
         assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-            occ[j] && !$past(occ[j]) |-> !fin[j] && !norec[j]);
+            occ[j] && !$past(occ[j]) |-> !fin[j]);
         a_freed_by_record :
         assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
             $past(occ[j]) && !occ[j]
-            |-> $past(rec_done && rec_ptr == j) || $past(norec[j] && rec_ptr == j)
-                || $past(fetch_err && fetch_num == j));
+            |-> $past(rec_done && rec_ptr == j) || $past(fetch_err && fetch_num == j));
 
         // A satellite entry is held only for an occupied job, so its codes stay in use
         a_hold_occupied :
@@ -507,7 +505,6 @@ bind brq_sched_ctx brq_sched_ctx_sva u_sva (
     .rst_n(rst_n),
     .occ(occ_reg),
     .fin(fin_reg),
-    .norec(norec_reg),
     .rec_ptr(rec_ptr_reg),
     .alloc_num(alloc_num_reg),
     .hold(hold_job),
