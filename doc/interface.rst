@@ -304,7 +304,9 @@ Context ``c`` (0 to 7) has a block at ``0x100 + 0x40 c``.
    * - 0x2C
      - ``RRING_HEAD``
      - RO
-     - [15:0] producer index, advanced after a record write is acknowledged
+     - [15:0] producer index, advanced when a record write is answered OKAY. A record
+       write that gets a bus error leaves it unchanged, so the next record is written to
+       the same slot.
    * - 0x30
      - ``RRING_TAIL``
      - RW
@@ -1154,8 +1156,12 @@ Errors
    * - bus error on a result write
      - failed record, cause RESULT
    * - bus error on a record write
-     - the context enters its error state, ``ERR_INFO`` names the job; its other
-       accepted jobs end without records; error interrupt
+     - That job has no record, and ``RRING_HEAD`` does not advance. The context
+       enters its error state, ``ERR_INFO`` names the job and the error interrupt
+       rises. Every other accepted job of the context, and a descriptor whose fetch
+       is under way, still gets exactly one record in ring order and as soon as it
+       would without the error, whether or not the context is enabled again
+       meanwhile.
    * - span refused after acceptance
      - failed record, cause SPAN
    * - bus error on a geometry read
