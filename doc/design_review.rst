@@ -6,8 +6,8 @@ written. Each finding is a concrete case that the plan got wrong, worked through
 by step. A second review of the interface specification added five cases (R16 to
 R20). A review of the revised plan (eight jobs per context, reservation per
 satellite, several bursts outstanding and collective detection in detail) added
-R21 to R25. The fix of every row is now part of ``doc/interface.rst`` and
-``doc/microarchitecture.rst``.
+R21 to R25. R26 is a fault of the RTL that followed from the fix of R15. The fix of
+every row is now part of ``doc/interface.rst`` and ``doc/microarchitecture.rst``.
 
 The last column names the tests that exercise the fix in the RTL, with the suite of
 each (top, or the sched, ncacc or fft unit bench). All of them run under ``make test``.
@@ -285,6 +285,19 @@ A row marked partly names the part of the failing case that still has no test.
        validation checks. At the top (CD build), ``cd_rate_by_satellite_count``
        counts the scan slots at the launch port and ``refused_cd_descriptors`` the
        COUNT and ORDER refusals. Both pass.
+   * - R26
+     - The fix of R15 let a bus error on one record write end every other job of the
+       context without a record. With four one-block jobs and SLVERR on the second
+       record, jobs 3 and 4 wrote their results and got no record, and neither did
+       a descriptor whose fetch was under way, even after the context was enabled
+       again.
+     - serious
+     - Only the failed job goes without a record. ``RRING_HEAD`` stays, so the next
+       record is written to the same slot, and the other jobs and the fetch under
+       way end with their records in ring order, in the error state or not.
+     - ``test_record_error_with_jobs_behind`` (sched unit, with and without enable
+       cleared and set before the fetch ends) and ``test_bus_errors`` (sched unit).
+       Both pass.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

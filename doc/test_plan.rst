@@ -415,7 +415,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
    * - bus errors on each transfer kind (Errors)
      - ``descriptor_fetch_error``, ``result_write_error``, ``record_write_error`` in
        ``test_bus_errors.py``, ``load_bus_error_and_busy`` in ``test_codes.py``;
-       ``test_bus_errors``, ``test_failures`` (sched unit). A geometry fetch error:
+       ``test_bus_errors``, ``test_failures`` and
+       ``test_record_error_with_jobs_behind`` (sched unit). A geometry fetch error:
        ``test_geometry_bus_error`` (cd unit), which ends in one ``geo_done_valid``
        with the error set. The GEOMETRY record: ``geometry_bus_error`` in
        ``test_cd.py``.
@@ -838,6 +839,18 @@ Corner cases
    * - reset in mid-traffic, and an access in the first cycle after reset
      - ``reset_in_mid_traffic``, ``access_in_first_cycle`` in ``test_reset.py``;
        ``test_reset`` (fft unit)
+   * - a record write bus error with jobs accepted behind it and a descriptor fetch
+       under way, with and without enable cleared and set before the fetch ends
+     - ``test_record_error_with_jobs_behind`` (sched unit, in
+       ``test_brq_sched_results.py``). Four one-block jobs are posted, the second
+       record's write gets SLVERR once, and the fifth descriptor's read is held for
+       150 cycles across the error response. The three jobs behind the failed one must
+       get one record each in ring order from the failed slot on, each within
+       ``(n + 9) 512`` cycles of the error plus the held read, with ``n`` = 3 blocks
+       left. ``RRING_HEAD`` must end at 4, ``ERR_INFO`` must name the failed job, and
+       the error state must stay set unless the context was enabled again. In the
+       last run the records came 1,493 to 3,555 cycles after the error, against a
+       bound of 6,294.
    * - record rings of one, two and four entries with a slow host
      - ``two_record_slots_slow_host`` in ``test_records.py``;
        ``test_record_ring_one_slot``, ``test_record_ring_two_slots_slow_host``,
@@ -1433,6 +1446,10 @@ Each was fixed at its cause, and its test stays in the suite.
 * The record writer kept taking result words after the job's last one while it
   finished a result block, and so swallowed the next job's summary word
   (``test_brq_sched_drain``, sched unit).
+* A bus error on one record write ended every other job of the context without a
+  record, a descriptor being fetched at the time included, even when the context was
+  enabled again before that fetch ended (``test_record_error_with_jobs_behind``, sched
+  unit). Only the failed job now goes without a record.
 * An abort marked the next job dead a few cycles before its kill, and in between the
   launch queue discarded that job's folded block without a fold error
   (``abort_with_results_outstanding``, top, fold checker ``a_discard_err``).
