@@ -500,9 +500,8 @@ module brq_sched_ctx #(
                 ev_record  <= 1'b1;
             end
 
-            // The failed record leaves rring_head where it is, so the next record of the context
-            // takes the same ring slot. Its job is freed like any other, and the jobs behind it
-            // carry on to their own records while the context is in its error state.
+            // A failed record leaves rring_head, so the next record of the context takes the same
+            // ring slot. The jobs behind it still go on to their own records in the error state.
             if (here_rec && record_err) begin
                 error    <= 1'b1;
                 err_info <= {1'b1, jobid_reg[32*rp+:16]};
