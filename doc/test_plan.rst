@@ -574,6 +574,16 @@ of the ordinary result blocks.
      - the record is not failed with cause GEOMETRY (11), a scan slot is launched,
        the context enters its error state or raises its error interrupt, or a later
        job differs from the model
+   * - ``geometry_error_around_decision`` (``cd_geometry_error`` build)
+     - a job J of two satellites on new rate words (cells 4 and 5, ``N`` = 2) with a
+       good CD job behind it, and SLVERR on beat 1 of J's geometry read, taken at each
+       cycle from 8 before to 4 after the launch of J's second fill, then a one-block
+       job of another context. The 13 offsets run in one simulation with a reset
+       between them.
+     - J has other than one record (failed, GEOMETRY) within 8 slots or launches a scan
+       slot, a later job has no record within its bound or differs from the model, a
+       checker fires, or beat 1 misses its offset or J launches no fill (the case did
+       not run)
    * - ``refused_cd_descriptors``
      - ``K`` = 1, ``NTOP`` 0 and 9, ``THLOG`` 9, ``NRHO`` 0 and 65, ``BSTEP`` 0 and 8,
        ``NBIAS`` 15 and 258, ``FBSTEP`` 0 and 57 and ``C`` above 2\ :sup:`20` (cause
@@ -590,8 +600,11 @@ of the ordinary result blocks.
 Each test stops at its first CD job with a clear cause when the CD words are missing:
 no collective words behind the peaks, no geometry read, a record before the first scan
 slot, a completed record where GEOMETRY was due, or a completed record for a refused
-descriptor. All 15 tests of the CD build pass with every checker quiet, and
-``cd_job_rejected_by_base_build`` passes on the base build. The CD builds (``cd``,
+descriptor. The other 15 tests of the CD build pass with every checker quiet, and
+``cd_job_rejected_by_base_build`` passes on the base build.
+``geometry_error_around_decision`` fails at the offsets from -2 to +3: the job behind J
+gets no record, the other context's peaks differ from the model, and ``a_rel_held`` of
+``brq_code_sva`` fires. The CD builds (``cd``,
 ``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
 machine, for 782,000 simulated cycles. The figures were:
 
@@ -829,6 +842,9 @@ Corner cases
      - ``test_previous_cell_after_next_job`` (ncacc unit)
    * - an entry saturated at the last sample of a slot, added to in the next cycle
      - ``test_saturated_entry_next_cycle`` (ncacc unit)
+   * - a geometry bus error while the grant decision for the failing job's next slot
+       is under way
+     - ``geometry_error_around_decision`` in ``test_cd.py``
    * - a CD candidate whose predicted phase wraps modulo the code period
      - model: ``test_wrap_scene_best_phase_wraps`` in ``test_cd.py``; ``test_wrap``
        (cd unit); ``cd_phase_wraps`` in ``dv/top/test_cd.py``

@@ -7,6 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import cocotb
 import pytest
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import brq_cd_float as reference
 import brq_rf
@@ -17,7 +18,7 @@ from brq_model.sched_model import FRAME, grant_span, launch_windows, quotas, sha
 from env import (HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, RESULT_FILL,
                  SLOT, WARM_SLOTS, WINDOW_EXTRA, Env, HostRings, job_blocks, job_cycles,
                  marks_every_ms)
-from launches import KIND_BLOCK, KIND_FILL, KIND_IDLE, KIND_SCAN
+from launches import KIND_BLOCK, KIND_FILL, KIND_IDLE, KIND_NAMES, KIND_SCAN
 from scenes import SatelliteSpec, make_scene
 
 # HOST MEMORY OF CD JOBS
@@ -1075,6 +1076,172 @@ async def geometry_bus_error(dut):
                                for _ in range(2)])
     wall_time(dut, started)
     env.finish()
+
+
+# GEOMETRY ERROR AROUND A SLOT DECISION
+# Alone in the engine, job J launches a fill, two blocks and the fill of its second satellite
+# in consecutive slots. Beat 1 of its geometry read is taken at an offset from the launch of
+# that fill (J's slot SWEEP_LAUNCH), around the grant decision for J's next slot.
+
+SWEEP_EPOCH = 1000
+SWEEP_CODES = [6, 13, 25]
+SWEEP_LAUNCH = 3
+SWEEP_RATE_STEP = 0x400
+ERROR_TO_RECORD = 8 * SLOT
+
+
+def fresh_rates(number, count):
+    """Rate words that no earlier offset of a sweep used, so that every satellite needs a fill."""
+    return [words.Satellite(0).rate + SWEEP_RATE_STEP * (8 * number + k + 1) for k in range(count)]
+
+
+async def edge_at(env, cycle):
+    """Wait for the read-only phase of the clock edge with the given testbench cycle count."""
+    if cycle - env.mem.cycle > 4:
+        await env.cycles(cycle - env.mem.cycle - 3)
+    while env.mem.cycle < cycle:
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+
+
+async def burst_done(env, burst, limit):
+    """Cycle of the edge that takes the last beat of a read burst, None within the limit."""
+    start = env.mem.cycle
+    while any(b is burst for b in env.mem.r_bursts):
+        if env.mem.cycle - start > limit:
+            return None
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+    taken = env.mem.cycle
+    await FallingEdge(env.dut.clk)
+    return taken
+
+
+async def records_of(env, c, count, limit, text):
+    """Wait for count records of context c and check them; returns their job indices."""
+    await env.wait_records(c, count, limit)
+    pending = ((await env.read(rm.ctx(c, rm.RRING_HEAD))) - env.host_tail[c]) & 0xFFFF
+    if pending < count:
+        env.fail(f"{text}: {pending} of {count} records of context {c} within {limit} cycles")
+    return [check_cd_record(env, c, await env.take_record(c)) for _ in range(min(pending, count))]
+
+
+async def geometry_error_at(env, monitor, number, offset, specs, phases):
+    text = f"offset {offset:+d}"
+    env.dut._log.info(f"{text}: reset")
+    await env.reset()
+    await captured(env, "cd/geometry sweep scene", SWEEP_EPOCH, 2, specs)
+    await env.setup_context(0, region=(0, 16), window=(SWEEP_EPOCH, 2))
+    await env.setup_context(1, region=(16, 8), window=(SWEEP_EPOCH, 2))
+    since = env.mem.cycle
+
+    # J and the good job behind it, both on new rate words
+    rates = fresh_rates(number, 3)
+    geometry = geometry_toward("geometry sweep", phases[:2], (0, 0, 0))
+    jobs = []
+    for _ in range(2):
+        desc = cd_job(SWEEP_EPOCH, SWEEP_CODES[:2], 4, SHORT_GRID)
+        desc.sats = [Satellite(code, rate) for code, rate in zip(SWEEP_CODES[:2], rates)]
+        jobs.append(desc)
+    failing = post_cd(env, 0, jobs[0], geometry)
+    expect_failed(env, 0, failing, words.GEOMETRY)
+    post_cd(env, 0, jobs[1], geometry)
+    held = []
+    holder = cocotb.start_soon(hold_burst(env, geometry_table(0, failing), held))
+    await env.ring(0)
+
+    # the boundary that the offset counts from
+    limit = cd_job_cycles(jobs[0])
+
+    def own(launch):
+        return launch.ctx == 0 and launch.kind != KIND_IDLE
+    while not [launch for launch in monitor.since(since) if own(launch)]:
+        if env.mem.cycle - since > limit:
+            holder.cancel()
+            env.fail(f"no slot of context 0 launched within {limit} cycles")
+            return
+        await env.cycles(16)
+    first = [launch for launch in monitor.since(since) if own(launch)][0]
+    boundary = first.cycle + SWEEP_LAUNCH * SLOT
+    while not held and env.mem.cycle < boundary + offset - 8:
+        await env.cycles(4)
+    if not held or env.mem.cycle >= boundary + offset - 4:
+        holder.cancel()
+        env.fail("geometry read of J not held in time, so the case did not run")
+        return
+
+    # OKAY on beat 0, SLVERR on beat 1
+    burst = held[0]
+    await edge_at(env, boundary + offset - 3)
+    data, _, last = burst.beats[1]
+    burst.beats[1] = (data, SLVERR, last)
+    burst.wait = 0
+    taken = await burst_done(env, burst, 64)
+    launched = [launch for launch in monitor.since(since) if own(launch)
+                and launch.job == first.job]
+    env.dut._log.info(
+        f"{text}: beat 1 taken at {None if taken is None else taken - boundary:+} from the boundary "
+        f"(slot phase {None if taken is None else env.slot_phase(taken)}); J's slots so far "
+        f"{[(KIND_NAMES[launch.kind], launch.cycle - boundary) for launch in launched]}")
+    if taken is None or taken - boundary != offset:
+        env.fail(f"beat 1 taken at {None if taken is None else taken - boundary} from "
+                 "the boundary, so the case did not run")
+    if not any(launch.kind == KIND_FILL for launch in launched):
+        env.fail("no fill slot of J, so the case did not run")
+
+    # J's failed record, then the other context's job
+    await records_of(env, 0, 1, ERROR_TO_RECORD, "J")
+    other = plain_job(SWEEP_EPOCH, SWEEP_CODES[2], 16, cells=1, nc=1)
+    other.sats = [Satellite(SWEEP_CODES[2], rates[2])]
+    env.post(1, other)
+    await env.ring(1)
+    await records_of(env, 0, 1, cd_job_cycles(jobs[1]), "J+1")
+    seen = await env.collect(1, 1, job_cycles(other))
+    if len(seen) != 1:
+        env.fail(f"no record of context 1 within {job_cycles(other)} cycles")
+
+    # exactly one record each and no scan of J
+    await env.cycles(4 * SLOT)
+    for c, count in ((0, 2), (1, 1)):
+        writes = [cycle for cycle in env.record_cycles(c) if cycle >= since]
+        if len(writes) != count:
+            env.fail(f"{len(writes)} record writes of context {c}, expected {count}")
+    scanned = [launch for launch in scans(monitor, 0, since) if launch.job == first.job]
+    if scanned:
+        env.fail(f"{len(scanned)} scan slots of J after its geometry error")
+    holder.cancel()
+    for c in (0, 1):
+        if env.posted[c]:
+            env.fail(f"context {c} jobs {sorted(env.posted[c])} without a record")
+
+
+async def geometry_error_sweep(dut, name, offsets):
+    started = time.monotonic()
+    # The latency leaves each geometry burst waiting long enough for the testbench to hold it.
+    env = await cd_env(dut, f"cd/{name}", latency=(16, 24))
+    phases = sky_phases("geometry sweep", len(SWEEP_CODES))
+    specs = sky_specs(SWEEP_CODES, phases, strong=3)
+    monitor = env.watch_launches()
+    failed = []
+    for number, offset in enumerate(offsets):
+        mark = len(env.failures)
+        await geometry_error_at(env, monitor, number, offset, specs, phases)
+        if len(env.failures) > mark:
+            failed.append(offset)
+            env.failures[mark:] = [f"offset {offset:+d}: {text}"
+                                   for text in env.failures[mark:]]
+    wall_time(dut, started)
+    dut._log.info(f"simulated {env.mem.cycle:,} cycles")
+    if failed:
+        env.failures.insert(0, f"{len(failed)} of {len(offsets)} offsets fail: "
+                               f"{' '.join(f'{offset:+d}' for offset in failed)}")
+    env.finish()
+
+
+@needs_cd_build
+@cocotb.test()
+async def geometry_error_around_decision(dut):
+    await geometry_error_sweep(dut, "geometry error around decision", range(-8, 5))
 
 
 def refused_cases(epoch):
