@@ -854,21 +854,6 @@ Corner cases
    * - reset in mid-traffic, and an access in the first cycle after reset
      - ``reset_in_mid_traffic``, ``access_in_first_cycle`` in ``test_reset.py``;
        ``test_reset`` (fft unit)
-   * - a record write bus error with other jobs of the context accepted behind it
-     - ``record_write_error_with_jobs_behind``, ``record_write_error_during_fetch`` and
-       ``record_write_error_then_enabled`` in ``test_bus_errors.py``, each in a build of
-       its own. Four one-block jobs are posted at once to a context of four cells with
-       rings of 16, and the second record write answers SLVERR once. The test fails
-       when the context is not in its error state with ``ERR_INFO`` naming that job and
-       the error interrupt up, when the other records are not written in ring order
-       from the failed slot on within one job's bound, when ``RRING_HEAD`` counts the
-       failed record, or when a result block or record differs from the model, the
-       failed job's result block included. The first test then checks that no
-       descriptor is fetched until enable is cleared and set, and runs one more job.
-       The second holds the fetch of a fifth descriptor in the memory model until
-       after the error and expects its record as well. The third clears and sets
-       enable before the records of the jobs behind are written and posts one more
-       job at once.
    * - record rings of one, two and four entries with a slow host
      - ``two_record_slots_slow_host`` in ``test_records.py``;
        ``test_record_ring_one_slot``, ``test_record_ring_two_slots_slow_host``,
@@ -911,6 +896,21 @@ Corner cases
    * - the next job's result summary offered in the cycle after the last result word
      - ``test_brq_sched_drain`` (sched unit), after a normal last burst and after a
        write error, with slow and fast write data
+   * - a record write bus error with other jobs of the context accepted behind it
+     - ``record_write_error_with_jobs_behind``, ``record_write_error_during_fetch`` and
+       ``record_write_error_then_enabled`` in ``test_bus_errors.py``, each in a build of
+       its own. Four one-block jobs are posted at once to a context of four cells with
+       rings of 16, and the second record write answers SLVERR once. The test fails
+       when the context is not in its error state with ``ERR_INFO`` naming that job and
+       the error interrupt up, when the other records are not written in ring order
+       from the failed slot on within 21,312 cycles (the bench's bound from doorbell to
+       record for one such job), when ``RRING_HEAD`` counts the failed record, or when a result block or record differs from the model, the
+       failed job's result block included. The first test then checks that no
+       descriptor is fetched until enable is cleared and set, and runs one more job.
+       The second holds the fetch of a fifth descriptor in the memory model until
+       after the error and expects its record as well. The third clears and sets
+       enable before the records of the jobs behind are written and posts one more
+       job at once.
 
 Cover points
 ------------
