@@ -296,8 +296,9 @@ A row marked partly names the part of the failing case that still has no test.
        record is written to the same slot, and the other jobs and the fetch under
        way end with their records in ring order, in the error state or not.
      - ``test_record_error_with_jobs_behind`` (sched unit, with and without enable
-       cleared and set before the fetch ends) and ``test_bus_errors`` (sched unit).
-       Both pass.
+       cleared and set before the fetch ends), ``test_bus_errors`` (sched unit),
+       ``record_write_error_with_jobs_behind``, ``record_write_error_during_fetch``
+       and ``record_write_error_then_enabled`` (top). All pass.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

@@ -413,8 +413,10 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        Which context takes a fill is not visible at the ports, so the order of the
        grants in these tests follows from the posting times and weights only
    * - bus errors on each transfer kind (Errors)
-     - ``descriptor_fetch_error``, ``result_write_error``, ``record_write_error`` in
-       ``test_bus_errors.py``, ``load_bus_error_and_busy`` in ``test_codes.py``;
+     - ``descriptor_fetch_error``, ``result_write_error``, ``record_write_error``,
+       ``record_write_error_with_jobs_behind``, ``record_write_error_during_fetch``,
+       ``record_write_error_then_enabled`` in ``test_bus_errors.py``,
+       ``load_bus_error_and_busy`` in ``test_codes.py``;
        ``test_bus_errors``, ``test_failures`` and
        ``test_record_error_with_jobs_behind`` (sched unit). A geometry fetch error:
        ``test_geometry_bus_error`` (cd unit), which ends in one ``geo_done_valid``
