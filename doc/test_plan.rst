@@ -501,9 +501,12 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        Which context takes a fill is not visible at the ports, so the order of the
        grants in these tests follows from the posting times and weights only
    * - bus errors on each transfer kind (Errors)
-     - ``descriptor_fetch_error``, ``result_write_error``, ``record_write_error`` in
-       ``test_bus_errors.py``, ``load_bus_error_and_busy`` in ``test_codes.py``;
-       ``test_bus_errors``, ``test_failures`` (sched unit). A geometry fetch error:
+     - ``descriptor_fetch_error``, ``result_write_error``, ``record_write_error``,
+       ``record_write_error_with_jobs_behind``, ``record_write_error_during_fetch``,
+       ``record_write_error_then_enabled`` in ``test_bus_errors.py``,
+       ``load_bus_error_and_busy`` in ``test_codes.py``;
+       ``test_bus_errors``, ``test_failures`` and
+       ``test_record_error_with_jobs_behind`` (sched unit). A geometry fetch error:
        ``test_geometry_bus_error`` (cd unit), which ends in one ``geo_done_valid``
        with the error set. The GEOMETRY record: ``geometry_bus_error`` in
        ``test_cd.py``.
@@ -662,6 +665,16 @@ of the ordinary result blocks.
      - the record is not failed with cause GEOMETRY (11), a scan slot is launched,
        the context enters its error state or raises its error interrupt, or a later
        job differs from the model
+   * - ``geometry_error_around_decision`` (``cd_geometry_error`` build)
+     - a job J of two satellites on new rate words (cells 4 and 5, ``N`` = 2) with a
+       good CD job behind it, and SLVERR on beat 1 of J's geometry read, taken at each
+       cycle from 8 before to 4 after the launch of J's second fill, then a one-block
+       job of another context. The 13 offsets run in one simulation with a reset
+       between them.
+     - J has other than one record (failed, GEOMETRY) within 8 slots or launches a scan
+       slot, a later job has no record within its bound or differs from the model, a
+       checker fires, or beat 1 misses its offset or J launches no fill (the case did
+       not run)
    * - ``refused_cd_descriptors``
      - ``K`` = 1, ``NTOP`` 0 and 9, ``THLOG`` 9, ``NRHO`` 0 and 65, ``BSTEP`` 0 and 8,
        ``NBIAS`` 15 and 258, ``FBSTEP`` 0 and 57 and ``C`` above 2\ :sup:`20` (cause
@@ -678,8 +691,11 @@ of the ordinary result blocks.
 Each test stops at its first CD job with a clear cause when the CD words are missing:
 no collective words behind the peaks, no geometry read, a record before the first scan
 slot, a completed record where GEOMETRY was due, or a completed record for a refused
-descriptor. All 15 tests of the CD build pass with every checker quiet, and
-``cd_job_rejected_by_base_build`` passes on the base build. The CD builds (``cd``,
+descriptor. The other 15 tests of the CD build pass with every checker quiet, and
+``cd_job_rejected_by_base_build`` passes on the base build.
+``geometry_error_around_decision`` fails at the offsets from -2 to +3: the job behind J
+gets no record, the other context's peaks differ from the model, and ``a_rel_held`` of
+``brq_code_sva`` fires. The CD builds (``cd``,
 ``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
 machine, for 782,000 simulated cycles. The figures were:
 
@@ -926,6 +942,9 @@ Corner cases
      - ``test_previous_cell_after_next_job`` (ncacc unit)
    * - an entry saturated at the last sample of a slot, added to in the next cycle
      - ``test_saturated_entry_next_cycle`` (ncacc unit)
+   * - a geometry bus error while the grant decision for the failing job's next slot
+       is under way
+     - ``geometry_error_around_decision`` in ``test_cd.py``
    * - a CD candidate whose predicted phase wraps modulo the code period
      - model: ``test_wrap_scene_best_phase_wraps`` in ``test_cd.py``; ``test_wrap``
        (cd unit); ``cd_phase_wraps`` in ``dv/top/test_cd.py``
@@ -935,6 +954,18 @@ Corner cases
    * - reset in mid-traffic, and an access in the first cycle after reset
      - ``reset_in_mid_traffic``, ``access_in_first_cycle`` in ``test_reset.py``;
        ``test_reset`` (fft unit)
+   * - a record write bus error with jobs accepted behind it and a descriptor fetch
+       under way, with and without enable cleared and set before the fetch ends
+     - ``test_record_error_with_jobs_behind`` (sched unit, in
+       ``test_brq_sched_results.py``). Four one-block jobs are posted, the second
+       record's write gets SLVERR once, and the fifth descriptor's read is held for
+       150 cycles across the error response. The three jobs behind the failed one must
+       get one record each in ring order from the failed slot on, each within
+       ``(n + 9) 512`` cycles of the error plus the held read, with ``n`` = 3 blocks
+       left. ``RRING_HEAD`` must end at 4, ``ERR_INFO`` must name the failed job, and
+       the error state must stay set unless the context was enabled again. In the
+       last run the records came 1,493 to 3,555 cycles after the error, against a
+       bound of 6,294.
    * - record rings of one, two and four entries with a slow host
      - ``two_record_slots_slow_host`` in ``test_records.py``;
        ``test_record_ring_one_slot``, ``test_record_ring_two_slots_slow_host``,
@@ -977,6 +1008,21 @@ Corner cases
    * - the next job's result summary offered in the cycle after the last result word
      - ``test_brq_sched_drain`` (sched unit), after a normal last burst and after a
        write error, with slow and fast write data
+   * - a record write bus error with other jobs of the context accepted behind it
+     - ``record_write_error_with_jobs_behind``, ``record_write_error_during_fetch`` and
+       ``record_write_error_then_enabled`` in ``test_bus_errors.py``, each in a build of
+       its own. Four one-block jobs are posted at once to a context of four cells with
+       rings of 16, and the second record write answers SLVERR once. The test fails
+       when the context is not in its error state with ``ERR_INFO`` naming that job and
+       the error interrupt up, when the other records are not written in ring order
+       from the failed slot on within 21,312 cycles (the bench's bound from doorbell to
+       record for one such job), when ``RRING_HEAD`` counts the failed record, or when a result block or record differs from the model, the
+       failed job's result block included. The first test then checks that no
+       descriptor is fetched until enable is cleared and set, and runs one more job.
+       The second holds the fetch of a fifth descriptor in the memory model until
+       after the error and expects its record as well. The third clears and sets
+       enable before the records of the jobs behind are written and posts one more
+       job at once.
 
 Cover points
 ------------
@@ -1530,6 +1576,10 @@ Each was fixed at its cause, and its test stays in the suite.
 * The record writer kept taking result words after the job's last one while it
   finished a result block, and so swallowed the next job's summary word
   (``test_brq_sched_drain``, sched unit).
+* A bus error on one record write ended every other job of the context without a
+  record, a descriptor being fetched at the time included, even when the context was
+  enabled again before that fetch ended (``test_record_error_with_jobs_behind``, sched
+  unit). Only the failed job now goes without a record.
 * An abort marked the next job dead a few cycles before its kill, and in between the
   launch queue discarded that job's folded block without a fold error
   (``abort_with_results_outstanding``, top, fold checker ``a_discard_err``).
