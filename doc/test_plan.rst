@@ -292,8 +292,8 @@ cover the RTL, and a feature whose only test is a model test is listed as such. 
 test files are in ``dv/top`` and model test files in ``dv/model/tests``. A unit test
 is marked with its bench: (fft unit) for ``dv/unit/fft/test_brq_fft.py``, (ncacc
 unit) for ``dv/unit/ncacc/test_brq_ncacc.py``, (sched unit) for
-``dv/unit/sched/test_brq_sched.py`` and (cd unit) for ``dv/unit/cd/test_brq_cd.py``
-and ``dv/unit/cd/test_brq_cd_kill.py``. ``test_fairness`` is in
+``dv/unit/sched/test_brq_sched.py`` and (cd unit) for ``dv/unit/cd/test_brq_cd.py``,
+``dv/unit/cd/test_brq_cd_kill.py`` and ``dv/unit/cd/test_brq_cd_slots.py``. ``test_fairness`` is in
 ``dv/unit/sched/test_brq_sched_fair.py``, which runs the scheduler with 64-cycle
 slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
 
@@ -463,6 +463,33 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        ``test_kill_during_handoff`` (two to four of 41 words taken before the kill)
        in the cd unit. Each is followed by a job in the same state, whose result must
        match the model.
+   * - a scan's working state across a slot change (Scan slots)
+     - ``test_first_cells_in_different_lanes`` (two jobs of two contexts whose first
+       cells lie in different bank lanes, scan slots A, B, A, B, B, four lane
+       pairings), ``test_pairs_straddle_budget_interleaved`` (two ``K = 10`` jobs in
+       alternate slots, eight random grids of three or four scan slots with the
+       signal on the pair that a budget end cuts) and
+       ``test_satellite_words_of_straddling_pair`` (``K = 9`` on flat cells, so that
+       the first fine candidate, whose pair straddles the budget, keeps rank 0) in the
+       cd unit. Every word is compared with the model.
+   * - kills around a slot change and the hand-off (cd port timing)
+     - In the cd unit a job A (``K = 2``) of context 0 scans one full budget, a job B
+       (``K = 3``) of context 1 scans in the slot behind it, and A is killed in one
+       cycle, counted from A's ``scan_first``. Each kill cycle runs after a reset of its
+       own. ``test_kill_cancels_next_slot_load`` kills in cycles 512 to 516,
+       ``test_kill_at_budget_end_spares_next_lists`` in 501, 502 and 511 over eight
+       pairs of scenes, ``test_kill_sweep_over_slot_end`` in every cycle from 440 to
+       520 and ``test_kill_sweep_over_handoff`` in every cycle from 556 to 580 (A's
+       state is popped in 565 and its first word offered in 568). Each fails when B's
+       words differ from the model or come later than cycle 1,024 of its scan slot, A
+       offers a word after its kill, a state stays busy, or a job has other than one
+       ``geo_done_valid``. ``test_kill_at_pop_alone`` kills a lone job in cycle 565.
+       ``test_kill_at_pop_with_waiting_job`` holds the hand-off of a job X of context
+       1 while jobs A and B of context 0 queue and a job C waits for A's state, and
+       kills A in the cycle after X's last word, when A's state is popped. B and then C
+       must hand off the model's words. ``test_kill_at_first_word`` kills A in the
+       cycle in which its first word is taken, with B queued, and fails on any checker
+       message.
    * - collective search against the float reference, and sensitivity
      - ``test_model_against_float_search``,
        ``test_truth_found_where_single_detection_fails`` in ``test_cd.py``
