@@ -158,12 +158,16 @@ module brq_cd (
     reg scan_slot_reg;
     reg [3:0] front_state_reg;
 
+    // A kill of the slot's job ends the slot. Its state can be taken by a waiting job before
+    // the slot ends, so the state's own flags are not read after the start.
+    wire front_killed = state_killed[front_state_reg];
+
     always @(posedge clk) begin
         if (!rst_n) begin
             scan_slot_reg <= 1'b0;
         end else if (start) begin
             scan_slot_reg <= 1'b1;
-        end else if (scan_first || slot_cycle == {`BRQ_SLOT_W{1'b1}}) begin
+        end else if (scan_first || slot_cycle == {`BRQ_SLOT_W{1'b1}} || front_killed) begin
             scan_slot_reg <= 1'b0;
         end
     end
@@ -202,7 +206,7 @@ module brq_cd (
         end
     end
 
-    wire budget = issue_window_reg && !scan_first && state_ready[front_state_reg];
+    wire budget = issue_window_reg && !scan_first && scan_slot_reg;
 
     // WEIGHTS
     wire weight_valid;
@@ -293,6 +297,7 @@ module brq_cd (
         .slot_cycle       (slot_cycle),
         .budget           (budget),
         .halt             (state_killed[active_state]),
+        .halt_load        (front_killed),
         .clear_states     (clear_states),
         .active_state     (active_state),
         .done_states      (done_states),
@@ -387,7 +392,7 @@ module brq_cd (
         .lane_phase       (lane_phase),
         .lane_value       (lane_value),
         .budget           (budget),
-        .load             (restored),
+        .load             (restored && !front_killed),
         .load_state       (front_state_reg),
         .load_ntop        (front_grid_reg[`BRQ_G0_NTOP]),
         .load_k           (front_k_reg),

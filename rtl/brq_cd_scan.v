@@ -11,6 +11,7 @@ module brq_cd_scan (
     input  wire [`BRQ_SLOT_W-1:0] slot_cycle,
     input  wire                   budget,
     input  wire                   halt,          // the active state's job was killed
+    input  wire                   halt_load,     // the job of the slot being loaded was killed
     input  wire [           15:0] clear_states,  // states taken by new jobs
     output wire [            3:0] active_state,
     output wire [           15:0] done_states,
@@ -198,7 +199,7 @@ module brq_cd_scan (
             if (start) begin
                 loading_reg <= 1'b1;
                 epoch_reg   <= !epoch_reg;
-            end else if (halt || slot_cycle == `BRQ_CD_BUDGET_START - 3) begin
+            end else if (halt_load || slot_cycle == `BRQ_CD_BUDGET_START - 3) begin
                 loading_reg <= 1'b0;
             end
             if (save) begin
@@ -211,12 +212,13 @@ module brq_cd_scan (
                     done_reg[index]  <= 1'b0;
                 end
             end
-            if (halt || save) begin
+            // Until the restore, halt names the state of the slot before.
+            if (restore) begin
+                owner_reg   <= !halt_load;
+                running_reg <= !halt_load;
+            end else if (halt || save) begin
                 owner_reg   <= 1'b0;
                 running_reg <= 1'b0;
-            end else if (restore) begin
-                owner_reg   <= 1'b1;
-                running_reg <= 1'b1;
             end
         end
     end
