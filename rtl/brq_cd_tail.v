@@ -213,6 +213,7 @@ module brq_cd_tail (
     reg draining_reg;
     reg budget_reg;
     reg held_reg;  // the tail holds the lists of tail_state
+    reg dropped_reg;  // their job was killed
     reg [3:0] state_reg;
     reg storing_reg;
     reg loading_reg;
@@ -233,6 +234,7 @@ module brq_cd_tail (
             budget_reg       <= 1'b0;
             draining_reg     <= 1'b0;
             held_reg         <= 1'b0;
+            dropped_reg      <= 1'b0;
             storing_reg      <= 1'b0;
             loading_reg      <= 1'b0;
             load_pending_reg <= 1'b0;
@@ -248,12 +250,18 @@ module brq_cd_tail (
             list_load_reg  <= loading_reg;
             stored_reg     <= stored_reg & ~clear_states;
             reported_reg   <= reported_reg & ~clear_states;
+            // A killed job's pairs still leave the pipeline after the kill, so the drain
+            // runs its full length and only the store is dropped. Otherwise the next state's
+            // lists would be cleared or loaded while those pairs still enter them.
             if (budget_reg && !budget && held_reg) begin
                 draining_reg <= 1'b1;
-            end else if (store_start || kill) begin
+            end else if (store_start) begin
                 draining_reg <= 1'b0;
             end
-            if (store_start && !kill) begin
+            if (kill) begin
+                dropped_reg <= 1'b1;
+            end
+            if (store_start && !kill && !dropped_reg) begin
                 storing_reg <= 1'b1;
             end else if (store_last || kill) begin
                 storing_reg <= 1'b0;
@@ -263,7 +271,7 @@ module brq_cd_tail (
                 stored_reg[state_reg]   <= 1'b1;
                 reported_reg[state_reg] <= done_states[state_reg];
                 finished_reg            <= done_states[state_reg] && !reported_reg[state_reg];
-            end else if (kill) begin
+            end else if (store_start && (kill || dropped_reg) || storing_reg && kill) begin
                 held_reg <= 1'b0;
             end
             if (load) begin
@@ -272,7 +280,8 @@ module brq_cd_tail (
                 load_pending_reg <= 1'b0;
             end
             if (load_go) begin
-                held_reg <= 1'b1;
+                held_reg    <= 1'b1;
+                dropped_reg <= 1'b0;
                 if (stored_reg[load_state_reg]) begin
                     loading_reg <= 1'b1;
                 end else begin
