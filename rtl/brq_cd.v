@@ -86,7 +86,6 @@ module brq_cd (
     end
 
     // JOBS
-    wire [15:0] state_ready;
     wire [15:0] state_killed;
     wire [15:0] clear_states;
     wire [16*`BRQ_JOB_W-1:0] table_job;
@@ -119,7 +118,6 @@ module brq_cd (
         .handoff_done    (handoff_done),
         .handoff_state   (handoff_state),
         .state_busy      (state_busy),
-        .state_ready     (state_ready),
         .state_killed    (state_killed),
         .clear_states    (clear_states),
         .table_job       (table_job),
@@ -436,7 +434,6 @@ module brq_cd (
         .rst_n         (rst_n),
         .finished_valid(finished_valid),
         .finished_state(finished_state),
-        .state_live    (state_ready),
         .state_killed  (state_killed),
         .table_job     (table_job),
         .table_k       (table_k),

@@ -23,7 +23,6 @@ module brq_cd_jobs (
     input  wire        handoff_done,   // last result word of a state accepted
     input  wire [ 3:0] handoff_state,
     output wire [15:0] state_busy,
-    output wire [15:0] state_ready,    // geometry present, job alive
     output wire [15:0] state_killed,   // occupant killed in this cycle
     output wire [15:0] clear_states,   // a job takes the state
 
@@ -516,7 +515,7 @@ module brq_cd_jobs (
     assign geo_done_err   = done_err_reg;
 
     // LOOKUPS
-    reg [15:0] ready;
+    reg [15:0] ready;  // geometry present, job alive
     reg [15:0] busy;
 
     always @(*) begin
@@ -527,7 +526,6 @@ module brq_cd_jobs (
     end
 
     assign state_busy   = busy;
-    assign state_ready  = ready;
     assign state_killed = occ_hit;
     assign clear_states = promote | entry_occ_reg;
 

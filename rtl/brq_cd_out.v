@@ -8,7 +8,6 @@ module brq_cd_out (
     // FINISHED SCANS
     input wire                         finished_valid,
     input wire [                  3:0] finished_state,
-    input wire [                 15:0] state_live,
     input wire [                 15:0] state_killed,
     input wire [    16*`BRQ_JOB_W-1:0] table_job,
     input wire [16*(`BRQ_SAT_W+1)-1:0] table_k,
@@ -38,22 +37,35 @@ module brq_cd_out (
     localparam [1:0] WAIT = 2'd2;
     localparam [1:0] SEND = 2'd3;
 
+    integer index;
+
     // QUEUE
+    // An entry is struck off when its job is killed, because by its turn the state can hold a
+    // job that was waiting for it.
     reg [3:0] queue_reg[0:15];
+    reg [15:0] live_reg;
     reg [4:0] head_reg;
     reg [4:0] tail_reg;
     reg [1:0] phase_reg;
 
     wire pop = phase_reg == IDLE && head_reg != tail_reg;
     wire [3:0] head_state = queue_reg[head_reg[3:0]];
+    wire head_live = live_reg[head_reg[3:0]] && !state_killed[head_state];
 
     always @(posedge clk) begin
         if (!rst_n) begin
+            live_reg <= 16'd0;
             head_reg <= 5'd0;
             tail_reg <= 5'd0;
         end else begin
+            for (index = 0; index < 16; index = index + 1) begin
+                if (state_killed[queue_reg[index]]) begin
+                    live_reg[index] <= 1'b0;
+                end
+            end
             if (finished_valid) begin
                 queue_reg[tail_reg[3:0]] <= finished_state;
+                live_reg[tail_reg[3:0]] <= !state_killed[finished_state];
                 tail_reg <= tail_reg + 5'd1;
             end
             if (pop) begin
@@ -80,7 +92,7 @@ module brq_cd_out (
         end else begin
             case (phase_reg)
                 IDLE: begin
-                    if (pop && state_live[head_state]) begin
+                    if (pop && head_live) begin
                         phase_reg <= READ;
                     end
                 end
