@@ -394,10 +394,6 @@ the peaks.
      - 1
      - to sched
      - a beat of the geometry read had ``err`` set
-   * - ``state_busy``
-     - ``2 BRQ_NCTX``
-     - to sched
-     - bit ``2 c + s``: scan state ``s`` of context ``c`` holds a job
    * - ``mean_valid``
      - 1
      - det
@@ -481,7 +477,7 @@ pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
 * Jobs. ``job_valid`` names the state that sched assigned, alternating per context.
   It may arrive while the state still holds the previous job of that state. The new
   job then waits, at most one per state, and the state stays busy throughout.
-  ``state_busy`` rises in the cycle after ``job_valid``. It falls in the cycle after
+  A state is busy from the cycle after ``job_valid``. It is freed in the cycle after
   the last result word of the state's job is accepted, or in the cycle after a kill
   of that job once no geometry beat is owed, unless a job waits for the state. The
   waiting job takes the state one cycle later.
@@ -597,7 +593,7 @@ whose job has been killed are discarded, and their error does not reach sched as
 second event. Reads are served in the order in which their jobs took a state.
 
 Job entry. The flags of the job table (running, waiting, killed, geometry state) are
-set in the cycle of ``job_valid``, so ``state_busy`` and the read request keep their
+set in the cycle of ``job_valid``, so the busy flags and the read request keep their
 timing. The job's fields pass through entry registers and are written into the table
 one cycle later. In that cycle kills, means and the read request take the fields
 from the entry registers. The clear of the state's position and lists is sent from

@@ -3,8 +3,14 @@
 
 // The base build has no collective detection unit, so its geometry client and bank reads have no user.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_top.v" -match "*'geo_rd_*"
-// The scheduler takes cd's events and results and det's CD flag once it runs CD jobs.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_top.v" -match "*'cd_*"
+// The base build has no collective detection unit, so the CD jobs that sched starts have no user.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_top.v" -match "*'cd_job_*"
+// The base build has no collective detection unit, so det's cell means have no user.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_top.v" -match "*'cd_mean_*"
+// The base build has no collective detection unit, so ncacc's scan read data has no user.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_top.v" -match "*'cd_bank_rd_data'*"
+// The base build has no collective detection unit, so sched's ready for its result words has no user.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_top.v" -match "*'cd_res_ready'*"
 
 // The transform reads the fill first flag only in its bound checker, which checks its alignment.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_fft.v" -match "*'s_fill_first'*"

@@ -14,12 +14,11 @@ module brq_cd (
     input wire [  `BRQ_CELL_W-1:0] job_cell,
     input wire [3*`BRQ_AXI_DW-1:0] job_grid,   // {G2, G1, G0}
 
-    // GEOMETRY DONE AND STATE USE
-    output wire                   geo_done_valid,
-    output wire [ `BRQ_CTX_W-1:0] geo_done_ctx,
-    output wire                   geo_done_state,
-    output wire                   geo_done_err,
-    output wire [2*`BRQ_NCTX-1:0] state_busy,
+    // GEOMETRY DONE
+    output wire                  geo_done_valid,
+    output wire [`BRQ_CTX_W-1:0] geo_done_ctx,
+    output wire                  geo_done_state,
+    output wire                  geo_done_err,
 
     // CELL MEANS
     input wire                  mean_valid,
@@ -117,7 +116,6 @@ module brq_cd (
         .kill_jobs       (kill_jobs),
         .handoff_done    (handoff_done),
         .handoff_state   (handoff_state),
-        .state_busy      (state_busy),
         .state_killed    (state_killed),
         .clear_states    (clear_states),
         .table_job       (table_job),

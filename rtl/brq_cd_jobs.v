@@ -22,7 +22,6 @@ module brq_cd_jobs (
     // STATES
     input  wire        handoff_done,   // last result word of a state accepted
     input  wire [ 3:0] handoff_state,
-    output wire [15:0] state_busy,
     output wire [15:0] state_killed,   // occupant killed in this cycle
     output wire [15:0] clear_states,   // a job takes the state
 
@@ -516,16 +515,13 @@ module brq_cd_jobs (
 
     // LOOKUPS
     reg [15:0] ready;  // geometry present, job alive
-    reg [15:0] busy;
 
     always @(*) begin
         for (index = 0; index < 16; index = index + 1) begin
             ready[index] = occ_valid_reg[index] && occ_alive_reg[index] && occ_geo_reg[index] == ARRIVED;
-            busy[index] = occ_valid_reg[index] || pend_valid_reg[index];
         end
     end
 
-    assign state_busy   = busy;
     assign state_killed = occ_hit;
     assign clear_states = promote | entry_occ_reg;
 

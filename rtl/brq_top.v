@@ -320,7 +320,6 @@ module brq_top #(
     wire [          `BRQ_CTX_W-1:0] cd_geo_done_ctx;
     wire                            cd_geo_done_state;
     wire                            cd_geo_done_err;
-    wire [         2*`BRQ_NCTX-1:0] cd_state_busy;
     wire                            cd_res_valid;
     wire                            cd_res_ready;
     wire [         `BRQ_AXI_DW-1:0] cd_res_data;
@@ -671,7 +670,6 @@ module brq_top #(
                 .geo_done_ctx    (cd_geo_done_ctx),
                 .geo_done_state  (cd_geo_done_state),
                 .geo_done_err    (cd_geo_done_err),
-                .state_busy      (cd_state_busy),
                 .mean_valid      (cd_mean_valid),
                 .mean_ctx        (cd_mean_ctx),
                 .mean_job        (cd_mean_job),
@@ -710,7 +708,6 @@ module brq_top #(
             assign cd_geo_done_ctx   = {`BRQ_CTX_W{1'b0}};
             assign cd_geo_done_state = 1'b0;
             assign cd_geo_done_err   = 1'b0;
-            assign cd_state_busy     = {(2 * `BRQ_NCTX) {1'b0}};
             assign cd_res_valid      = 1'b0;
             assign cd_res_data       = {`BRQ_AXI_DW{1'b0}};
             assign cd_res_last       = 1'b0;

@@ -286,7 +286,7 @@ bind brq_cd brq_cd_sva u_sva (
     .geo_done_ctx    (geo_done_ctx),
     .geo_done_state  (geo_done_state),
     .geo_done_err    (geo_done_err),
-    .state_busy      (state_busy),
+    .state_busy      (u_jobs.occ_valid_reg | u_jobs.pend_valid_reg),
     .geo_rd_req_valid(geo_rd_req_valid),
     .geo_rd_req_ready(geo_rd_req_ready),
     .geo_rd_req_addr (geo_rd_req_addr),

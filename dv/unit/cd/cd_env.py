@@ -134,7 +134,7 @@ class CdBench:
         self.words = {}                 # key -> accepted words of the hand-off in progress
         self.handoffs = []              # (key, words, first offered, last accepted)
         self.current = None
-        self.busy_trace = []            # (cycle, state_busy)
+        self.busy_trace = []            # (cycle, states that hold a job)
         self.last_busy = None
         self.job_cycles = {}
         self.state_jobs = {}            # (ctx, state) -> jobs in job_valid order
@@ -275,6 +275,11 @@ class CdBench:
     def sig(self, name):
         return int(getattr(self.dut, name).value)
 
+    def states_held(self):
+        """Bit 2 c + s: scan state s of context c holds a running or a waiting job."""
+        jobs = self.dut.u_jobs
+        return int(jobs.occ_valid_reg.value) | int(jobs.pend_valid_reg.value)
+
     def field(self, name, lane, width):
         text = str(getattr(self.dut, name).value)
         low = lane * width
@@ -366,7 +371,7 @@ class CdBench:
             self.offered.pop(self.current, None)
             self.current = None
 
-        busy = self.sig("state_busy")
+        busy = self.states_held()
         if busy != self.last_busy:
             self.busy_trace.append((self.cycle, busy))
             self.last_busy = busy
@@ -439,7 +444,7 @@ class CdBench:
         assert taken == job.expected[:len(taken)], f"{job.name}: words before the kill differ"
 
     def state_free(self, job):
-        return not self.sig("state_busy") >> (2 * job.ctx + job.state) & 1
+        return not self.states_held() >> (2 * job.ctx + job.state) & 1
 
     def check_clean(self):
         assert not self.errors, "; ".join(self.errors[:5])
@@ -458,7 +463,7 @@ class CdBench:
         return bool(value)
 
     def busy_falls(self, job, after):
-        """First cycle after a given one at which the job's state_busy bit is low."""
+        """First cycle after a given one at which the job's state holds no job."""
         bit = 2 * job.ctx + job.state
         for cycle, busy in self.busy_trace:
             if cycle > after and not busy >> bit & 1:
