@@ -222,8 +222,10 @@ module brq_cd_jobs (
 
     // READ QUEUE
     // A promoted job waits in a flag until the queue takes it, at most one per cycle, because
-    // a kill and a hand-off can free several states at once.
+    // a kill and a hand-off can free several states at once. An entry is struck off when its
+    // job is killed, so that a job that takes the freed state is read in its own turn.
     reg [3:0] queue_reg[0:15];
+    reg [15:0] queue_live_reg;
     reg [4:0] queue_head_reg;
     reg [4:0] queue_tail_reg;
     reg [15:0] push_reg;
@@ -280,14 +282,22 @@ module brq_cd_jobs (
         if (!rst_n) begin
             queue_head_reg <= 5'd0;
             queue_tail_reg <= 5'd0;
+            queue_live_reg <= 16'd0;
             push_reg       <= 16'd0;
         end else begin
-            push_reg <= (push_reg & ~(push_any ? 16'd1 << push_state : 16'd0)) | promote;
+            push_reg <= (push_reg & ~(push_any ? 16'd1 << push_state : 16'd0) & ~occ_hit) | promote;
+            for (index = 0; index < 16; index = index + 1) begin
+                if (occ_hit[queue_reg[index]]) begin
+                    queue_live_reg[index] <= 1'b0;
+                end
+            end
             if (push_any) begin
                 queue_reg[queue_tail_reg[3:0]] <= push_state;
+                queue_live_reg[queue_tail_reg[3:0]] <= !occ_hit[push_state];
             end
             if (job_valid && new_room) begin
                 queue_reg[new_slot] <= new_state;
+                queue_live_reg[new_slot] <= 1'b1;
             end
             queue_tail_reg <= queue_tail_reg + {4'd0, push_any} + {4'd0, take_now};
             if (pop) begin
@@ -300,8 +310,8 @@ module brq_cd_jobs (
     // The head's kill is decoded on its own so that kill_jobs meets the pop late.
     wire [JW-1:0] head_job = occ_job_now[head_state];
     wire head_hit = kill_valid && kill_ctx == head_state[3:1] && kill_jobs[head_job];
-    wire head_queued = occ_valid_reg[head_state] && occ_alive_reg[head_state] &&
-        occ_geo_reg[head_state] == QUEUED;
+    wire head_queued = queue_live_reg[queue_head_reg[3:0]] && occ_valid_reg[head_state] &&
+        occ_alive_reg[head_state] && occ_geo_reg[head_state] == QUEUED;
     wire head_live = head_queued && !head_hit;
 
     // The geometry state is read only while its state holds a job, so it is written without

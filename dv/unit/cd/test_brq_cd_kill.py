@@ -126,3 +126,31 @@ async def test_kill_during_handoff(dut):
     assert bench.busy_at(job, killed) and not bench.busy_at(job, killed + FREE_WITHIN)
     await follow_up(bench, job, "kill-handoff-next")
     bench.check_clean()
+
+
+@cocotb.test()
+async def test_kill_of_queued_read_keeps_read_order(dut):
+    bench = CdBench(dut, seed=56)
+    await bench.start()
+    bench.geo_hold = True
+    held = bench.add_job(scene_job("order-x", 3, 2, 0, 0, 20, geoaddr=0x3000))
+    killed = bench.add_job(scene_job("order-a", 3, 0, 1, 0, 0, geoaddr=0x3080))
+    other = bench.add_job(scene_job("order-d", 3, 1, 2, 0, 8, geoaddr=0x3100))
+    waiting = bench.add_job(scene_job("order-c", 3, 0, 3, 0, 12, geoaddr=0x3180))
+
+    # The job behind the killed one in its state takes the state after the other job took
+    # its own, so the other job's read must come first.
+    def kill():
+        bench.kill_pulse(killed.ctx, 1 << killed.job)()
+        bench.awaiting_geometry.remove(killed)
+
+    slot = Slot(actions=[(10, bench.job_pulse(held)), (20, bench.job_pulse(killed)),
+                         (30, bench.job_pulse(other)), (40, bench.job_pulse(waiting)),
+                         (60, kill), (200, lambda: setattr(bench, "geo_hold", False))])
+    await bench.run_plan([slot, Slot()])
+
+    order = [addr for _, addr, _ in bench.geo_requests]
+    assert order == [0x3000, 0x3100, 0x3180], f"geometry reads at {[hex(a) for a in order]}"
+    for job in (held, other, waiting):
+        bench.check_geo_done(job)
+    bench.check_clean()
