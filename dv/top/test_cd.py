@@ -7,13 +7,15 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import cocotb
 import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import brq_cd_float as reference
 import brq_rf
 import regmap as rm
 from axi_memory import SLVERR
 from brq_model import Cell, Descriptor, Satellite, cd, words
-from brq_model.sched_model import FRAME, grant_span, launch_windows, quotas, shares
+from brq_model.sched_model import (FRAME, grant_span, launch_windows, quotas, shares,
+                                    tag_decode)
 from env import (HOST_LATENCY, HOST_STALL, IRQ_ERRORS, IRQ_RECORDS, RESULT_FILL,
                  SLOT, WARM_SLOTS, WINDOW_EXTRA, Env, HostRings, job_blocks, job_cycles,
                  marks_every_ms)
@@ -787,6 +789,223 @@ async def abort_with_geometry_held_then_bus_error(dut):
         env.fail(f"{len(scans(monitor, 0))} scan slots launched for the aborted job")
     await both_states_serve(env, 0, "abort with geometry held", doomed.epoch, ABORT_CODES,
                             0, sky_phases("abort with geometry held", 5)[:4])
+    wall_time(dut, started)
+    env.finish()
+
+
+# KILLS AT CD'S SLOT CHANGE AND HAND-OFF
+# The abort write is timed from cd's own ports inside the top: the scan_first of a job's last
+# scan slot and the kill that reaches cd. Each run moves the write by as many cycles as the
+# kill of the run before missed its cycle, so that the runs land on the wanted cycles.
+
+ONE_SLOT_GRID = cd.CdParams(ntop=8, thlog=2, nrho=8, rstep=24, bstep=1, nbias=12, frstep=6,
+                            frn=2, ftstep=16, ftn=2, fbstep=4, fbn=2)
+TWO_SLOT_GRID = cd.CdParams(ntop=8, thlog=3, nrho=8, rstep=24, bstep=1, nbias=12, frstep=6,
+                            frn=2, ftstep=16, ftn=2, fbstep=4, fbn=2)
+KILL_LEAD = 24          # first guess of the cycles from the abort write to the kill at cd
+
+
+class CdPorts:
+    """Scan slots, kills and the rise of m_res_valid at cd's ports, in testbench cycles."""
+
+    def __init__(self, env):
+        self.env = env
+        self.scans = []         # (cycle, ctx, job, last scan slot)
+        self.kills = []         # (cycle, ctx)
+        self.offers = []        # cycle
+        for watch in (self._scans, self._kills, self._offers):
+            cocotb.start_soon(watch(env.dut))
+
+    async def _scans(self, dut):
+        while True:
+            await RisingEdge(dut.cd_scan_first)
+            await ReadOnly()
+            fields = tag_decode(int(dut.cd_scan_tag.value))
+            if fields["kind"] == KIND_SCAN:
+                self.scans.append((self.env.mem.cycle, fields["ctx"], fields["job"],
+                                   bool(fields["slast"])))
+
+    async def _kills(self, dut):
+        while True:
+            await RisingEdge(dut.kill_valid)
+            await ReadOnly()
+            self.kills.append((self.env.mem.cycle, int(dut.kill_ctx.value)))
+
+    async def _offers(self, dut):
+        while True:
+            await RisingEdge(dut.cd_res_valid)
+            await ReadOnly()
+            self.offers.append(self.env.mem.cycle)
+
+    async def last_scan(self, c, since, limit):
+        """Cycle at cd of the last scan slot of context c's job, or None."""
+        while self.env.mem.cycle - since < limit:
+            found = [cycle for cycle, ctx, _, last in self.scans
+                     if cycle >= since and ctx == c and last]
+            if found:
+                return found[0]
+            await self.env.cycles(8)
+        return None
+
+    def kill_of(self, c, since):
+        found = [cycle for cycle, ctx in self.kills if cycle >= since and ctx == c]
+        return found[0] if found else None
+
+
+def take_cd_record(env, c, index, record):
+    """Check a record of a job whose abort may come after its commit point."""
+    if words.decode_record(record)["status"] == words.ABORTED:
+        env.expect_aborted(c, index)
+        outcome = "aborted"
+    else:
+        outcome = "completed"
+    check_cd_record(env, c, record)
+    return outcome
+
+
+async def abort_timed(env, ports, c, last, cycle, lead):
+    """Abort context c so that its kill reaches cd at a cycle counted from its last scan slot;
+    returns the cycle at which it did, or None."""
+    wait = last + cycle - lead - env.mem.cycle
+    if wait < 1:
+        return None
+    await env.cycles(wait)
+    await env.abort(c)
+    written = env.mem.cycle
+    while ports.kill_of(c, last) is None and env.mem.cycle - written < SLOT:
+        await env.cycles(4)
+    kill = ports.kill_of(c, last)
+    return None if kill is None else kill - last
+
+
+@needs_cd_build
+@cocotb.test()
+async def abort_as_next_scan_slot_loads(dut):
+    started = time.monotonic()
+    name = "abort as next scan slot loads"
+    env = await cd_env(dut, f"cd/{name}", latency=(1, 4))
+    epoch = 600
+    codes = [3, 8, 14, 21]
+    phases = sky_phases(name, len(codes))
+    await captured(env, f"cd/{name} scene", epoch, 2, sky_specs(codes, phases, strong=4))
+    await env.setup_context(0, region=(0, 8), window=(epoch, 2))
+    await env.setup_context(1, region=(16, 8), window=(epoch, 2))
+    monitor = env.watch_launches()
+    ports = CdPorts(env)
+
+    # The kill of context 0's job must reach cd in cycles 1 to 3 of context 1's scan slot,
+    # 513 to 515 counted from context 0's last scan slot. With two scan slots per job a scan
+    # slot of context 1 follows context 0's last one, also when context 1's blocks lag by a
+    # slot. A kill from an abort write reaches cd only in every other cycle, so the runs aim
+    # at the three cycles in turn until two of them are hit.
+    wanted = [SLOT + 1, SLOT + 2, SLOT + 3]
+    hit = set()
+    lead = KILL_LEAD
+    for run in range(8):
+        if len(hit) >= 2:
+            break
+        left = [cycle for cycle in wanted if cycle not in hit]
+        target = left[run % len(left)]
+        jobs = []
+        for c, sats, first in ((0, slice(0, 2), 2), (1, slice(2, 4), 18)):
+            job_name = f"{name} {run} {c}"
+            geometry = geometry_toward(job_name, phases[sats], truth_in(job_name, TWO_SLOT_GRID))
+            jobs.append((c, post_cd(env, c, cd_job(epoch, codes[sats], first, TWO_SLOT_GRID,
+                                                   nc=1), geometry)))
+        since = env.mem.cycle
+        await env.ring(0)
+        await env.ring(1)
+        limit = 2 * cd_job_cycles(env.posted[0][jobs[0][1]][0], 2)
+        last = await ports.last_scan(0, since, limit)
+        if last is None:
+            env.fail(f"run {run}: no last scan slot of context 0 at cd within {limit} cycles")
+            env.finish()
+        landed = await abort_timed(env, ports, 0, last, target, lead)
+        if landed is not None:
+            lead += landed - target
+        outcomes = {}
+        for c, index in jobs:
+            head = await env.wait_records(c, 1, limit)
+            if head == env.host_tail[c]:
+                env.fail(f"run {run}: no record of context {c} after the kill in cycle {landed} "
+                         "of context 0's last scan slot")
+                env.finish()
+            outcomes[c] = take_cd_record(env, c, index, await env.take_record(c))
+        following = [ctx for cycle, ctx, _, _ in ports.scans if cycle == last + SLOT]
+        dut._log.info(f"run {run}: kill at cycle {landed}, next scan slot at cd of context "
+                      f"{following}, outcomes {outcomes}")
+        if outcomes[1] != "completed":
+            env.fail(f"run {run}: context 1's job ended {outcomes[1]}")
+        if landed in wanted and following == [1] and outcomes[0] == "aborted":
+            hit.add(landed)
+
+    if len(hit) < 2:
+        env.fail(f"runs killed context 0's job with context 1's scan slot next only in cycles "
+                 f"{sorted(hit)} of 513 to 515, so the case did not run")
+    dut._log.info(f"{len(scans(monitor, 0))} and {len(scans(monitor, 1))} scan slots launched")
+    wall_time(dut, started)
+    env.finish()
+
+
+@needs_cd_build
+@cocotb.test()
+async def abort_at_cd_handoff_pop(dut):
+    started = time.monotonic()
+    name = "abort at cd hand-off pop"
+    env = await cd_env(dut, f"cd/{name}", latency=(1, 4))
+    epoch = 700
+    codes = [5, 11]
+    phases = sky_phases(name, len(codes))
+    await captured(env, f"cd/{name} scene", epoch, 2, sky_specs(codes, phases, strong=2))
+    await env.setup_context(2, region=(8, 8), window=(epoch, 2))
+    ports = CdPorts(env)
+
+    async def run(number, cycle=None, lead=0):
+        job_name = f"{name} {number}"
+        geometry = geometry_toward(job_name, phases, truth_in(job_name, ONE_SLOT_GRID))
+        index = post_cd(env, 2, cd_job(epoch, codes, 8, ONE_SLOT_GRID, nc=1), geometry)
+        since = env.mem.cycle
+        await env.ring(2)
+        limit = 2 * cd_job_cycles(env.posted[2][index][0])
+        last = await ports.last_scan(2, since, limit)
+        if last is None:
+            env.fail(f"run {number}: no last scan slot at cd within {limit} cycles")
+            env.finish()
+        landed = None if cycle is None else await abort_timed(env, ports, 2, last, cycle, lead)
+        head = await env.wait_records(2, 1, limit)
+        if head == env.host_tail[2]:
+            env.fail(f"run {number}: no record after the kill in cycle {landed}")
+            env.finish()
+        outcome = take_cd_record(env, 2, index, await env.take_record(2))
+        offers = [c - last for c in ports.offers if c > last]
+        return landed, outcome, offers[0] if offers else None
+
+    # The first run finds the first word offered by cd. Its state was popped three cycles
+    # earlier. The later runs aim the kill at the pop and at the cycles from four before the
+    # word to the word until the pop and two other cycles are hit.
+    _, outcome, offered = await run(0)
+    if outcome != "completed" or offered is None:
+        env.fail(f"reference run {outcome}, first word offered at {offered}")
+        env.finish()
+    dut._log.info(f"first word offered in cycle {offered} of the last scan slot")
+    lead = KILL_LEAD
+    seen = {}
+    aims = [-3, -4, -2, -1, 0]
+    for number in range(1, 9):
+        if -3 in seen and len(seen) >= 3:
+            break
+        left = [k for k in aims if k not in seen]
+        aim = left[(number - 1) % len(left)]
+        landed, outcome, _ = await run(number, offered + aim, lead)
+        if landed is not None:
+            lead += landed - offered - aim
+            seen[landed - offered] = outcome
+        dut._log.info(f"run {number}: kill at cycle {landed}, {outcome}")
+    if -3 not in seen:
+        env.fail(f"no kill reached cd in the cycle of the pop, three before the first word "
+                 f"(kills at {sorted(seen)}), so the case did not run")
+    if any(seen[k] != "aborted" for k in seen if k < 0):
+        env.fail(f"a kill before the first word left the job completed: {seen}")
     wall_time(dut, started)
     env.finish()
 
