@@ -6,7 +6,8 @@ written. Each finding is a concrete case that the plan got wrong, worked through
 by step. A second review of the interface specification added five cases (R16 to
 R20). A review of the revised plan (eight jobs per context, reservation per
 satellite, several bursts outstanding and collective detection in detail) added
-R21 to R25. The fix of every row is now part of ``doc/interface.rst`` and
+R21 to R25. R26 to R30 are faults of the collective detection unit's kill handling that
+showed in simulation. The fix of every row is now part of ``doc/interface.rst`` and
 ``doc/microarchitecture.rst``.
 
 The last column names the tests that exercise the fix in the RTL, with the suite of
@@ -285,6 +286,54 @@ A row marked partly names the part of the failing case that still has no test.
        validation checks. At the top (CD build), ``cd_rate_by_satellite_count``
        counts the scan slots at the launch port and ``refused_cd_descriptors`` the
        COUNT and ORDER refusals. Both pass.
+   * - R26
+     - A kill of a CD job in cycles 1 to 3 of the next job's scan slot, before that
+       slot's state was restored, cancelled the next slot's load. The next job
+       scanned nothing and never handed off.
+     - serious
+     - The sequencer takes a kill of the active state's job and a kill of the job
+       being loaded apart, and only the second stops the load. The budget follows the
+       slot's own flag, which a kill of its job ends, and no longer the state's ready
+       flag, which a job that took the freed state can set.
+     - ``test_kill_cancels_next_slot_load`` (cd unit, kills in cycles 512 to 516). At
+       the top (CD build), ``abort_as_next_scan_slot_loads`` times the abort so that
+       the kill reaches cd in cycles 513 and 515 with the other context's scan slot
+       next. Both pass.
+   * - R27
+     - A kill near the end of a budget ended the drain of the lists at once. The next
+       state's lists were cleared or loaded in about cycle 5 of the next slot, while
+       the killed job's last pairs stayed in the pipeline until about cycle 25, and
+       they entered the next job's lists.
+     - serious
+     - A kill drops only the store of the killed job's lists. The drain runs its
+       full 40 cycles, so the next state's lists wait for the pipeline to empty.
+     - ``test_kill_at_budget_end_spares_next_lists`` and
+       ``test_kill_sweep_over_slot_end`` (cd unit, every kill cycle from 440 to 520).
+       Both pass.
+   * - R28
+     - A kill in the cycle in which cd popped a state for its hand-off was missed, and
+       all the killed job's words were offered. A queued state of a killed job could
+       also be handed off under the number of the job that had taken the state since.
+     - serious
+     - Each entry of the hand-off queue is struck off by a kill of its job, also in
+       the cycle of its pop, so a hand-off starts only for the state's present job.
+     - ``test_kill_at_pop_alone``, ``test_kill_sweep_over_handoff`` and
+       ``test_kill_at_pop_with_waiting_job`` (cd unit). At the top (CD build),
+       ``abort_at_cd_handoff_pop`` puts the kill on cd's pop and on cycles around it.
+       All pass.
+   * - R29
+     - The cd checker reported interleaved hand-offs when a job was killed in the cycle
+       in which its first word was accepted, although that word is the job's last.
+     - minor
+     - The checker's hand-off ends with a word accepted in the cycle of its job's kill.
+     - ``test_kill_at_first_word`` (cd unit), which passes
+   * - R30
+     - A job killed while its geometry read waited in cd's read queue left its entry
+       there, and the job that took the freed state was read at that entry's place,
+       ahead of reads queued before it.
+     - minor
+     - Each entry of the read queue is struck off by a kill of its job.
+     - ``test_kill_of_queued_read_keeps_read_order`` (cd unit), which passes
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

@@ -677,6 +677,24 @@ reads the result memory when the list store and load leave it free and offers on
 ``m_res`` 16 words of the fine list, 16 of the coarse list and ``K`` satellite words,
 ``last`` on the final one. The state stays busy until the last word is accepted.
 
+Kills. A job waiting for a killed job's state holds it two cycles after the kill, so
+after a kill cd reads no flag of that state on the killed job's behalf:
+
+* The sequencer takes two kills apart. A kill of the active state's job stops its
+  scan and its position is not saved. A kill of the job whose slot is being loaded
+  stops the load and the restore. Until the restore in cycle 3 the active state is
+  still that of the slot before, so a kill of that job leaves the new slot's load
+  alone.
+* A kill of the slot's job ends the slot's budget from the next cycle.
+* A killed job's lists are not stored, but the drain after its budget still runs its
+  40 cycles, so the next state's lists are cleared or loaded only after the killed
+  job's last pairs have left the pipeline.
+* Each entry of the hand-off queue is struck off by a kill of its job, also in the
+  cycle in which the entry is popped. A hand-off therefore starts only for the
+  state's present job.
+* Each entry of the geometry read queue is struck off by a kill of its job, so that
+  a job that takes the freed state is read in its own turn.
+
 Sched for CD jobs:
 
 * At acceptance it computes the scan length ``C`` and the scan-slot count by an

@@ -462,7 +462,10 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        ``test_kill_with_geometry_outstanding_then_bus_error`` and
        ``test_kill_during_handoff`` (two to four of 41 words taken before the kill)
        in the cd unit. Each is followed by a job in the same state, whose result must
-       match the model.
+       match the model. ``test_kill_of_queued_read_keeps_read_order`` (cd unit) holds
+       one geometry read, queues the reads of jobs A and D, puts a job C behind A in
+       A's state and kills A, and fails unless the reads are taken in the order held
+       job, D, C.
    * - a scan's working state across a slot change (Scan slots)
      - ``test_first_cells_in_different_lanes`` (two jobs of two contexts whose first
        cells lie in different bank lanes, scan slots A, B, A, B, B, four lane
@@ -489,7 +492,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        kills A in the cycle after X's last word, when A's state is popped. B and then C
        must hand off the model's words. ``test_kill_at_first_word`` kills A in the
        cycle in which its first word is taken, with B queued, and fails on any checker
-       message.
+       message. At the top (CD build), ``abort_as_next_scan_slot_loads`` and
+       ``abort_at_cd_handoff_pop`` in ``test_cd.py``.
    * - collective search against the float reference, and sensitivity
      - ``test_model_against_float_search``,
        ``test_truth_found_where_single_detection_fails`` in ``test_cd.py``
@@ -576,6 +580,25 @@ of the ordinary result blocks.
      - a record is written while the burst is held or before its last beat, the
        context has other than one record (aborted), a scan slot is launched, or the
        other context's result or a later job differs from the model
+   * - ``abort_as_next_scan_slot_loads``
+     - a CD job of two satellites and two scan slots in each of contexts 0 and 1 at
+       weight 1:1, with context 0 aborted so that its kill reaches cd in cycle 513, 514
+       or 515 counted from its last scan slot at cd, while the slot behind it is
+       context 1's scan slot. The abort write is timed from cd's ``scan_first`` and
+       ``kill_valid`` inside the top, and each run moves the write by the cycles that
+       the run before missed. Runs go on, a new pair of jobs each, until two of the
+       three cycles are hit, because these kills reach cd only in every other cycle
+     - context 1's job has no record within four times its time alone (113,920
+       cycles), its record or words differ from the model, or fewer than two of the
+       three cycles were hit with context 1's scan slot next (the case did not run)
+   * - ``abort_at_cd_handoff_pop``
+     - a CD job of two satellites and one scan slot, run once to find the cycle of
+       cd's first result word, then again with the kill timed as above on the cycle of
+       cd's pop, three before that word, and on other cycles from four before it to the
+       word
+     - a checker fires (``a_result_killed``), a record or word differs from the model
+       for its status, a kill before the first word leaves the job completed, or no
+       kill reached cd in the cycle of the pop (the case did not run)
    * - ``disable_during_scan_with_job_behind``
      - a CD job of four satellites with a two-cell search accepted behind it, beside a
        context of one-block jobs at weight 1, at the host latency of 200 cycles with
@@ -648,6 +671,15 @@ An earlier run of the same tests found two faults, both fixed in the scheduler b
 the run above. The spectrum hold of a CD job outlived its record (``a_hold_occupied``
 of the sched checker), and the second of two back-to-back jobs on other cells reported
 a wrong collective result.
+
+``abort_as_next_scan_slot_loads`` and ``abort_at_cd_handoff_pop`` run in the
+``cd_kills`` build, which took 42 CPU seconds. In their last run both passed. The first
+put the kill of context 0's job in cycles 515 and 513 with context 1's scan slot next,
+after a first run whose kill reached cd in cycle 493. The second found cd's first word
+in cycle 568 and put the kill in cycles 545, 565 (the pop) and 567, and each job ended
+aborted. In the same run ``abort_during_scan``, ``abort_before_first_scan``,
+``abort_with_geometry_held_then_bus_error`` and ``disable_during_scan_with_job_behind``
+passed with the figures above.
 
 Launch port
 -----------
