@@ -205,7 +205,8 @@ module brq_cd_sva (
         end else begin
             // A word taken in the cycle of its job's kill is the last one.
             if (m_res_valid && m_res_ready) begin
-                handing  <= !m_res_last && !hits(kill_valid, kill_ctx, kill_jobs, m_res_ctx, m_res_job);
+                handing  <= !m_res_last &&
+                    !hits(kill_valid, kill_ctx, kill_jobs, m_res_ctx, m_res_job);
                 hand_ctx <= m_res_ctx;
                 hand_job <= m_res_job;
             end else if (handing && hits(kill_valid, kill_ctx, kill_jobs, hand_ctx, hand_job)) begin
