@@ -608,6 +608,31 @@ of the ordinary result blocks.
        (ORDER), then an accepted job of one scan slot
      - a record differs from the model, a refused job reads its geometry or writes its
        result, or the accepted job differs from the model
+   * - ``cd_scans_of_two_contexts_in_different_lanes`` (``cd_slot_changes`` build)
+     - contexts 2 and 5 at weight 1:1 with two jobs each (``K`` = 3 and 2) on a coarse grid
+       of 8 x 8 x 24 and a fine grid of 5 x 5 x 7 (3 scan slots), first cells in lanes 1,
+       2, 0 and 3, ``WGT`` 16 in context 2 and 24 to 64 in context 5, and one strong
+       satellite in the scene. The jobs of the two contexts match in block count, so
+       their scan slots alternate slot by slot
+     - a word differs from the model, or the scan slots at cd change hands fewer than
+       four times
+   * - ``abort_at_slot_change_spares_next_context`` (``cd_slot_changes`` build)
+     - contexts 0 and 1 at weight 1:1 with one ``K = 2`` job each, A with two scan slots
+       and B with three. Context 0 is aborted so that the kill reaches cd in cycle 514,
+       then 513 and 515, of A's last scan slot, with B's scan slot next. Each abort is
+       timed from the latency measured on the one before, over at most eight pairs
+     - B has no record within its job bound at a share of one half, a record or word
+       differs from the model, or no kill reaches cd in those cycles with B's scan slot
+       next (the case did not run)
+   * - ``abort_swept_over_first_collective_write`` (``cd_write_sweep`` build)
+     - a two-satellite job of one scan slot in context 3, once for reference, then with
+       the abort written in every cycle from 16 before to 6 after the reference's first
+       offer at cd (cycle 568 of its scan slot), which puts the kill at cd in cycles 557
+       to 579. The first collective write lands in cycle 596
+     - a job has other than one record, an aborted job has collective words written or
+       no kill at cd, a completed job differs from the model or writes its collective
+       block in another cycle than the reference, the sweep does not cross the commit
+       point, or any checker fires
    * - ``cd_job_rejected_by_base_build`` (``cd_on_base`` build)
      - on the base build, a CD job, a CD job of one satellite (both cause CD) and one
        with a span of 0 (COUNT first), then an ordinary search
@@ -617,7 +642,8 @@ of the ordinary result blocks.
 Each test stops at its first CD job with a clear cause when the CD words are missing:
 no collective words behind the peaks, no geometry read, a record before the first scan
 slot, a completed record where GEOMETRY was due, or a completed record for a refused
-descriptor. All 15 tests of the CD build pass with every checker quiet, and
+descriptor. The three tests of scan-slot changes and kills above fail on the current RTL
+(see `Known issues`_). The other 15 tests of the CD build pass with every checker quiet, and
 ``cd_job_rejected_by_base_build`` passes on the base build. The CD builds (``cd``,
 ``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
 machine, for 782,000 simulated cycles. The figures were:
@@ -1485,8 +1511,24 @@ Weaknesses of the RTL:
   only by moving one read out of the window, because no port sequence refuses the
   span of an accepted job.
 * A kill in the cycle in which cd pops a scan state for its hand-off is missed, so the
-  job's collective words can go out under the number of the job promoted next. No test
-  reaches that cycle.
+  job's collective words can go out under the number of the job promoted next
+  (``test_kill_at_pop_alone``, ``test_kill_at_pop_with_waiting_job`` and
+  ``test_kill_sweep_over_handoff`` in the cd unit, ``abort_swept_over_first_collective_write``
+  at the top, where a later job of the context records the killed job's words).
+* The scan's working state does not follow its job across a slot change. Pairs at the end
+  of a budget are weighted and shifted with the next job's lane values when its first
+  cell lies in another lane, a pair cut by the budget end loses its partial sum, and the
+  satellite words of such a pair are lost (``test_first_cells_in_different_lanes``,
+  ``test_pairs_straddle_budget_interleaved``,
+  ``test_satellite_words_of_straddling_pair`` in the cd unit,
+  ``cd_scans_of_two_contexts_in_different_lanes`` at the top).
+* A kill of the previous slot's job in cycles 1 to 3 of a scan slot cancels that slot's
+  load, so the next job never hands off (``test_kill_cancels_next_slot_load``, cd unit,
+  ``abort_at_slot_change_spares_next_context``, top). A kill from about cycle 494 of the
+  killed job's last slot to cycle 8 of the next lets its last pairs into the next job's
+  lists (``test_kill_at_budget_end_spares_next_lists``, ``test_kill_sweep_over_slot_end``).
+  ``a_result_one_job`` fires when a kill meets the first accepted word of a hand-off
+  (``test_kill_at_first_word``).
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage run has been made yet.

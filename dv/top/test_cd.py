@@ -7,6 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import cocotb
 import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import brq_cd_float as reference
 import brq_rf
@@ -609,6 +610,342 @@ async def cd_jobs_of_two_contexts(dut):
     if switches < 2:
         env.fail(f"the scan slots of the two contexts switch {switches} times, so the scans "
                  "did not interleave")
+    wall_time(dut, started)
+    env.finish()
+
+
+# SCAN SLOT CHANGES AND KILLS AT CD
+
+# 8 bearings, 8 rho and 24 biases, and a 5 x 5 x 7 fine grid: 3 scan slots at K = 2 to 4
+LANE_GRID = cd.CdParams(ntop=8, thlog=3, nrho=8, rstep=24, bstep=1, nbias=24, frstep=6, frn=2,
+                        ftstep=16, ftn=2, fbstep=4, fbn=3)
+# 2 scan slots at K = 2
+TWO_SLOT_GRID = cd.CdParams(ntop=8, thlog=3, nrho=8, rstep=24, bstep=1, nbias=16, frstep=6,
+                            frn=2, ftstep=16, ftn=2, fbstep=4, fbn=2)
+# 1 scan slot at K = 2
+ONE_SLOT_GRID = cd.CdParams(ntop=8, thlog=2, nrho=8, rstep=24, bstep=1, nbias=16, frstep=6,
+                            frn=1, ftstep=16, ftn=1, fbstep=4, fbn=2)
+TAG_SLAST = 66
+
+
+def find_cd(dut):
+    """The brq_cd instance, which may sit inside a generate block of the top."""
+    from cocotb.handle import HierarchyObject
+
+    def scopes(handle, depth):
+        for child in handle:
+            if isinstance(child, HierarchyObject):
+                yield child
+                if depth:
+                    yield from scopes(child, depth - 1)
+
+    for scope in scopes(dut, 1):
+        names = {child._name for child in scope}
+        if {"scan_first", "kill_jobs", "m_res_valid"} <= names:
+            return scope
+    raise AttributeError("no instance of brq_top has cd's ports")
+
+
+class CdPorts:
+    """Scan slots, kills and result offers at cd's ports, in the memory model's cycles."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cd = find_cd(env.dut)
+        self.scans = []         # (cycle, ctx, job, last)
+        self.kills = []         # (cycle, ctx, jobs)
+        self.offers = []        # (cycle, ctx, job) of each rise of m_res_valid
+        for task in (self._scans(), self._kills(), self._offers()):
+            cocotb.start_soon(task)
+
+    async def _scans(self):
+        cd_unit = self.cd
+        while True:
+            await RisingEdge(cd_unit.scan_first)
+            await ReadOnly()
+            tag = int(cd_unit.scan_tag.value)
+            if tag & 3 == KIND_SCAN:
+                self.scans.append((self.env.mem.cycle, tag >> 2 & 7, tag >> 5 & 7,
+                                   bool(tag >> TAG_SLAST & 1)))
+
+    async def _kills(self):
+        cd_unit = self.cd
+        while True:
+            await RisingEdge(cd_unit.kill_valid)
+            await ReadOnly()
+            while int(cd_unit.kill_valid.value):
+                self.kills.append((self.env.mem.cycle, int(cd_unit.kill_ctx.value),
+                                   int(cd_unit.kill_jobs.value)))
+                await RisingEdge(self.env.dut.clk)
+                await ReadOnly()
+
+    async def _offers(self):
+        cd_unit = self.cd
+        while True:
+            await RisingEdge(cd_unit.m_res_valid)
+            await ReadOnly()
+            self.offers.append((self.env.mem.cycle, int(cd_unit.m_res_ctx.value),
+                                int(cd_unit.m_res_job.value)))
+
+    def last_scan(self, c, since):
+        found = [s for s in self.scans if s[1] == c and s[3] and s[0] >= since]
+        return found[0] if found else None
+
+    def scan_after(self, cycle):
+        found = [s for s in self.scans if s[0] > cycle]
+        return found[0] if found else None
+
+    def kill_of(self, c, since):
+        found = [k for k in self.kills if k[1] == c and k[0] >= since]
+        return found[0] if found else None
+
+
+async def wait_for_last_scan(env, ports, c, since, limit, text):
+    start = env.mem.cycle
+    while ports.last_scan(c, since) is None:
+        if env.mem.cycle - start > limit:
+            env.fail(f"{text}: no last scan slot of context {c} reached cd within {limit} cycles")
+            env.finish()
+        await env.cycles(16)
+    return ports.last_scan(c, since)
+
+
+async def abort_in_cycle(env, ports, c, target, latency):
+    """Write the abort so that its kill should reach cd in the target cycle. Returns the
+    cycle of the write and that of the kill, None when no kill came within a slot."""
+    wait = target - latency - env.mem.cycle
+    if wait > 0:
+        await env.cycles(wait)
+    written = env.mem.cycle
+    await env.abort(c)
+    while ports.kill_of(c, written) is None and env.mem.cycle - written < SLOT:
+        await env.cycles(4)
+    kill = ports.kill_of(c, written)
+    return written, None if kill is None else kill[0]
+
+
+async def records_within(env, c, count, limit):
+    """Whether count records of context c are pending within limit cycles."""
+    start = env.mem.cycle
+    while env.mem.cycle - start <= limit:
+        head = await env.read(rm.ctx(c, rm.RRING_HEAD))
+        if (head - env.host_tail[c]) & 0xFFFF >= count:
+            return True
+        await env.cycles(64)
+    return False
+
+
+def check_either_outcome(env, c, record):
+    """An abort close to the commit point may end the job either way."""
+    if words.decode_record(record)["status"] == words.ABORTED:
+        index = words.decode_record(record)["index"]
+        if index in env.posted[c]:
+            env.expect_aborted(c, index)
+        outcome = "aborted"
+    else:
+        outcome = "completed"
+    check_cd_record(env, c, record)
+    return outcome
+
+
+@needs_cd_build
+@cocotb.test()
+async def cd_scans_of_two_contexts_in_different_lanes(dut):
+    started = time.monotonic()
+    env = await cd_env(dut, "cd/two contexts in different lanes")
+    epoch = 600
+    codes = [3, 5, 9, 14, 17, 21, 26, 29, 31]
+    phases = sky_phases("lanes", len(codes))
+    # Weak satellites fill the lower ranks of the lists with metrics near the noise, where a
+    # pair weighted with another job's values shows first.
+    await captured(env, "cd/lanes scene", epoch, 2, sky_specs(codes, phases, strong=1))
+    await env.setup_context(2, region=(0, 16), window=(epoch, 2))
+    await env.setup_context(5, region=(16, 16), window=(epoch, 2))
+    ports = CdPorts(env)
+
+    # First cells in lanes 1 and 2 for context 2, and 0 and 3 for context 5. The jobs of the
+    # two contexts match in block count, so that the scans of their first jobs, both in scan
+    # state 0, alternate slot by slot, and so do those of the second jobs. The weights differ
+    # between the contexts.
+    plan = {2: [(slice(0, 3), 1), (slice(3, 5), 6)], 5: [(slice(5, 8), 16), (slice(7, 9), 23)]}
+    weights = {2: [16, 16, 16], 5: [64, 40, 24]}
+    posted = {}
+    for c, jobs in plan.items():
+        posted[c] = []
+        for number, (sats, first_cell) in enumerate(jobs):
+            name = f"lanes {c} {number}"
+            count = sats.stop - sats.start
+            geometry = geometry_toward(name, phases[sats], truth_in(name, LANE_GRID),
+                                       weights=weights[c][:count])
+            desc = cd_job(epoch, codes[sats], first_cell, LANE_GRID, nc=1)
+            posted[c].append(post_cd(env, c, desc, geometry))
+    await env.ring(2)
+    await env.ring(5)
+    limit = sum(cd_job_cycles(env.posted[c][i][0], 2) for c in posted for i in posted[c])
+    for c, indices in posted.items():
+        seen = []
+        for _ in indices:
+            seen += await collect_cd(env, c, 1, limit)
+        if seen != indices:
+            env.fail(f"context {c}: records for {seen}, expected {indices}")
+
+    order = "".join(str(ctx) for _, ctx, _, _ in ports.scans)
+    dut._log.info(f"scan slots at cd by context: {order}, at cycles "
+                  f"{[cycle - ports.scans[0][0] for cycle, _, _, _ in ports.scans]}")
+    if order.count("25") + order.count("52") < 4:
+        env.fail(f"the scan slots of the two contexts change hands only "
+                 f"{order.count('25') + order.count('52')} times ({order}), so the scans did not "
+                 "run at once")
+    wall_time(dut, started)
+    env.finish()
+
+
+# Cycles counted from cd's scan_first of A's last scan slot, in which a kill of A took B's
+# scan slot, the next one, from it.
+NEXT_LOAD_KILLS = (514, 513, 515)
+
+
+@needs_cd_build
+@cocotb.test()
+async def abort_at_slot_change_spares_next_context(dut):
+    started = time.monotonic()
+    env = await cd_env(dut, "cd/abort at slot change", latency=(2, 2))
+    epoch = 700
+    codes = [4, 8, 13, 19]
+    phases = sky_phases("slot change", len(codes))
+    await captured(env, "cd/slot change scene", epoch, 1, sky_specs(codes, phases, strong=4))
+    await env.setup_context(0, region=(0, 8), window=(epoch, 1))
+    await env.setup_context(1, region=(8, 8), window=(epoch, 1))
+    ports = CdPorts(env)
+
+    # A has two scan slots and B three, so that at weight 1:1 a scan slot of B follows A's last.
+    latency = 8
+    hits = []
+    for repetition in range(8):
+        target = NEXT_LOAD_KILLS[len(hits)]
+        since = env.mem.cycle
+        name = f"slot change {repetition}"
+        first = cd_job(epoch, codes[:2], 4, TWO_SLOT_GRID, nc=1)
+        second = cd_job(epoch, codes[2:], 8, LANE_GRID, nc=1)
+        post_cd(env, 0, first, geometry_toward(
+            name + " a", phases[:2], truth_in(name + " a", TWO_SLOT_GRID)))
+        post_cd(env, 1, second, geometry_toward(name + " b", phases[2:],
+                                               truth_in(name + " b", LANE_GRID)))
+        await env.ring(0)
+        await env.ring(1)
+
+        scan, _, _, _ = await wait_for_last_scan(env, ports, 0, since, cd_job_cycles(first, 2),
+                                                 name)
+        written, killed = await abort_in_cycle(env, ports, 0, scan + target, latency)
+        if killed is None:
+            env.fail(f"{name}: the abort written in cycle {written - scan} of A's last scan "
+                     "slot reached cd as no kill")
+            env.finish()
+        latency = killed - written
+        dut._log.info(f"{name}: kill of A in cycle {killed - scan} of its last scan slot, aimed "
+                      f"at {target}")
+
+        # B must record within its own bound whatever A's outcome.
+        bound = cd_job_cycles(second, 2)
+        if not await records_within(env, 1, 1, bound):
+            behind = ports.scan_after(scan)
+            after = "no scan slot" if behind is None else \
+                f"a scan slot of context {behind[1]} in cycle {behind[0] - scan}"
+            env.fail(f"{name}: B has no record {bound} cycles after A's kill in cycle "
+                     f"{killed - scan} of A's last scan slot, with {after} next")
+            env.finish()
+        await collect_cd(env, 1, 1, SLOT)
+        await env.wait_records(0, 1, ABORT_BOUND + 2 * SLOT)
+        if env.failures:
+            env.finish()
+        outcome = check_either_outcome(env, 0, await env.take_record(0))
+        behind = ports.scan_after(scan)
+        next_ctx = behind[1] if behind is not None and behind[0] == scan + SLOT else None
+        dut._log.info(f"{name}: next scan slot of context {next_ctx}, A {outcome}")
+        if killed - scan == target and next_ctx == 1:
+            hits.append(target)
+            if len(hits) == len(NEXT_LOAD_KILLS):
+                break
+    if not hits:
+        env.fail(f"no kill reached cd in cycles {NEXT_LOAD_KILLS} with B's scan slot next, so "
+                 "the case did not run")
+    dut._log.info(f"kills with B's scan slot next in cycles {hits}")
+    wall_time(dut, started)
+    env.finish()
+
+
+# Abort writes from this many cycles before cd's first offer of the job's words in the
+# reference run to this many after it. The job commits at the hand-off, and its first
+# collective write lands about 28 cycles after the offer.
+OFFER_SWEEP = range(-16, 7)
+
+
+@needs_cd_build
+@cocotb.test()
+async def abort_swept_over_first_collective_write(dut):
+    started = time.monotonic()
+    env = await cd_env(dut, "cd/abort over collective write", latency=(2, 2))
+    epoch = 800
+    codes = [6, 11]
+    phases = sky_phases("collective write", len(codes))
+    await captured(env, "cd/collective write scene", epoch, 1, sky_specs(codes, phases))
+    c = 3
+    await env.setup_context(c, region=(12, 4), window=(epoch, 1))
+    ports = CdPorts(env)
+
+    async def run_once(number, offset=None, offer=None):
+        """One job of one scan slot. Returns its outcome and the cycles of its first offer at
+        cd, its first collective write, the abort write and the kill at cd, counted from its
+        scan_first."""
+        since = env.mem.cycle
+        name = f"collective write {number}"
+        desc = cd_job(epoch, codes, 12, ONE_SLOT_GRID, nc=1)
+        post_cd(env, c, desc, geometry_toward(name, phases, truth_in(name, ONE_SLOT_GRID)))
+        await env.to_slot_phase(32)
+        await env.ring(c)
+        scan, _, _, _ = await wait_for_last_scan(env, ports, c, since, cd_job_cycles(desc), name)
+        written = killed = None
+        if offset is not None:
+            written, killed = await abort_in_cycle(env, ports, c, scan + offer + offset, 0)
+            written -= scan
+            killed = None if killed is None else killed - scan
+        await env.wait_records(c, 1, ABORT_BOUND + 8 * SLOT)
+        await env.cycles(2 * SLOT)
+        head = await env.read(rm.ctx(c, rm.RRING_HEAD))
+        if (head - env.host_tail[c]) & 0xFFFF != 1:
+            env.fail(f"{name}: {(head - env.host_tail[c]) & 0xFFFF} records, expected one")
+            env.finish()
+        outcome = check_either_outcome(env, c, await env.take_record(c))
+        start = desc.resaddr + 64 * desc.nsat
+        writes = [entry[0] - scan for entry in env.mem.write_log
+                  if start <= entry[1] < start + 8 * (COLLECTIVE_WORDS + desc.nsat)
+                  and entry[0] >= since]
+        offers = [cycle - scan for cycle, ctx, _ in ports.offers if ctx == c and cycle >= scan]
+        return (outcome, offers[0] if offers else None, writes[0] if writes else None, written,
+                killed)
+
+    outcome, offer, write, _, _ = await run_once(0)
+    if outcome != "completed" or offer is None or write is None:
+        env.fail(f"reference run {outcome}, first offer in cycle {offer} and first collective "
+                 f"write in cycle {write} of the job's scan slot")
+        env.finish()
+    dut._log.info(f"first offer in cycle {offer} and first collective write in cycle {write} of "
+                  "the job's scan slot")
+
+    seen = {}
+    for number, offset in enumerate(OFFER_SWEEP, 1):
+        outcome, offered, collective, written, killed = await run_once(number, offset, offer)
+        seen[written - offer] = outcome
+        dut._log.info(f"abort written in cycle {written}, kill at cd in cycle {killed}, "
+                      f"first offer in {offered}, first collective write in {collective}: "
+                      f"{outcome}")
+        if outcome == "completed" and collective != write:
+            env.fail(f"abort written in cycle {written}: collective write in cycle {collective}, "
+                     f"reference {write}, so the run did not repeat the reference")
+        if outcome == "aborted" and killed is None:
+            env.fail(f"abort written in cycle {written}: aborted with no kill at cd")
+    if "aborted" not in seen.values() or "completed" not in seen.values():
+        env.fail("the sweep did not cross the commit point, so the case did not run")
     wall_time(dut, started)
     env.finish()
 
