@@ -7,6 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import cocotb
 import pytest
+from cocotb.handle import HierarchyObject
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import brq_cd_float as reference
@@ -617,21 +618,19 @@ async def cd_jobs_of_two_contexts(dut):
 # SCAN SLOT CHANGES AND KILLS AT CD
 
 # 8 bearings, 8 rho and 24 biases, and a 5 x 5 x 7 fine grid: 3 scan slots at K = 2 to 4
-LANE_GRID = cd.CdParams(ntop=8, thlog=3, nrho=8, rstep=24, bstep=1, nbias=24, frstep=6, frn=2,
-                        ftstep=16, ftn=2, fbstep=4, fbn=3)
+SHARED_SCAN_GRID = cd.CdParams(ntop=8, thlog=3, nrho=8, rstep=24, bstep=1, nbias=24, frstep=6,
+                               frn=2, ftstep=16, ftn=2, fbstep=4, fbn=3)
 # 2 scan slots at K = 2
-TWO_SLOT_GRID = cd.CdParams(ntop=8, thlog=3, nrho=8, rstep=24, bstep=1, nbias=16, frstep=6,
-                            frn=2, ftstep=16, ftn=2, fbstep=4, fbn=2)
+KILLED_JOB_GRID = cd.CdParams(ntop=8, thlog=3, nrho=8, rstep=24, bstep=1, nbias=16, frstep=6,
+                              frn=2, ftstep=16, ftn=2, fbstep=4, fbn=2)
 # 1 scan slot at K = 2
-ONE_SLOT_GRID = cd.CdParams(ntop=8, thlog=2, nrho=8, rstep=24, bstep=1, nbias=16, frstep=6,
-                            frn=1, ftstep=16, ftn=1, fbstep=4, fbn=2)
+SWEPT_JOB_GRID = cd.CdParams(ntop=8, thlog=2, nrho=8, rstep=24, bstep=1, nbias=16, frstep=6,
+                             frn=1, ftstep=16, ftn=1, fbstep=4, fbn=2)
 TAG_SLAST = 66
 
 
 def find_cd(dut):
     """The brq_cd instance, which may sit inside a generate block of the top."""
-    from cocotb.handle import HierarchyObject
-
     def scopes(handle, depth):
         for child in handle:
             if isinstance(child, HierarchyObject):
@@ -646,7 +645,7 @@ def find_cd(dut):
     raise AttributeError("no instance of brq_top has cd's ports")
 
 
-class CdPorts:
+class CdPortLog:
     """Scan slots, kills and result offers at cd's ports, in the memory model's cycles."""
 
     def __init__(self, env):
@@ -761,7 +760,7 @@ async def cd_scans_of_two_contexts_in_different_lanes(dut):
     await captured(env, "cd/lanes scene", epoch, 2, sky_specs(codes, phases, strong=1))
     await env.setup_context(2, region=(0, 16), window=(epoch, 2))
     await env.setup_context(5, region=(16, 16), window=(epoch, 2))
-    ports = CdPorts(env)
+    ports = CdPortLog(env)
 
     # First cells in lanes 1 and 2 for context 2, and 0 and 3 for context 5. The jobs of the
     # two contexts match in block count, so that the scans of their first jobs, both in scan
@@ -775,9 +774,9 @@ async def cd_scans_of_two_contexts_in_different_lanes(dut):
         for number, (sats, first_cell) in enumerate(jobs):
             name = f"lanes {c} {number}"
             count = sats.stop - sats.start
-            geometry = geometry_toward(name, phases[sats], truth_in(name, LANE_GRID),
+            geometry = geometry_toward(name, phases[sats], truth_in(name, SHARED_SCAN_GRID),
                                        weights=weights[c][:count])
-            desc = cd_job(epoch, codes[sats], first_cell, LANE_GRID, nc=1)
+            desc = cd_job(epoch, codes[sats], first_cell, SHARED_SCAN_GRID, nc=1)
             posted[c].append(post_cd(env, c, desc, geometry))
     await env.ring(2)
     await env.ring(5)
@@ -816,7 +815,7 @@ async def abort_at_slot_change_spares_next_context(dut):
     await captured(env, "cd/slot change scene", epoch, 1, sky_specs(codes, phases, strong=4))
     await env.setup_context(0, region=(0, 8), window=(epoch, 1))
     await env.setup_context(1, region=(8, 8), window=(epoch, 1))
-    ports = CdPorts(env)
+    ports = CdPortLog(env)
 
     # A has two scan slots and B three, so that at weight 1:1 a scan slot of B follows A's last.
     latency = 8
@@ -825,12 +824,12 @@ async def abort_at_slot_change_spares_next_context(dut):
         target = NEXT_LOAD_KILLS[len(hits)]
         since = env.mem.cycle
         name = f"slot change {repetition}"
-        first = cd_job(epoch, codes[:2], 4, TWO_SLOT_GRID, nc=1)
-        second = cd_job(epoch, codes[2:], 8, LANE_GRID, nc=1)
+        first = cd_job(epoch, codes[:2], 4, KILLED_JOB_GRID, nc=1)
+        second = cd_job(epoch, codes[2:], 8, SHARED_SCAN_GRID, nc=1)
         post_cd(env, 0, first, geometry_toward(
-            name + " a", phases[:2], truth_in(name + " a", TWO_SLOT_GRID)))
+            name + " a", phases[:2], truth_in(name + " a", KILLED_JOB_GRID)))
         post_cd(env, 1, second, geometry_toward(name + " b", phases[2:],
-                                               truth_in(name + " b", LANE_GRID)))
+                                               truth_in(name + " b", SHARED_SCAN_GRID)))
         await env.ring(0)
         await env.ring(1)
 
@@ -891,7 +890,7 @@ async def abort_swept_over_first_collective_write(dut):
     await captured(env, "cd/collective write scene", epoch, 1, sky_specs(codes, phases))
     c = 3
     await env.setup_context(c, region=(12, 4), window=(epoch, 1))
-    ports = CdPorts(env)
+    ports = CdPortLog(env)
 
     async def run_once(number, offset=None, offer=None):
         """One job of one scan slot. Returns its outcome and the cycles of its first offer at
@@ -899,8 +898,8 @@ async def abort_swept_over_first_collective_write(dut):
         scan_first."""
         since = env.mem.cycle
         name = f"collective write {number}"
-        desc = cd_job(epoch, codes, 12, ONE_SLOT_GRID, nc=1)
-        post_cd(env, c, desc, geometry_toward(name, phases, truth_in(name, ONE_SLOT_GRID)))
+        desc = cd_job(epoch, codes, 12, SWEPT_JOB_GRID, nc=1)
+        post_cd(env, c, desc, geometry_toward(name, phases, truth_in(name, SWEPT_JOB_GRID)))
         await env.to_slot_phase(32)
         await env.ring(c)
         scan, _, _, _ = await wait_for_last_scan(env, ports, c, since, cd_job_cycles(desc), name)
