@@ -618,9 +618,11 @@ of the ordinary result blocks.
        four times
    * - ``abort_at_slot_change_spares_next_context`` (``cd_slot_changes`` build)
      - contexts 0 and 1 at weight 1:1 with one ``K = 2`` job each, A with two scan slots
-       and B with three. Context 0 is aborted so that the kill reaches cd in cycle 514,
-       then 513 and 515, of A's last scan slot, with B's scan slot next. Each abort is
-       timed from the latency measured on the one before, over at most eight pairs
+       and B with three. Context 0 is aborted so that the kill reaches cd in cycle 513,
+       514 or 515 of A's last scan slot, aimed at each in turn over at most six pairs,
+       with B's scan slot next. Each abort is timed from the latency measured on the one
+       before. In our runs kills reached cd in odd cycles of the slot only, so 514 was
+       aimed at but not reached
      - B has no record within its job bound at a share of one half, a record or word
        differs from the model, or no kill reaches cd in those cycles with B's scan slot
        next (the case did not run)
