@@ -296,9 +296,9 @@ A row marked partly names the part of the failing case that still has no test.
        slot's own flag, which a kill of its job ends, and no longer the state's ready
        flag, which a job that took the freed state can set.
      - ``test_kill_cancels_next_slot_load`` (cd unit, kills in cycles 512 to 516). At
-       the top (CD build), ``abort_as_next_scan_slot_loads`` times the abort so that
-       the kill reaches cd in cycles 513 and 515 with the other context's scan slot
-       next. Both pass.
+       the top (CD build), ``abort_at_slot_change_spares_next_context`` times the abort
+       so that the kill reaches cd in cycles 513 and 515 with the other context's scan
+       slot next. Both pass.
    * - R27
      - A kill near the end of a budget ended the drain of the lists at once. The next
        state's lists were cleared or loaded in about cycle 5 of the next slot, while
@@ -319,8 +319,8 @@ A row marked partly names the part of the failing case that still has no test.
        the cycle of its pop, so a hand-off starts only for the state's present job.
      - ``test_kill_at_pop_alone``, ``test_kill_sweep_over_handoff`` and
        ``test_kill_at_pop_with_waiting_job`` (cd unit). At the top (CD build),
-       ``abort_at_cd_handoff_pop`` puts the kill on cd's pop and on cycles around it.
-       All pass.
+       ``abort_swept_over_first_collective_write`` sweeps the abort over cd's pop and
+       the commit point. All pass.
    * - R29
      - The cd checker reported interleaved hand-offs when a job was killed in the cycle
        in which its first word was accepted, although that word is the job's last.

@@ -492,8 +492,8 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        kills A in the cycle after X's last word, when A's state is popped. B and then C
        must hand off the model's words. ``test_kill_at_first_word`` kills A in the
        cycle in which its first word is taken, with B queued, and fails on any checker
-       message. At the top (CD build), ``abort_as_next_scan_slot_loads`` and
-       ``abort_at_cd_handoff_pop`` in ``test_cd.py``.
+       message. At the top (CD build), ``abort_at_slot_change_spares_next_context`` and
+       ``abort_swept_over_first_collective_write`` in ``test_cd.py``.
    * - collective search against the float reference, and sensitivity
      - ``test_model_against_float_search``,
        ``test_truth_found_where_single_detection_fails`` in ``test_cd.py``
@@ -580,25 +580,6 @@ of the ordinary result blocks.
      - a record is written while the burst is held or before its last beat, the
        context has other than one record (aborted), a scan slot is launched, or the
        other context's result or a later job differs from the model
-   * - ``abort_as_next_scan_slot_loads``
-     - a CD job of two satellites and two scan slots in each of contexts 0 and 1 at
-       weight 1:1, with context 0 aborted so that its kill reaches cd in cycle 513, 514
-       or 515 counted from its last scan slot at cd, while the slot behind it is
-       context 1's scan slot. The abort write is timed from cd's ``scan_first`` and
-       ``kill_valid`` inside the top, and each run moves the write by the cycles that
-       the run before missed. Runs go on, a new pair of jobs each, until two of the
-       three cycles are hit, because these kills reach cd only in every other cycle
-     - context 1's job has no record within four times its time alone (113,920
-       cycles), its record or words differ from the model, or fewer than two of the
-       three cycles were hit with context 1's scan slot next (the case did not run)
-   * - ``abort_at_cd_handoff_pop``
-     - a CD job of two satellites and one scan slot, run once to find the cycle of
-       cd's first result word, then again with the kill timed as above on the cycle of
-       cd's pop, three before that word, and on other cycles from four before it to the
-       word
-     - a checker fires (``a_result_killed``), a record or word differs from the model
-       for its status, a kill before the first word leaves the job completed, or no
-       kill reached cd in the cycle of the pop (the case did not run)
    * - ``disable_during_scan_with_job_behind``
      - a CD job of four satellites with a two-cell search accepted behind it, beside a
        context of one-block jobs at weight 1, at the host latency of 200 cycles with
@@ -667,11 +648,13 @@ of the ordinary result blocks.
 Each test stops at its first CD job with a clear cause when the CD words are missing:
 no collective words behind the peaks, no geometry read, a record before the first scan
 slot, a completed record where GEOMETRY was due, or a completed record for a refused
-descriptor. The three tests of scan-slot changes and kills above fail on the current RTL
-(see `Known issues`_). The other 15 tests of the CD build pass with every checker quiet, and
-``cd_job_rejected_by_base_build`` passes on the base build. The CD builds (``cd``,
-``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
-machine, for 782,000 simulated cycles. The figures were:
+descriptor. ``cd_scans_of_two_contexts_in_different_lanes`` fails on the current RTL
+(see `Known issues`_). ``abort_at_slot_change_spares_next_context`` and
+``abort_swept_over_first_collective_write`` pass, as given below. In the last full run,
+made before the kill changes of brq_cd, the other 15 tests of the CD build passed with
+every checker quiet, and ``cd_job_rejected_by_base_build`` passed on the base build. The
+CD builds (``cd``, ``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in
+all on a loaded machine, for 782,000 simulated cycles. The figures were:
 
 .. list-table::
    :header-rows: 1
@@ -700,12 +683,15 @@ the run above. The spectrum hold of a CD job outlived its record (``a_hold_occup
 of the sched checker), and the second of two back-to-back jobs on other cells reported
 a wrong collective result.
 
-``abort_as_next_scan_slot_loads`` and ``abort_at_cd_handoff_pop`` run in the
-``cd_kills`` build, which took 42 CPU seconds. In their last run both passed. The first
-put the kill of context 0's job in cycles 515 and 513 with context 1's scan slot next,
-after a first run whose kill reached cd in cycle 493. The second found cd's first word
-in cycle 568 and put the kill in cycles 545, 565 (the pop) and 567, and each job ended
-aborted. In the same run ``abort_during_scan``, ``abort_before_first_scan``,
+In the last run of ``abort_at_slot_change_spares_next_context`` the kills of A reached
+cd in cycles 509, 515, 515, 513, 513 and 515 of its last scan slot, with B's scan slot
+next in every pair but the first, and every B job completed with the model's words. In
+that of ``abort_swept_over_first_collective_write`` the kills reached cd in every odd
+cycle from 557 to 571, the pop in 565 included, and those jobs ended aborted with no
+collective word written. Aborts written from cycle 567 on came after the commit point,
+and those jobs completed with their collective block in cycle 596 like the reference.
+The two builds (``cd_slot_changes`` and ``cd_write_sweep``) took 76 and 135 CPU
+seconds. On the same RTL ``abort_during_scan``, ``abort_before_first_scan``,
 ``abort_with_geometry_held_then_bus_error`` and ``disable_during_scan_with_job_behind``
 passed with the figures above.
 
@@ -1544,11 +1530,6 @@ Weaknesses of the RTL:
   checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
   only by moving one read out of the window, because no port sequence refuses the
   span of an accepted job.
-* A kill in the cycle in which cd pops a scan state for its hand-off is missed, so the
-  job's collective words can go out under the number of the job promoted next
-  (``test_kill_at_pop_alone``, ``test_kill_at_pop_with_waiting_job`` and
-  ``test_kill_sweep_over_handoff`` in the cd unit, ``abort_swept_over_first_collective_write``
-  at the top, where a later job of the context records the killed job's words).
 * The scan's working state does not follow its job across a slot change. Pairs at the end
   of a budget are weighted and shifted with the next job's lane values when its first
   cell lies in another lane, a pair cut by the budget end loses its partial sum, and the
@@ -1556,13 +1537,6 @@ Weaknesses of the RTL:
   ``test_pairs_straddle_budget_interleaved``,
   ``test_satellite_words_of_straddling_pair`` in the cd unit,
   ``cd_scans_of_two_contexts_in_different_lanes`` at the top).
-* A kill of the previous slot's job in cycles 1 to 3 of a scan slot cancels that slot's
-  load, so the next job never hands off (``test_kill_cancels_next_slot_load``, cd unit,
-  ``abort_at_slot_change_spares_next_context``, top). A kill from about cycle 494 of the
-  killed job's last slot to cycle 8 of the next lets its last pairs into the next job's
-  lists (``test_kill_at_budget_end_spares_next_lists``, ``test_kill_sweep_over_slot_end``).
-  ``a_result_one_job`` fires when a kill meets the first accepted word of a hand-off
-  (``test_kill_at_first_word``).
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage run has been made yet.
