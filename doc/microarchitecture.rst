@@ -410,10 +410,6 @@ the peaks.
      - 1
      - to sched
      - a beat of the geometry read had ``err`` set
-   * - ``state_busy``
-     - ``2 BRQ_NCTX``
-     - to sched
-     - bit ``2 c + s``: scan state ``s`` of context ``c`` holds a job
    * - ``mean_valid``
      - 1
      - det
@@ -497,7 +493,7 @@ pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
 * Jobs. ``job_valid`` names the state that sched assigned, alternating per context.
   It may arrive while the state still holds the previous job of that state. The new
   job then waits, at most one per state, and the state stays busy throughout.
-  ``state_busy`` rises in the cycle after ``job_valid``. It falls in the cycle after
+  A state is busy from the cycle after ``job_valid``. It is freed in the cycle after
   the last result word of the state's job is accepted, or in the cycle after a kill
   of that job once no geometry beat is owed, unless a job waits for the state. The
   waiting job takes the state one cycle later.
@@ -613,7 +609,7 @@ whose job has been killed are discarded, and their error does not reach sched as
 second event. Reads are served in the order in which their jobs took a state.
 
 Job entry. The flags of the job table (running, waiting, killed, geometry state) are
-set in the cycle of ``job_valid``, so ``state_busy`` and the read request keep their
+set in the cycle of ``job_valid``, so the busy flags and the read request keep their
 timing. The job's fields pass through entry registers and are written into the table
 one cycle later. In that cycle kills, means and the read request take the fields
 from the entry registers. The clear of the state's position and lists is sent from
@@ -696,6 +692,24 @@ Hand-off. A state whose scan has finished is queued once its lists are stored. c
 reads the result memory when the list store and load leave it free and offers on
 ``m_res`` 16 words of the fine list, 16 of the coarse list and ``K`` satellite words,
 ``last`` on the final one. The state stays busy until the last word is accepted.
+
+Kills. A job waiting for a killed job's state holds it two cycles after the kill, so
+after a kill cd reads no flag of that state on the killed job's behalf:
+
+* The sequencer takes two kills apart. A kill of the active state's job stops its
+  scan and its position is not saved. A kill of the job whose slot is being loaded
+  stops the load and the restore. Until the restore in cycle 3 the active state is
+  still that of the slot before, so a kill of that job leaves the new slot's load
+  alone.
+* A kill of the slot's job ends the slot's budget from the next cycle.
+* A killed job's lists are not stored, but the drain after its budget still runs its
+  40 cycles, so the next state's lists are cleared or loaded only after the killed
+  job's last pairs have left the pipeline.
+* Each entry of the hand-off queue is struck off by a kill of its job, also in the
+  cycle in which the entry is popped. A hand-off therefore starts only for the
+  state's present job.
+* Each entry of the geometry read queue is struck off by a kill of its job, so that
+  a job that takes the freed state is read in its own turn.
 
 Sched for CD jobs:
 

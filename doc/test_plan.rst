@@ -380,8 +380,8 @@ cover the RTL, and a feature whose only test is a model test is listed as such. 
 test files are in ``dv/top`` and model test files in ``dv/model/tests``. A unit test
 is marked with its bench: (fft unit) for ``dv/unit/fft/test_brq_fft.py``, (ncacc
 unit) for ``dv/unit/ncacc/test_brq_ncacc.py``, (sched unit) for
-``dv/unit/sched/test_brq_sched.py`` and (cd unit) for ``dv/unit/cd/test_brq_cd.py``
-and ``dv/unit/cd/test_brq_cd_kill.py``. ``test_fairness`` is in
+``dv/unit/sched/test_brq_sched.py`` and (cd unit) for ``dv/unit/cd/test_brq_cd.py``,
+``dv/unit/cd/test_brq_cd_kill.py`` and ``dv/unit/cd/test_brq_cd_slots.py``. ``test_fairness`` is in
 ``dv/unit/sched/test_brq_sched_fair.py``, which runs the scheduler with 64-cycle
 slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
 
@@ -553,7 +553,38 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        ``test_kill_with_geometry_outstanding_then_bus_error`` and
        ``test_kill_during_handoff`` (two to four of 41 words taken before the kill)
        in the cd unit. Each is followed by a job in the same state, whose result must
-       match the model.
+       match the model. ``test_kill_of_queued_read_keeps_read_order`` (cd unit) holds
+       one geometry read, queues the reads of jobs A and D, puts a job C behind A in
+       A's state and kills A, and fails unless the reads are taken in the order held
+       job, D, C.
+   * - a scan's working state across a slot change (Scan slots)
+     - ``test_first_cells_in_different_lanes`` (two jobs of two contexts whose first
+       cells lie in different bank lanes, scan slots A, B, A, B, B, four lane
+       pairings), ``test_pairs_straddle_budget_interleaved`` (two ``K = 10`` jobs in
+       alternate slots, eight random grids of three or four scan slots with the
+       signal on the pair that a budget end cuts) and
+       ``test_satellite_words_of_straddling_pair`` (``K = 9`` on flat cells, so that
+       the first fine candidate, whose pair straddles the budget, keeps rank 0) in the
+       cd unit. Every word is compared with the model.
+   * - kills around a slot change and the hand-off (cd port timing)
+     - In the cd unit a job A (``K = 2``) of context 0 scans one full budget, a job B
+       (``K = 3``) of context 1 scans in the slot behind it, and A is killed in one
+       cycle, counted from A's ``scan_first``. Each kill cycle runs after a reset of its
+       own. ``test_kill_cancels_next_slot_load`` kills in cycles 512 to 516,
+       ``test_kill_at_budget_end_spares_next_lists`` in 501, 502 and 511 over eight
+       pairs of scenes, ``test_kill_sweep_over_slot_end`` in every cycle from 440 to
+       520 and ``test_kill_sweep_over_handoff`` in every cycle from 556 to 580 (A's
+       state is popped in 565 and its first word offered in 568). Each fails when B's
+       words differ from the model or come later than cycle 1,024 of its scan slot, A
+       offers a word after its kill, a state stays busy, or a job has other than one
+       ``geo_done_valid``. ``test_kill_at_pop_alone`` kills a lone job in cycle 565.
+       ``test_kill_at_pop_with_waiting_job`` holds the hand-off of a job X of context
+       1 while jobs A and B of context 0 queue and a job C waits for A's state, and
+       kills A in the cycle after X's last word, when A's state is popped. B and then C
+       must hand off the model's words. ``test_kill_at_first_word`` kills A in the
+       cycle in which its first word is taken, with B queued, and fails on any checker
+       message. At the top (CD build), ``abort_at_slot_change_spares_next_context`` and
+       ``abort_swept_over_first_collective_write`` in ``test_cd.py``.
    * - collective search against the float reference, and sensitivity
      - ``test_model_against_float_search``,
        ``test_truth_found_where_single_detection_fails`` in ``test_cd.py``
@@ -682,6 +713,33 @@ of the ordinary result blocks.
        (ORDER), then an accepted job of one scan slot
      - a record differs from the model, a refused job reads its geometry or writes its
        result, or the accepted job differs from the model
+   * - ``cd_scans_of_two_contexts_in_different_lanes`` (``cd_slot_changes`` build)
+     - contexts 2 and 5 at weight 1:1 with two jobs each (``K`` = 3 and 2) on a coarse grid
+       of 8 x 8 x 24 and a fine grid of 5 x 5 x 7 (3 scan slots), first cells in lanes 1,
+       2, 0 and 3, ``WGT`` 16 in context 2 and 24 to 64 in context 5, and one strong
+       satellite in the scene. The jobs of the two contexts match in block count, so
+       their scan slots alternate slot by slot
+     - a word differs from the model, or the scan slots at cd change hands fewer than
+       four times
+   * - ``abort_at_slot_change_spares_next_context`` (``cd_slot_changes`` build)
+     - contexts 0 and 1 at weight 1:1 with one ``K = 2`` job each, A with two scan slots
+       and B with three. Context 0 is aborted so that the kill reaches cd in cycle 513,
+       514 or 515 of A's last scan slot, aimed at each in turn over at most six pairs,
+       with B's scan slot next. Each abort is timed from the latency measured on the one
+       before. In our runs kills reached cd in odd cycles of the slot only, so 514 was
+       aimed at but not reached
+     - B has no record within its job bound at a share of one half, a record or word
+       differs from the model, or no kill reaches cd in those cycles with B's scan slot
+       next (the case did not run)
+   * - ``abort_swept_over_first_collective_write`` (``cd_write_sweep`` build)
+     - a two-satellite job of one scan slot in context 3, once for reference, then with
+       the abort written in every cycle from 16 before to 6 after the reference's first
+       offer at cd (cycle 568 of its scan slot), which puts the kill at cd in cycles 557
+       to 579. The first collective write lands in cycle 596
+     - a job has other than one record, an aborted job has collective words written or
+       no kill at cd, a completed job differs from the model or writes its collective
+       block in another cycle than the reference, the sweep does not cross the commit
+       point, or any checker fires
    * - ``cd_job_rejected_by_base_build`` (``cd_on_base`` build)
      - on the base build, a CD job, a CD job of one satellite (both cause CD) and one
        with a span of 0 (COUNT first), then an ordinary search
@@ -691,13 +749,11 @@ of the ordinary result blocks.
 Each test stops at its first CD job with a clear cause when the CD words are missing:
 no collective words behind the peaks, no geometry read, a record before the first scan
 slot, a completed record where GEOMETRY was due, or a completed record for a refused
-descriptor. The other 15 tests of the CD build pass with every checker quiet, and
-``cd_job_rejected_by_base_build`` passes on the base build.
-``geometry_error_around_decision`` fails at the offsets from -2 to +3: the job behind J
-gets no record, the other context's peaks differ from the model, and ``a_rel_held`` of
-``brq_code_sva`` fires. The CD builds (``cd``,
+descriptor. Every test of the CD build passes with every checker quiet, and
+``cd_job_rejected_by_base_build`` passes on the base build. The CD builds (``cd``,
 ``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
-machine, for 782,000 simulated cycles. The figures were:
+machine, for 782,000 simulated cycles, in a run before the scan-slot and kill changes of
+brq_cd. The figures were:
 
 .. list-table::
    :header-rows: 1
@@ -725,6 +781,18 @@ An earlier run of the same tests found two faults, both fixed in the scheduler b
 the run above. The spectrum hold of a CD job outlived its record (``a_hold_occupied``
 of the sched checker), and the second of two back-to-back jobs on other cells reported
 a wrong collective result.
+
+In the last run of ``abort_at_slot_change_spares_next_context`` the kills of A reached
+cd in cycles 509, 515, 515, 513, 513 and 515 of its last scan slot, with B's scan slot
+next in every pair but the first, and every B job completed with the model's words. In
+that of ``abort_swept_over_first_collective_write`` the kills reached cd in every odd
+cycle from 557 to 571, the pop in 565 included, and those jobs ended aborted with no
+collective word written. Aborts written from cycle 567 on came after the commit point,
+and those jobs completed with their collective block in cycle 596 like the reference.
+The two builds (``cd_slot_changes`` and ``cd_write_sweep``) took 76 and 135 CPU
+seconds. On the same RTL ``abort_during_scan``, ``abort_before_first_scan``,
+``abort_with_geometry_held_then_bus_error`` and ``disable_during_scan_with_job_behind``
+passed with the figures above.
 
 Launch port
 -----------
@@ -1607,9 +1675,13 @@ Weaknesses of the RTL:
   checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
   only by moving one read out of the window, because no port sequence refuses the
   span of an accepted job.
-* A kill in the cycle in which cd pops a scan state for its hand-off is missed, so the
-  job's collective words can go out under the number of the job promoted next. No test
-  reaches that cycle.
+* The scan's working state does not follow its job across a slot change. Pairs at the end
+  of a budget are weighted and shifted with the next job's lane values when its first
+  cell lies in another lane, a pair cut by the budget end loses its partial sum, and the
+  satellite words of such a pair are lost (``test_first_cells_in_different_lanes``,
+  ``test_pairs_straddle_budget_interleaved``,
+  ``test_satellite_words_of_straddling_pair`` in the cd unit,
+  ``cd_scans_of_two_contexts_in_different_lanes`` at the top).
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage run has been made yet.

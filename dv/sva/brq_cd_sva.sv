@@ -203,12 +203,13 @@ module brq_cd_sva (
             handing <= 1'b0;
             killed  <= '0;
         end else begin
+            // A word taken in the cycle of its job's kill is the last one.
             if (m_res_valid && m_res_ready) begin
-                handing  <= !m_res_last;
+                handing  <= !m_res_last &&
+                    !hits(kill_valid, kill_ctx, kill_jobs, m_res_ctx, m_res_job);
                 hand_ctx <= m_res_ctx;
                 hand_job <= m_res_job;
-            end
-            if (handing && hits(kill_valid, kill_ctx, kill_jobs, hand_ctx, hand_job)) begin
+            end else if (handing && hits(kill_valid, kill_ctx, kill_jobs, hand_ctx, hand_job)) begin
                 handing <= 1'b0;
             end
             if (kill_valid) begin
@@ -286,7 +287,7 @@ bind brq_cd brq_cd_sva u_sva (
     .geo_done_ctx    (geo_done_ctx),
     .geo_done_state  (geo_done_state),
     .geo_done_err    (geo_done_err),
-    .state_busy      (state_busy),
+    .state_busy      (u_jobs.occ_valid_reg | u_jobs.pend_valid_reg),
     .geo_rd_req_valid(geo_rd_req_valid),
     .geo_rd_req_ready(geo_rd_req_ready),
     .geo_rd_req_addr (geo_rd_req_addr),
