@@ -39,6 +39,7 @@ class CdSchedEnv(SchedEnv):
         self.scan_events = []
         self.cd_results = []
         self.scan_launches = []
+        self.pushes = []
 
     def drive(self):
         super().drive()
@@ -76,6 +77,8 @@ class CdSchedEnv(SchedEnv):
     def observe(self):
         super().observe()
         sig = self.sig
+        if int(self.dut.u_grant.push_valid.value):
+            self.pushes.append((self.cycle, int(self.dut.u_grant.push_tag.value)))
         if self.geo_now is not None:
             self.geo_events.remove(self.geo_now)
         if self.scan_now is not None:
@@ -293,3 +296,107 @@ async def test_cd_result_error(dut):
     base = desc.resaddr + 64 * 2
     assert not [a for _, a, _ in env.writes if base <= a < base + 8 * 34], "collective written"
     assert not env.cd_results
+
+
+# FAILURE NEXT TO A GRANT
+
+G_SNAP = 1
+L_CELL = 1
+
+
+def expect(condition, message):
+    if not condition:
+        raise AssertionError(message)
+
+
+def check_own_blocks(env, jobs, case):
+    """Every granted block names a cell, satellite and entry of its own job."""
+    for cycle, tag in env.pushes:
+        fields = tag_decode(tag)
+        if fields["kind"] != KIND_BLOCK:
+            continue
+        holder = (fields["ctx"], fields["job"])
+        desc = jobs[holder]
+        cell = desc.cells[fields["ord"]]
+        entries = env.entries_of(holder)
+        own_entry = fields["sat"] < len(entries) and entries[fields["sat"]] == fields["entry"]
+        expect((fields["cell"], fields["sat"]) == (cell.cell, cell.sat) and own_entry,
+               f"{case}: block {tag:#x} of job {holder} at cycle {cycle} has cell "
+               f"{fields['cell']}, satellite {fields['sat']} and entry {fields['entry']}, "
+               f"reserved {entries}")
+
+
+async def fail_near(dut, first, trigger, count, delay):
+    """A CD job of context 3 whose geometry read fails `delay` cycles after the `count`-th
+    cycle after its start in which the grant unit or the cell loader shows `trigger`, with a
+    good CD job of the same context behind it and a job of context 6 posted after the error."""
+    env = CdSchedEnv(dut, SEED + 100 * count + delay)
+    standard(env)
+    configure(env, 3, first=0, count=16)
+    configure(env, 6, first=0, count=16)
+    failing = cd_job(1, 4, [1, 2], nc=2)
+    good = cd_job(2, 8, [3, 4], nc=2)
+    other = cd_job(3, 2, [5, 6], nc=1)
+    jobs = {(3, 0): failing, (3, 1): good, (6, 0): other}
+    case = f"{trigger} {count} and {delay} cycles"
+
+    await env.start(clock=first)
+    env.post(3, [failing.words(), good.words()])
+    await env.run_until(lambda: env.jobs_started, 40000, "the start of the failing job")
+    held = next(e for e in env.geo_events if e[1] == 3)
+    env.geo_events.remove(held)
+
+    state = dut.u_grant.g_state_reg if trigger == "decision" else dut.u_grant.l_state_reg
+    mark = G_SNAP if trigger == "decision" else L_CELL
+    seen = 0
+    for _ in range(20000):
+        await env.step()
+        if int(state.value) == mark:
+            if seen == count:
+                break
+            seen += 1
+    else:
+        raise AssertionError(f"{case}: no such cycle")
+    env.geo_events.append((env.cycle - 1 + delay, 3, held[2], 1))
+    await env.step(delay + 4)
+    env.post(6, [other.words()])
+
+    try:
+        await wait_records(env, 3, 2, 60000)
+        await wait_records(env, 6, 1, 60000)
+    except AssertionError as error:
+        expect(not env.errors, f"{case}: " + "; ".join(env.errors[:3]))
+        raise AssertionError(f"{case}: {error}")
+    await env.step(20)
+    expect(not env.errors, f"{case}: " + "; ".join(env.errors[:3]))
+    check_own_blocks(env, jobs, case)
+    got = records(env, 3, 2) + records(env, 6, 1)
+    expect((got[0]["jobid"], got[0]["status"], got[0]["cause"]) == (1, FAILED, GEOMETRY),
+           f"{case}: {got[0]}")
+    expect([(r["jobid"], r["status"]) for r in got[1:]] == [(2, DONE), (3, DONE)],
+           f"{case}: {got[1:]}")
+
+
+async def sweep(dut, cases):
+    """Every case runs from its own reset, and the failures are reported together."""
+    failures = []
+    for n, (trigger, count, delay) in enumerate(cases):
+        try:
+            await fail_near(dut, n == 0, trigger, count, delay)
+        except AssertionError as error:
+            failures.append(str(error)[:200])
+    expect(not failures, f"{len(failures)} of {len(cases)} cases fail: " + " | ".join(failures))
+
+
+@cocotb.test()
+async def test_cd_geometry_error_at_decision(dut):
+    """A geometry bus error on each of the cycles after the snapshot of the failing job's
+    decisions: no block from its cursor under the next job, each entry released once."""
+    await sweep(dut, [("decision", count, delay) for count in range(3) for delay in range(1, 9)])
+
+
+@cocotb.test()
+async def test_cd_geometry_error_at_load(dut):
+    """A geometry bus error on each of the cycles of a cell load of the failing job, across its
+    reservation of the second satellite."""
+    await sweep(dut, [("load", 0, delay) for delay in range(1, 15)])
