@@ -184,7 +184,7 @@ module brq_sched_grant (
             need_load[c] = gnt_active[c] & ~stale_own[c] & ~cur_valid_reg[c];
             fill_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
                 & fillable[cur_entry_reg[c*EW+:EW]];
-            view_jid = {c[CW-1:0], gnt_job[c]};
+            view_jid = {c[CW-1:0], cur_own_reg[c]};
             at_last[c] = (cur_blk_reg[c*8+:8] == job_nc[view_jid*`BRQ_NC_W+:`BRQ_NC_W] - 8'd1)
                 & ({1'b0, cur_ord_reg[c*5+:5]} == job_ncell[view_jid*6+:6] - 6'd1);
             blk_avail[c] = gnt_active[c] & ~stale_own[c] & cur_valid_reg[c]
@@ -197,21 +197,8 @@ module brq_sched_grant (
     // SATELLITE HOLDS
     // Each context holds the entry of its current satellite from the reservation until the
     // grant of that satellite's last block, which hands the reference on to the multiply.
-    reg [NCTX-1:0] hold_valid_reg;
-    reg [NCTX*EW-1:0] hold_entry_reg;
-    reg [CW-1:0] drop_pick;
-    reg drop_any;
-    always @(*) begin
-        drop_pick = {CW{1'b0}};
-        drop_any  = 1'b0;
-        for (c = NCTX - 1; c >= 0; c = c - 1) begin
-            if (stale_own[c] && hold_valid_reg[c]) begin
-                drop_pick = c[CW-1:0];
-                drop_any  = 1'b1;
-            end
-        end
-    end
-
+    reg  [        NCTX-1:0] hold_valid_reg;
+    reg  [     NCTX*EW-1:0] hold_entry_reg;
 
     // GRANT STATE
     reg  [        NCTX-1:0] snap_fill_reg;
@@ -231,8 +218,6 @@ module brq_sched_grant (
     reg  [        NCTX-1:0] backlog_reg;
     reg  [        NCTX-1:0] live_reg;
     reg  [   NCTX*NJOB-1:0] gen_reg;  // kill generation per context and job number
-
-    wire                    drop_go = drop_any & release_room & (g_state_reg != G_KILL);
 
     // FOLD COMMAND HOLD
     reg                     cmd_valid_reg;
@@ -260,10 +245,66 @@ module brq_sched_grant (
     reg  [ `BRQ_RATE_W-1:0] l_rate_reg;
     reg                     l_mul_done_reg;
 
+    // HAND-OVER TO THE NEXT JOB
+    // A context's cursor and hold change jobs only between decisions and cell loads, so a
+    // decision or load in flight works on one job throughout. The cursor also waits for the
+    // old job's kill, because the kill drops every queued block of the context.
+
+    // A held entry is dropped a cycle after its job left the grant pointer, which keeps the job
+    // table off the release queue's input. Only the old job's kill can clear the hold in
+    // between, so the hold is checked again at the drop.
+    reg  [        NCTX-1:0] stale_hold_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            stale_hold_reg <= {NCTX{1'b0}};
+        end else begin
+            stale_hold_reg <= stale_own & hold_valid_reg;
+        end
+    end
+
+    wire g_idle = (g_state_reg == G_IDLE);
+    reg [NCTX-1:0] unloaded;
+    reg [CW-1:0] drop_pick;
+    reg drop_any;
+    always @(*) begin
+        drop_pick = {CW{1'b0}};
+        drop_any  = 1'b0;
+        for (c = NCTX - 1; c >= 0; c = c - 1) begin
+            unloaded[c] = (l_state_reg == L_IDLE) | (l_ctx_reg != c[CW-1:0]);
+            if (stale_hold_reg[c] && hold_valid_reg[c] && unloaded[c]) begin
+                drop_pick = c[CW-1:0];
+                drop_any  = 1'b1;
+            end
+        end
+    end
+
+    wire drop_go = drop_any & release_room & g_idle;
+
+    reg [NCTX-1:0] hand_over;
+    always @(*) begin
+        for (c = 0; c < NCTX; c = c + 1) begin
+            hand_over[c] = stale_own[c] & g_idle & unloaded[c] & ~kill_req[c]
+                & (~hold_valid_reg[c] | (drop_go & (drop_pick == c[CW-1:0])));
+        end
+    end
+
+    // JOB OF THE CURSOR STILL LIVE
+    // The winner's job is checked a cycle before the pick, which keeps the job table off the
+    // pick path. A pick in the first cycle of a failure still names the cursor's own job and
+    // entry, and the kill drops that block with its reference.
+    reg [NCTX-1:0] own_live_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            own_live_reg <= {NCTX{1'b0}};
+        end else begin
+            own_live_reg <= (gnt_active & ~stale_own) | scan_avail;
+        end
+    end
+
     // CANDIDATE PICKS
-    reg  [          CW-1:0] load_pick;
-    reg                     load_any;
-    reg  [          CW-1:0] kill_pick;
+    reg [CW-1:0] load_pick;
+    reg          load_any;
+    reg [CW-1:0] kill_pick;
     always @(*) begin
         load_pick = {CW{1'b0}};
         load_any  = 1'b0;
@@ -280,7 +321,7 @@ module brq_sched_grant (
     end
 
     // WINNER VIEW
-    wire [JW-1:0] w_jid = {win_reg, gnt_job[win_reg]};
+    wire [JW-1:0] w_jid = {win_reg, cur_own_reg[win_reg]};
     wire [JBW-1:0] w_num = job_num[w_jid*JBW+:JBW];
     wire [CW+JBW-1:0] w_gen_index = {win_reg, w_num};
     wire [4:0] w_ord = cur_ord_reg[win_reg*5+:5];
@@ -296,7 +337,7 @@ module brq_sched_grant (
 
     // POSITION OF THE WINNER
     // The cell and job ends are compared from the arbiter's answer, a cycle ahead of the pick
-    wire [JW-1:0] arb_jid = {arb_winner, gnt_job[arb_winner]};
+    wire [JW-1:0] arb_jid = {arb_winner, cur_own_reg[arb_winner]};
     wire [7:0] arb_blk = cur_blk_reg[arb_winner*8+:8];
     wire arb_clast = (arb_blk == job_nc[arb_jid*`BRQ_NC_W+:`BRQ_NC_W] - 8'd1);
     wire arb_jlast = arb_clast & ({1'b0, cur_ord_reg[arb_winner*5+:5]} == job_ncell[arb_jid*6+:6] - 6'd1);
@@ -365,7 +406,9 @@ module brq_sched_grant (
     wire [11:0] upd_lo = {1'b0, upd_acc_reg[10:0]} + {1'b0, upd_sd_reg[10:0]};
     wire [11:0] upd_hi = upd_acc_reg[AW-1:11] + upd_sd_reg[AW-1:11] + {11'd0, upd_carry_reg};
 
-    wire pick_block = (g_state_reg == G_PICK) & ~snap_fill_reg[win_reg] & ~snap_scan_reg[win_reg];
+    wire pick_live = own_live_reg[win_reg];
+    wire pick_block = (g_state_reg == G_PICK) & pick_live & ~snap_fill_reg[win_reg]
+        & ~snap_scan_reg[win_reg];
     wire grant_last = pick_block & w_jlast;
     wire [1:0] drop_count = {1'b0, drop_last[0]} + {1'b0, drop_last[1]} + {1'b0, drop_last[2]};
     wire [4:0] last_less = {3'd0, drop_count} + {4'd0, done_last};
@@ -490,8 +533,11 @@ module brq_sched_grant (
                     end
                 end
 
+                // A job that ended during the decision gets no slot
                 G_PICK: begin
-                    if (snap_fill_reg[win_reg]) begin
+                    if (!pick_live) begin
+                        g_state_reg <= G_IDLE;
+                    end else if (snap_fill_reg[win_reg]) begin
                         fill_entry_reg <= cur_entry_reg[win_reg*EW+:EW];
                         g_state_reg    <= G_FSAT;
                     end else if (snap_scan_reg[win_reg]) begin
@@ -539,13 +585,15 @@ module brq_sched_grant (
                 end
 
                 G_FDATA: begin
-                    push_valid       <= 1'b1;
-                    push_tag         <= fill_tag;
-                    push_code        <= st_rdata[`BRQ_DS_CODE];
-                    push_rate        <= st_rdata[`BRQ_DS_RATE];
-                    fill_grant_valid <= 1'b1;
-                    fill_grant_entry <= fill_entry_reg;
-                    g_state_reg      <= G_IDLE;
+                    if (pick_live) begin
+                        push_valid       <= 1'b1;
+                        push_tag         <= fill_tag;
+                        push_code        <= st_rdata[`BRQ_DS_CODE];
+                        push_rate        <= st_rdata[`BRQ_DS_RATE];
+                        fill_grant_valid <= 1'b1;
+                        fill_grant_entry <= fill_entry_reg;
+                    end
+                    g_state_reg <= G_IDLE;
                 end
 
                 // Slide accumulator step split at bit 11 with a registered carry
@@ -566,7 +614,7 @@ module brq_sched_grant (
     end
 
     // CURSOR UPDATE
-    wire [JW-1:0] l_jid = {l_ctx_reg, gnt_job[l_ctx_reg]};
+    wire [JW-1:0] l_jid = {l_ctx_reg, cur_own_reg[l_ctx_reg]};
     wire [4:0] l_ord = cur_ord_reg[l_ctx_reg*5+:5];
     wire [5:0] l_ncell = job_ncell[l_jid*6+:6];
     wire [4:0] l_nsat = job_nsat[l_jid*5+:5];
@@ -590,9 +638,9 @@ module brq_sched_grant (
             cur_acc_reg   <= {NCTX * AW{1'b0}};
             cur_epoch_reg <= {NCTX * 16{1'b0}};
         end else begin
-            // New job at the grant pointer, once the old job's hold is dropped
+            // New job at the grant pointer
             for (c = 0; c < NCTX; c = c + 1) begin
-                if (stale_own[c] && (!hold_valid_reg[c] || (drop_go && drop_pick == c[CW-1:0]))) begin
+                if (hand_over[c]) begin
                     cur_own_reg[c]      <= gnt_job[c];
                     cur_valid_reg[c]    <= 1'b0;
                     cur_ord_reg[c*5+:5] <= 5'd0;
