@@ -6,8 +6,8 @@ written. Each finding is a concrete case that the plan got wrong, worked through
 by step. A second review of the interface specification added five cases (R16 to
 R20). A review of the revised plan (eight jobs per context, reservation per
 satellite, several bursts outstanding and collective detection in detail) added
-R21 to R25. The fix of every row is now part of ``doc/interface.rst`` and
-``doc/microarchitecture.rst``.
+R21 to R25. R26 is a fault of the scheduler RTL. The fix of every row is now part of
+``doc/interface.rst`` and ``doc/microarchitecture.rst``.
 
 The last column names the tests that exercise the fix in the RTL, with the suite of
 each (top, or the sched, ncacc or fft unit bench). All of them run under ``make test``.
@@ -285,6 +285,24 @@ A row marked partly names the part of the failing case that still has no test.
        validation checks. At the top (CD build), ``cd_rate_by_satellite_count``
        counts the scan slots at the launch port and ``refused_cd_descriptors`` the
        COUNT and ORDER refusals. Both pass.
+   * - R26
+     - A geometry bus error four cycles before a launch failed a CD job while a grant
+       decision for it was in flight. The grant pointer moved to the next job, the
+       failed job's held entry was dropped, and the pick built a block from the old
+       cursor under the next job's number. The kill dropped that block and released
+       the entry a second time. The next job never started, and a later job of
+       another context got a wrong exponent.
+     - serious
+     - A context's cursor and held entry pass to the next job only between grant
+       decisions and cell loads, and the cursor only after the old job's kill. Picks,
+       fill grants and cell loads name the cursor's job, and a decision whose job has
+       ended by the cycle before the pick grants nothing.
+     - partly: ``test_cd_geometry_error_at_decision`` (sched unit, the error 1 to 8
+       cycles after each of three grant snapshots) and
+       ``test_cd_geometry_error_at_load`` (sched unit, 1 to 14 cycles into a cell
+       load with a reservation) check the records, every release and the cell,
+       satellite and entry of every granted block. Both pass. The sweep at the top
+       around a slot decision has no test yet.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

@@ -717,6 +717,13 @@ sched
   ``rel_sched`` pulse per cycle. A request waits until that queue is empty, and a
   kill waits while the queue holds more than 6 releases or the loader may be
   reserving.
+* A context's cursor passes to the job at the grant pointer only while no grant decision
+  and no cell load of that context is in flight, and only once the old job's kill has been
+  issued. A job that fails before its kill therefore keeps its cursor, and its held entry
+  is dropped between decisions. Picks, fill grants and cell loads name the cursor's job,
+  never the pointer's. A decision whose job has ended by the cycle before the pick grants
+  nothing. A pick in the cycle the job ends still names that job, cell and entry, and the
+  kill drops the block with its reference.
 * Blocks of a satellite that are already launched still read its entry up to the
   multiply, also when their job is killed. The release queue therefore remembers the
   context, job and entry of the last three launched blocks. A release at the head of
@@ -914,9 +921,10 @@ the base build has none of it, so it rejects a CD job with cause CD.
   last write response. An abort in the cycle of that take comes first.
 * Ends. A bus error on a write of the peaks fails the job like a refused span, with cause
   RESULT. A bus error on the geometry read fails it with cause GEOMETRY and kills it at once.
-  That error comes before the job's last grant, so the launch queue holds no block of a later
-  job that the kill could drop. A kill that cuts the peaks leaves det with no last word, so
-  the writer pads the open burst with zero words and ends the peaks there. The record of a
+  That error comes before the job's last grant, and the cursor moves on only after the kill,
+  so the launch queue holds no block of a later job that the kill could drop. A kill that
+  cuts the peaks leaves det with no last word, so the writer pads the open burst with zero
+  words and ends the peaks there. The record of a
   CD job waits for its ``geo_done_valid`` and for every launched scan slot to reach ncacc.
   ncacc gives no ``blk_done`` for scan slots, so their ``scan_first`` pulse is counted in
   its place.

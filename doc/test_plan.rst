@@ -820,6 +820,19 @@ Corner cases
        cause SPAN in ring order and no result block, the context's next job and another
        context's two jobs match the model bit for bit, and snap answered exactly one read
        with an error while a block of the job was folded and not yet reported done.
+   * - a CD job's geometry bus error while a grant decision or a cell load of the job is
+       in flight, with the context's next job accepted
+     - ``test_cd_geometry_error_at_decision`` and ``test_cd_geometry_error_at_load`` in
+       ``dv/unit/sched/test_brq_sched_cd.py`` (CD build of the sched unit). The failing
+       job has two satellites and two blocks a cell, and a good CD job of the same
+       context waits behind it. The error is answered 1 to 8 cycles after each of the
+       first three grant snapshots after the job's start (24 cases), and 1 to 14 cycles
+       after the start of its next cell load, across the reservation of the second
+       satellite (14 cases). A job of another context is posted after the error. Each
+       case passes when the failed job's record has cause GEOMETRY, the two other jobs
+       complete, the cache model sees no fill or release of an entry without a
+       reference, and every granted block names a cell, satellite and entry of its own
+       job.
    * - enable cleared as a descriptor fetch starts
      - ``test_disable_at_fetch_start`` (sched unit), over nine offsets on both
        sides of the fetch start
