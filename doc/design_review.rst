@@ -297,12 +297,13 @@ A row marked partly names the part of the failing case that still has no test.
        decisions and cell loads, and the cursor only after the old job's kill. Picks,
        fill grants and cell loads name the cursor's job, and a decision whose job has
        ended by the cycle before the pick grants nothing.
-     - partly: ``test_cd_geometry_error_at_decision`` (sched unit, the error 1 to 8
-       cycles after each of three grant snapshots) and
+     - ``geometry_error_around_decision`` (top, CD build, beat 1 of the geometry read
+       at each cycle from 8 before to 4 after a launch, every record and result
+       compared with the model). ``test_cd_geometry_error_at_decision`` (sched unit,
+       the error 1 to 8 cycles after each of three grant snapshots) and
        ``test_cd_geometry_error_at_load`` (sched unit, 1 to 14 cycles into a cell
        load with a reservation) check the records, every release and the cell,
-       satellite and entry of every granted block. Both pass. The sweep at the top
-       around a slot decision has no test yet.
+       satellite and entry of every granted block. All three pass.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

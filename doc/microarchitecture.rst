@@ -924,10 +924,9 @@ the base build has none of it, so it rejects a CD job with cause CD.
   That error comes before the job's last grant, and the cursor moves on only after the kill,
   so the launch queue holds no block of a later job that the kill could drop. A kill that
   cuts the peaks leaves det with no last word, so the writer pads the open burst with zero
-  words and ends the peaks there. The record of a
-  CD job waits for its ``geo_done_valid`` and for every launched scan slot to reach ncacc.
-  ncacc gives no ``blk_done`` for scan slots, so their ``scan_first`` pulse is counted in
-  its place.
+  words and ends the peaks there. The record of a CD job waits for its ``geo_done_valid``
+  and for every launched scan slot to reach ncacc. ncacc gives no ``blk_done`` for scan
+  slots, so their ``scan_first`` pulse is counted in its place.
 * Disable and drain have no effect on a job in its scan, which keeps its quota like any job
   with a slot left to grant.
 

@@ -602,11 +602,9 @@ no collective words behind the peaks, no geometry read, a record before the firs
 slot, a completed record where GEOMETRY was due, or a completed record for a refused
 descriptor. The other 15 tests of the CD build pass with every checker quiet, and
 ``cd_job_rejected_by_base_build`` passes on the base build.
-``geometry_error_around_decision`` fails at the offsets from -2 to +3: the job behind J
-gets no record, the other context's peaks differ from the model, and ``a_rel_held`` of
-``brq_code_sva`` fires. The CD builds (``cd``,
-``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
-machine, for 782,000 simulated cycles. The figures were:
+``geometry_error_around_decision`` passes at all 13 offsets in 145 CPU seconds. The CD
+builds (``cd``, ``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all
+on a loaded machine, for 782,000 simulated cycles. The figures were:
 
 .. list-table::
    :header-rows: 1
@@ -833,19 +831,6 @@ Corner cases
        cause SPAN in ring order and no result block, the context's next job and another
        context's two jobs match the model bit for bit, and snap answered exactly one read
        with an error while a block of the job was folded and not yet reported done.
-   * - a CD job's geometry bus error while a grant decision or a cell load of the job is
-       in flight, with the context's next job accepted
-     - ``test_cd_geometry_error_at_decision`` and ``test_cd_geometry_error_at_load`` in
-       ``dv/unit/sched/test_brq_sched_cd.py`` (CD build of the sched unit). The failing
-       job has two satellites and two blocks a cell, and a good CD job of the same
-       context waits behind it. The error is answered 1 to 8 cycles after each of the
-       first three grant snapshots after the job's start (24 cases), and 1 to 14 cycles
-       after the start of its next cell load, across the reservation of the second
-       satellite (14 cases). A job of another context is posted after the error. Each
-       case passes when the failed job's record has cause GEOMETRY, the two other jobs
-       complete, the cache model sees no fill or release of an entry without a
-       reference, and every granted block names a cell, satellite and entry of its own
-       job.
    * - enable cleared as a descriptor fetch starts
      - ``test_disable_at_fetch_start`` (sched unit), over nine offsets on both
        sides of the fetch start
@@ -856,8 +841,19 @@ Corner cases
    * - an entry saturated at the last sample of a slot, added to in the next cycle
      - ``test_saturated_entry_next_cycle`` (ncacc unit)
    * - a geometry bus error while the grant decision for the failing job's next slot
-       is under way
-     - ``geometry_error_around_decision`` in ``test_cd.py``
+       or a cell load of the job is under way, with the context's next job accepted
+     - ``geometry_error_around_decision`` in ``test_cd.py``;
+       ``test_cd_geometry_error_at_decision`` and ``test_cd_geometry_error_at_load`` in
+       ``dv/unit/sched/test_brq_sched_cd.py`` (CD build of the sched unit). In the unit
+       tests the failing job has two satellites and two blocks a cell, and a good CD job
+       of the same context waits behind it. The error is answered 1 to 8 cycles after
+       each of the first three grant snapshots after the job's start (24 cases), and 1
+       to 14 cycles after the start of its next cell load, across the reservation of the
+       second satellite (14 cases). A job of another context is posted after the error.
+       Each case passes when the failed job's record has cause GEOMETRY, the two other
+       jobs complete, the cache model sees no fill or release of an entry without a
+       reference, and every granted block names a cell, satellite and entry of its own
+       job.
    * - a CD candidate whose predicted phase wraps modulo the code period
      - model: ``test_wrap_scene_best_phase_wraps`` in ``test_cd.py``; ``test_wrap``
        (cd unit); ``cd_phase_wraps`` in ``dv/top/test_cd.py``
