@@ -7,9 +7,9 @@ by step. A second review of the interface specification added five cases (R16 to
 R20). A review of the revised plan (eight jobs per context, reservation per
 satellite, several bursts outstanding and collective detection in detail) added
 R21 to R25. R26 is a fault of the RTL that followed from the fix of R15. R27 to R31
-are faults of the collective detection unit's kill handling that showed in
-simulation. The fix of every row is now part of ``doc/interface.rst`` and
-``doc/microarchitecture.rst``.
+are faults of the collective detection unit's kill handling, and R32 a fault of the
+scheduler's grant unit, that showed in simulation. The fix of every row is now part
+of ``doc/interface.rst`` and ``doc/microarchitecture.rst``.
 
 The last column names the tests that exercise the fix in the RTL, with the suite of
 each (top, or the sched, ncacc or fft unit bench). All of them run under ``make test``.
@@ -349,6 +349,25 @@ A row marked partly names the part of the failing case that still has no test.
      - minor
      - Each entry of the read queue is struck off by a kill of its job.
      - ``test_kill_of_queued_read_keeps_read_order`` (cd unit), which passes
+   * - R32
+     - A geometry bus error four cycles before a launch failed a CD job while a grant
+       decision for it was in flight. The grant pointer moved to the next job, the
+       failed job's held entry was dropped, and the pick built a block from the old
+       cursor under the next job's number. The kill dropped that block and released
+       the entry a second time. The next job never started, and a later job of
+       another context got a wrong exponent.
+     - serious
+     - A context's cursor and held entry pass to the next job only between grant
+       decisions and cell loads, and the cursor only after the old job's kill. Picks,
+       fill grants and cell loads name the cursor's job, and a decision whose job has
+       ended by the cycle before the pick grants nothing.
+     - ``geometry_error_around_decision`` (top, CD build, beat 1 of the geometry read
+       at each cycle from 8 before to 4 after a launch, every record and result
+       compared with the model). ``test_cd_geometry_error_at_decision`` (sched unit,
+       the error 1 to 8 cycles after each of three grant snapshots) and
+       ``test_cd_geometry_error_at_load`` (sched unit, 1 to 14 cycles into a cell
+       load with a reservation) check the records, every release and the cell,
+       satellite and entry of every granted block. All three pass.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

@@ -750,10 +750,11 @@ Each test stops at its first CD job with a clear cause when the CD words are mis
 no collective words behind the peaks, no geometry read, a record before the first scan
 slot, a completed record where GEOMETRY was due, or a completed record for a refused
 descriptor. Every test of the CD build passes with every checker quiet, and
-``cd_job_rejected_by_base_build`` passes on the base build. The CD builds (``cd``,
-``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
-machine, for 782,000 simulated cycles, in a run before the scan-slot and kill changes of
-brq_cd. The figures were:
+``cd_job_rejected_by_base_build`` passes on the base build.
+``geometry_error_around_decision`` passes at all 13 offsets in 145 CPU seconds. The CD
+builds (``cd``, ``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all
+on a loaded machine, for 782,000 simulated cycles, in a run before the scan-slot and kill
+changes of brq_cd. The figures were:
 
 .. list-table::
    :header-rows: 1
@@ -1011,8 +1012,19 @@ Corner cases
    * - an entry saturated at the last sample of a slot, added to in the next cycle
      - ``test_saturated_entry_next_cycle`` (ncacc unit)
    * - a geometry bus error while the grant decision for the failing job's next slot
-       is under way
-     - ``geometry_error_around_decision`` in ``test_cd.py``
+       or a cell load of the job is under way, with the context's next job accepted
+     - ``geometry_error_around_decision`` in ``test_cd.py``;
+       ``test_cd_geometry_error_at_decision`` and ``test_cd_geometry_error_at_load`` in
+       ``dv/unit/sched/test_brq_sched_cd.py`` (CD build of the sched unit). In the unit
+       tests the failing job has two satellites and two blocks a cell, and a good CD job
+       of the same context waits behind it. The error is answered 1 to 8 cycles after
+       each of the first three grant snapshots after the job's start (24 cases), and 1
+       to 14 cycles after the start of its next cell load, across the reservation of the
+       second satellite (14 cases). A job of another context is posted after the error.
+       Each case passes when the failed job's record has cause GEOMETRY, the two other
+       jobs complete, the cache model sees no fill or release of an entry without a
+       reference, and every granted block names a cell, satellite and entry of its own
+       job.
    * - a CD candidate whose predicted phase wraps modulo the code period
      - model: ``test_wrap_scene_best_phase_wraps`` in ``test_cd.py``; ``test_wrap``
        (cd unit); ``cd_phase_wraps`` in ``dv/top/test_cd.py``
