@@ -269,6 +269,7 @@ module brq_cd (
     wire [`BRQ_CD_RHO_W-1:0] best_rho;
     wire [`BRQ_CD_BIAS_W-1:0] best_bias;
     wire issue_valid;
+    wire issue_replay;
     wire issue_first;
     wire issue_last;
     wire [1:0] issue_q;
@@ -314,6 +315,7 @@ module brq_cd (
         .patch_sat        (weight_sat),
         .patch_word       ({weight_recip, weight_exp}),
         .issue_valid      (issue_valid),
+        .issue_replay     (issue_replay),
         .issue_first      (issue_first),
         .issue_last       (issue_last),
         .issue_q          (issue_q),
@@ -375,8 +377,10 @@ module brq_cd (
         .clk              (clk),
         .rst_n            (rst_n),
         .issue_valid      (issue_valid),
+        .issue_replay     (issue_replay),
         .issue_first      (issue_first),
         .issue_last       (issue_last),
+        .issue_q          (issue_q),
         .issue_fine       (issue_fine),
         .issue_discard    (issue_discard),
         .issue_theta      (issue_theta),

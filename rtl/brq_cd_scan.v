@@ -40,6 +40,7 @@ module brq_cd_scan (
 
     // ISSUE TO THE LANES
     output wire issue_valid,
+    output wire issue_replay,  // a cycle of the open pair, replayed from the tail's carry memory
     output wire issue_first,
     output wire issue_last,
     output wire [1:0] issue_q,
@@ -77,6 +78,8 @@ module brq_cd_scan (
     localparam [`BRQ_SLOT_W-1:0] CURRENT_AT = 9'd22;
     localparam [`BRQ_SLOT_W-1:0] WEIGHT_FROM = 9'd40;
     localparam [`BRQ_SLOT_W-1:0] NEXT_AT = 9'd40;
+    localparam [`BRQ_SLOT_W-1:0] VECTORS_FROM = 9'd24;
+    localparam [`BRQ_SLOT_W-1:0] ISSUE_FIRST = `BRQ_CD_BUDGET_START - 2;
     localparam [6:0] GAP_LATCH = 7'd30;
     localparam [6:0] GAP_LAST = `BRQ_CD_GRID_GAP - 1;
     localparam [5:0] BEARING_LAST = `BRQ_CD_BEARING_MIN - 1;
@@ -646,11 +649,22 @@ module brq_cd_scan (
     reg [16*`BRQ_CD_W_W-1:0] lane_weight_reg;
     reg [16*`BRQ_CD_MEXP_W-1:0] lane_shift_reg;
 
+    // The vectors keep the state that ran until cycle 24 of the next slot, because the last
+    // pair of a budget picks its weight in cycle 9 and its shift in cycle 14 of that slot.
+    wire vectors_open = slot_cycle >= VECTORS_FROM - 9'd1 && slot_cycle != {`BRQ_SLOT_W{1'b1}};
+
     genvar lane;
     genvar cycle;
     generate
         for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
             wire [1:0] offset = lane[1:0] - job_cell[1:0];
+            reg open_reg;  // a copy per lane, to share out the load of the enable
+
+            (* keep *)
+            always @(posedge clk) begin
+                open_reg <= vectors_open;
+            end
+
             for (cycle = 0; cycle < 4; cycle = cycle + 1) begin : g_cycle
                 wire [SAT_W-1:0] k = {cycle[1:0], offset};
                 reg  [      3:0] pick_reg;  // bit j: offset j
@@ -666,12 +680,14 @@ module brq_cd_scan (
                 assign base_by_offset[2] = lane_base_by_sat[(4*cycle+2)*TAU_W+:TAU_W];
                 assign base_by_offset[3] = lane_base_by_sat[(4*cycle+3)*TAU_W+:TAU_W];
                 always @(posedge clk) begin
-                    active_reg[lane*4+cycle] <= {1'b0, k} < job_k;
-                    cell_reg[(lane*4+cycle)*`BRQ_CELL_W+:`BRQ_CELL_W] <= job_cell + {1'b0, k};
-                    lane_weight_reg[(lane*4+cycle)*`BRQ_CD_W_W+:`BRQ_CD_W_W] <=
-                        weight_reg[k*`BRQ_CD_W_W+:`BRQ_CD_W_W];
-                    lane_shift_reg[(lane*4+cycle)*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W] <=
-                        shift_reg[k*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
+                    if (open_reg) begin
+                        active_reg[lane*4+cycle] <= {1'b0, k} < job_k;
+                        cell_reg[(lane*4+cycle)*`BRQ_CELL_W+:`BRQ_CELL_W] <= job_cell + {1'b0, k};
+                        lane_weight_reg[(lane*4+cycle)*`BRQ_CD_W_W+:`BRQ_CD_W_W] <=
+                            weight_reg[k*`BRQ_CD_W_W+:`BRQ_CD_W_W];
+                        lane_shift_reg[(lane*4+cycle)*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W] <=
+                            shift_reg[k*`BRQ_CD_MEXP_W+:`BRQ_CD_MEXP_W];
+                    end
                 end
                 assign lane_base[(lane*4+cycle)*TAU_W+:TAU_W] =
                     {TAU_W{pick_reg[0]}} & base_by_offset[0] |
@@ -682,16 +698,39 @@ module brq_cd_scan (
         end
     endgenerate
 
-    assign lane_active       = active_reg;
-    assign lane_cell         = cell_reg;
-    assign lane_weight       = lane_weight_reg;
-    assign lane_shift        = lane_shift_reg;
+    assign lane_active = active_reg;
+    assign lane_cell   = cell_reg;
+    assign lane_weight = lane_weight_reg;
+    assign lane_shift  = lane_shift_reg;
+
+    // REPLAY OF THE OPEN PAIR
+    // A state saved inside a pair resumes at its pair cycle. The cycles issued in its earlier
+    // slot are replayed in the cycles just ahead of the first issue, so that the tail sees the
+    // pair's cycles back to back.
+    reg replay_reg;
+    reg [1:0] replay_q_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            replay_reg <= 1'b0;
+        end else begin
+            replay_reg <= running_reg && !halt && scanning &&
+                slot_cycle >= ISSUE_FIRST - 9'd1 - {7'd0, q_reg} && slot_cycle < ISSUE_FIRST - 9'd1;
+        end
+    end
+
+    always @(posedge clk) begin
+        replay_q_reg <= slot_cycle[1:0] + 2'd1 + q_reg - ISSUE_FIRST[1:0];
+    end
+
+    wire [1:0] pair_cycle = replay_reg ? replay_q_reg : q_reg;
 
     // ISSUE
     assign issue_valid       = issuing;
-    assign issue_first       = q_reg == 2'd0;
-    assign issue_last        = last_q;
-    assign issue_q           = q_reg;
+    assign issue_replay      = replay_reg;
+    assign issue_first       = pair_cycle == 2'd0;
+    assign issue_last        = pair_cycle == q_last;
+    assign issue_q           = pair_cycle;
     assign issue_bias_first  = bias_reg;
     assign issue_bias_second = bias_reg + second_step;
     assign issue_fine        = fine;

@@ -7,8 +7,10 @@ module brq_cd_tail (
 
     // ISSUE FROM THE SEQUENCER
     input wire                       issue_valid,
+    input wire                       issue_replay,
     input wire                       issue_first,
     input wire                       issue_last,
+    input wire [                1:0] issue_q,
     input wire                       issue_fine,
     input wire                       issue_discard,
     input wire [`BRQ_CD_THETA_W-1:0] issue_theta,
@@ -61,33 +63,80 @@ module brq_cd_tail (
 
     localparam [5:0] STORE_AFTER = 6'd40;  // budget end to the store, after the pipeline drains
     localparam WORDS = 12;
+    localparam BUNDLE_W = 2 * (19 + CW + ACC_W);  // {values, contributions, phases} of a lane
 
     integer index;
     genvar lane;
     genvar sat;
 
-    // SUM
-    wire [2:0] sum_flags;
+    // LANE OUTPUT FLAGS
+    wire out_valid;
+    wire out_replay;
+    wire out_first;
+    wire out_last;
+    wire [1:0] out_q;
+
+    brq_cd_delay #(
+        .WIDTH (6),
+        .CYCLES(LANE_LAT)
+    ) u_flags (
+        .clk(clk),
+        .in_data({
+            issue_valid || issue_replay,
+            issue_replay,
+            issue_first,
+            issue_valid && issue_last,
+            issue_q
+        }),
+        .out_data({out_valid, out_replay, out_first, out_last, out_q})
+    );
+
+    // CARRY READ
+    // The lane outputs of a pair left open at a budget end are read back two cycles ahead of
+    // its replay, and registered where the lane outputs would stand.
+    wire [4*BUNDLE_W-1:0] lane_bundles;
+    wire carry_write;
+    wire carry_read;
+    wire [1:0] carry_read_q;
+    wire [4*BUNDLE_W-1:0] carry_rdata;
+    reg carry_read_reg;
+    reg [4*BUNDLE_W-1:0] carried_reg;
 
     brq_cd_delay #(
         .WIDTH (3),
-        .CYCLES(LANE_LAT)
-    ) u_flags (
+        .CYCLES(LANE_LAT - 2)
+    ) u_carry_read (
         .clk     (clk),
-        .in_data ({issue_valid, issue_first, issue_last}),
-        .out_data(sum_flags)
+        .in_data ({issue_replay, issue_q}),
+        .out_data({carry_read, carry_read_q})
     );
 
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            carry_read_reg <= 1'b0;
+        end else begin
+            carry_read_reg <= carry_read;
+        end
+    end
+
+    // Zero outside a replay, because the sum takes the replayed contributions by an OR with the
+    // lanes, which are idle then.
+    always @(posedge clk) begin
+        carried_reg <= carry_read_reg ? carry_rdata : {4 * BUNDLE_W{1'b0}};
+    end
+
+    // SUM
+    wire [2*`BRQ_LANES*CW-1:0] sum_contrib;
     wire metric_valid;
     wire [2*MW-1:0] metric;
 
     brq_cd_sum u_sum (
         .clk       (clk),
         .rst_n     (rst_n),
-        .in_valid  (sum_flags[2]),
-        .in_first  (sum_flags[1]),
-        .in_last   (sum_flags[0]),
-        .in_contrib(lane_contrib),
+        .in_valid  (out_valid),
+        .in_first  (out_first),
+        .in_last   (out_last),
+        .in_contrib(sum_contrib),
         .out_valid (metric_valid),
         .out_metric(metric)
     );
@@ -185,8 +234,6 @@ module brq_cd_tail (
     // SATELLITE WORDS
     // Each lane keeps its outputs until the pair's rank is known. Satellite k was served in
     // cycle k / 4 of the pair, which is Q - 1 - k / 4 cycles ahead of the pair's last cycle.
-    localparam BUNDLE_W = 2 * (19 + CW + ACC_W);
-
     reg [BUNDLE_W-1:0] keep_reg[0:3][1:TAP_MAX];
     reg [63:0] word_reg[0:`BRQ_NSAT-1];
 
@@ -197,8 +244,14 @@ module brq_cd_tail (
                 lane_contrib[(2*lane)*CW+:2*CW],
                 lane_phase[(2*lane)*19+:2*19]
             };
+            wire [BUNDLE_W-1:0] carried = carried_reg[lane*BUNDLE_W+:BUNDLE_W];
+
+            assign lane_bundles[lane*BUNDLE_W+:BUNDLE_W] = bundle;
+            assign sum_contrib[(2*lane)*CW+:2*CW] =
+                lane_contrib[(2*lane)*CW+:2*CW] | carried[38+:2*CW];
+
             always @(posedge clk) begin
-                keep_reg[lane][1] <= bundle;
+                keep_reg[lane][1] <= out_replay ? carried : bundle;
                 for (index = 2; index <= TAP_MAX; index = index + 1) begin
                     keep_reg[lane][index] <= keep_reg[lane][index-1];
                 end
@@ -306,6 +359,25 @@ module brq_cd_tail (
         end
         list_word_reg <= word_index_reg;
     end
+
+    // CARRY MEMORY
+    // The last three issue cycles of a budget reach the lane outputs 16 to 18 cycles into the
+    // drain. Their outputs are written at {state, pair cycle}, so the cycles of a pair left
+    // open at the budget end are the last ones written at their addresses.
+    assign carry_write = draining_reg && out_valid && !out_replay &&
+        drain_reg >= LANE_LAT - 4 && drain_reg <= LANE_LAT - 2;
+
+    brq_ram_sp #(
+        .DEPTH(64),
+        .WIDTH(4 * BUNDLE_W)
+    ) u_carry_mem (
+        .clk  (clk),
+        .en   (carry_write || carry_read),
+        .we   (carry_write),
+        .addr ({state_reg, carry_write ? out_q : carry_read_q}),
+        .wdata(lane_bundles),
+        .rdata(carry_rdata)
+    );
 
     // SATELLITE WORD UPDATE
     generate
