@@ -613,6 +613,61 @@ async def cd_jobs_of_two_contexts(dut):
     env.finish()
 
 
+# Three scan slots for K = 2 to 4: 8 bearings, 8 rho and 24 biases, and a 5 x 5 x 7 fine grid
+LANE_GRID = cd.CdParams(ntop=8, thlog=3, nrho=8, rstep=24, bstep=1, nbias=24, frstep=6, frn=2,
+                        ftstep=16, ftn=2, fbstep=4, fbn=3)
+
+
+@needs_cd_build
+@cocotb.test()
+async def cd_first_cells_in_other_lanes(dut):
+    started = time.monotonic()
+    env = await cd_env(dut, "cd/other lanes")
+    epoch = 600
+    codes = [3, 5, 11, 17, 20, 23, 29, 30]
+    phases = sky_phases("other lanes", len(codes))
+    await captured(env, "cd/other lanes scene", epoch, 2, sky_specs(codes, phases, strong=4))
+    await env.setup_context(2, region=(0, 8), window=(epoch, 2))
+    await env.setup_context(5, region=(16, 16), window=(epoch, 2))
+    monitor = env.watch_launches()
+
+    # The jobs of both contexts take the same blocks, so that their scans run at once. The
+    # first cells lie in lanes 1 and 0 of context 2 and 2 and 3 of context 5, so that every
+    # change of context between scan slots changes the lane of c0. The satellites of a job
+    # have weights far apart, so that a pair weighted with another satellite's weight moves
+    # in its list.
+    plan = ((2, slice(0, 2), 1), (2, slice(2, 6), 4), (5, slice(6, 8), 18), (5, slice(4, 8), 23))
+    posted = {2: [], 5: []}
+    for c, sats, first in plan:
+        name = f"other lanes {c} {first}"
+        count = len(codes[sats])
+        geometry = geometry_toward(name, phases[sats], truth_in(name, LANE_GRID),
+                                   weights=[16, 128, 40, 88][:count])
+        desc = cd_job(epoch, codes[sats], first, LANE_GRID)
+        posted[c].append(post_cd(env, c, desc, geometry))
+    await env.ring(2)
+    await env.ring(5)
+    limit = sum(cd_job_cycles(env.posted[c][i][0], 2) for c in posted for i in posted[c])
+    for c, indices in posted.items():
+        seen = []
+        for _ in indices:
+            seen += await collect_cd(env, c, 1, limit)
+        if seen != indices:
+            env.fail(f"context {c}: records for {seen}, expected {indices}")
+
+    # The case needs scan slots of the two contexts straight after each other.
+    launched = [launch for launch in monitor.launches if launch.kind == KIND_SCAN]
+    switches = sum(1 for a, b in zip(launched, launched[1:])
+                   if a.ctx != b.ctx and b.cycle - a.cycle == SLOT)
+    dut._log.info(f"scan slots by context: {''.join(str(l.ctx) for l in launched)}, "
+                  f"{switches} changes of context from one slot to the next")
+    if switches < 2:
+        env.fail(f"{switches} changes of context between adjacent scan slots, so the case did "
+                 "not run")
+    wall_time(dut, started)
+    env.finish()
+
+
 # ABORTS
 
 ABORT_CODES = [7, 10, 15, 20]
