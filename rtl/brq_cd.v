@@ -292,6 +292,7 @@ module brq_cd (
         .start            (start),
         .start_state      (scan_state),
         .slot_cycle       (slot_cycle),
+        .slot_count       (cycle_reg),
         .budget           (budget),
         .halt             (state_killed[active_state]),
         .clear_states     (clear_states),

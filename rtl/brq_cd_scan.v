@@ -9,6 +9,7 @@ module brq_cd_scan (
     input  wire                   start,         // cycle 0 of an accepted scan slot
     input  wire [            3:0] start_state,
     input  wire [`BRQ_SLOT_W-1:0] slot_cycle,
+    input  wire [`BRQ_SLOT_W-1:0] slot_count,    // slot cycle without this cycle's scan_first
     input  wire                   budget,
     input  wire                   halt,          // the active state's job was killed
     input  wire [           15:0] clear_states,  // states taken by new jobs
@@ -651,7 +652,8 @@ module brq_cd_scan (
 
     // The vectors keep the state that ran until cycle 24 of the next slot, because the last
     // pair of a budget picks its weight in cycle 9 and its shift in cycle 14 of that slot.
-    wire vectors_open = slot_cycle >= VECTORS_FROM - 9'd1 && slot_cycle != {`BRQ_SLOT_W{1'b1}};
+    // The window is taken from the count, which keeps scan_first off its compare.
+    wire vectors_open = slot_count >= VECTORS_FROM - 9'd1 && slot_count != {`BRQ_SLOT_W{1'b1}};
 
     genvar lane;
     genvar cycle;
@@ -715,12 +717,12 @@ module brq_cd_scan (
             replay_reg <= 1'b0;
         end else begin
             replay_reg <= running_reg && !halt && scanning &&
-                slot_cycle >= ISSUE_FIRST - 9'd1 - {7'd0, q_reg} && slot_cycle < ISSUE_FIRST - 9'd1;
+                slot_count >= ISSUE_FIRST - 9'd1 - {7'd0, q_reg} && slot_count < ISSUE_FIRST - 9'd1;
         end
     end
 
     always @(posedge clk) begin
-        replay_q_reg <= slot_cycle[1:0] + 2'd1 + q_reg - ISSUE_FIRST[1:0];
+        replay_q_reg <= slot_count[1:0] + 2'd1 + q_reg - ISSUE_FIRST[1:0];
     end
 
     wire [1:0] pair_cycle = replay_reg ? replay_q_reg : q_reg;

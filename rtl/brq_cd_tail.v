@@ -92,19 +92,24 @@ module brq_cd_tail (
     );
 
     // CARRY READ
-    // The lane outputs of a pair left open at a budget end are read back two cycles ahead of
-    // its replay, and registered where the lane outputs would stand.
-    wire [4*BUNDLE_W-1:0] lane_bundles;
+    // The lane outputs of a pair left open at a budget end are read back ahead of its
+    // replay, and registered where the lane outputs would stand. The memory port is driven
+    // from registers, set a cycle before the read or write.
+    wire [4*BUNDLE_W-1:0] kept_bundles;
     wire carry_write;
     wire carry_read;
     wire [1:0] carry_read_q;
     wire [4*BUNDLE_W-1:0] carry_rdata;
+    reg carry_en_reg;
+    reg carry_we_reg;
+    reg [1:0] carry_q_reg;
     reg carry_read_reg;
+    reg carry_data_reg;
     reg [4*BUNDLE_W-1:0] carried_reg;
 
     brq_cd_delay #(
         .WIDTH (3),
-        .CYCLES(LANE_LAT - 2)
+        .CYCLES(LANE_LAT - 3)
     ) u_carry_read (
         .clk     (clk),
         .in_data ({issue_replay, issue_q}),
@@ -113,16 +118,26 @@ module brq_cd_tail (
 
     always @(posedge clk) begin
         if (!rst_n) begin
+            carry_en_reg   <= 1'b0;
+            carry_we_reg   <= 1'b0;
             carry_read_reg <= 1'b0;
+            carry_data_reg <= 1'b0;
         end else begin
-            carry_read_reg <= carry_read;
+            carry_en_reg   <= carry_write || carry_read;
+            carry_we_reg   <= carry_write;
+            carry_read_reg <= carry_read && !carry_write;
+            carry_data_reg <= carry_read_reg;
         end
+    end
+
+    always @(posedge clk) begin
+        carry_q_reg <= carry_write ? out_q : carry_read_q;
     end
 
     // Zero outside a replay, because the sum takes the replayed contributions by an OR with the
     // lanes, which are idle then.
     always @(posedge clk) begin
-        carried_reg <= carry_read_reg ? carry_rdata : {4 * BUNDLE_W{1'b0}};
+        carried_reg <= carry_data_reg ? carry_rdata : {4 * BUNDLE_W{1'b0}};
     end
 
     // SUM
@@ -246,7 +261,7 @@ module brq_cd_tail (
             };
             wire [BUNDLE_W-1:0] carried = carried_reg[lane*BUNDLE_W+:BUNDLE_W];
 
-            assign lane_bundles[lane*BUNDLE_W+:BUNDLE_W] = bundle;
+            assign kept_bundles[lane*BUNDLE_W+:BUNDLE_W] = keep_reg[lane][1];
             assign sum_contrib[(2*lane)*CW+:2*CW] =
                 lane_contrib[(2*lane)*CW+:2*CW] | carried[38+:2*CW];
 
@@ -362,8 +377,9 @@ module brq_cd_tail (
 
     // CARRY MEMORY
     // The last three issue cycles of a budget reach the lane outputs 16 to 18 cycles into the
-    // drain. Their outputs are written at {state, pair cycle}, so the cycles of a pair left
-    // open at the budget end are the last ones written at their addresses.
+    // drain. Their outputs are written from the first keep stage at {state, pair cycle}, so
+    // the cycles of a pair left open at the budget end are the last ones written at their
+    // addresses.
     assign carry_write = draining_reg && out_valid && !out_replay &&
         drain_reg >= LANE_LAT - 4 && drain_reg <= LANE_LAT - 2;
 
@@ -372,10 +388,10 @@ module brq_cd_tail (
         .WIDTH(4 * BUNDLE_W)
     ) u_carry_mem (
         .clk  (clk),
-        .en   (carry_write || carry_read),
-        .we   (carry_write),
-        .addr ({state_reg, carry_write ? out_q : carry_read_q}),
-        .wdata(lane_bundles),
+        .en   (carry_en_reg),
+        .we   (carry_we_reg),
+        .addr ({state_reg, carry_q_reg}),
+        .wdata(kept_bundles),
         .rdata(carry_rdata)
     );
 
