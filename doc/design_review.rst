@@ -6,7 +6,8 @@ written. Each finding is a concrete case that the plan got wrong, worked through
 by step. A second review of the interface specification added five cases (R16 to
 R20). A review of the revised plan (eight jobs per context, reservation per
 satellite, several bursts outstanding and collective detection in detail) added
-R21 to R25. The fix of every row is now part of ``doc/interface.rst`` and
+R21 to R25. R26 is a fault of the cd RTL, found by the cd unit and top tests after
+the reviews. The fix of every row is now part of ``doc/interface.rst`` and
 ``doc/microarchitecture.rst``.
 
 The last column names the tests that exercise the fix in the RTL, with the suite of
@@ -285,6 +286,26 @@ A row marked partly names the part of the failing case that still has no test.
        validation checks. At the top (CD build), ``cd_rate_by_satellite_count``
        counts the scan slots at the launch port and ``refused_cd_descriptors`` the
        COUNT and ORDER refusals. Both pass.
+   * - R26
+     - A pair still in flight at the end of a budget lost part of its state to the
+       next scan slot. The lanes took its weight and shift from vectors already set
+       for the next slot's job, so with first cells in other bank lanes they used
+       another satellite's weight. A pair cut by the budget end resumed on a sum that
+       another state's pairs had overwritten, and its satellite words lacked the
+       cycles issued in the earlier slot.
+     - serious
+     - The lane vectors follow the slot's state only from cycle 24. The lane outputs
+       of the last three issue cycles of a budget go to a carry memory per state and
+       pair cycle, and a state that resumes inside a pair replays them just ahead of
+       its first issue. ``C`` and the scan-slot count are unchanged.
+     - ``test_first_cells_in_other_lanes``, ``test_open_pairs_interleaved``,
+       ``test_open_pairs_of_unequal_weights``,
+       ``test_satellite_words_of_open_fine_pair``,
+       ``test_first_cells_in_different_lanes``,
+       ``test_pairs_straddle_budget_interleaved`` and
+       ``test_satellite_words_of_straddling_pair`` (cd unit). At the top (CD build),
+       ``cd_first_cells_in_other_lanes`` runs two contexts whose scan slots alternate
+       with first cells in other lanes. All pass.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

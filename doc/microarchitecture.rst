@@ -558,6 +558,10 @@ working values are held in registers. Each state is spread over these stores:
      - 256 x 256 bits, ``brq_ram_sp``
      - at ``16 s``: four words of the fine list, four of the coarse list and four of
        satellite words, laid out as the result words
+   * - carry memory
+     - 64 x 472 bits, ``brq_ram_sp``
+     - at ``4 s + q``: the outputs of the four lanes (``Gi``, ``c_k`` and phase of both
+       candidates) in cycle ``q`` of a pair left open at the state's last budget end
 
 The ``tau`` bases, steps and projections are not stored. They are computed again
 from the position whenever a state becomes active. A scan slot is loaded and stored
@@ -577,11 +581,20 @@ on a fixed schedule, counted from its ``scan_first``:
    * - 22 to 37
      - projections of the current bearing, which also give the ``tau`` base of the
        current row
+   * - 24
+     - lane vectors (active, cell, weight and shift per lane and pair cycle) follow the
+       slot's state from here on
    * - 40 to 55
      - projections of the next bearing, and ``R`` and ``e`` read to make the weights
+   * - 91 to 93
+     - the cycles of an open pair that were issued in an earlier slot are replayed
+       from the carry memory, one per cycle, ending just before the first issue
    * - 94 to 509
      - the sequencer issues one pair cycle per cycle, two cycles ahead of the bank
        ports
+   * - 16 to 18 cycles after the budget
+     - the lane outputs of the budget's last three issue cycles are written to the
+       carry memory
    * - 40 cycles after the budget
      - the lists and satellite words of the state that ran are stored (12 words),
        then those of the next state are loaded (12 words)
@@ -589,6 +602,30 @@ on a fixed schedule, counted from its ``scan_first``:
 The lists are stored about 40 cycles into the next slot, after the last insertion of
 the budget, and the next state's lists are loaded well before its first insertion.
 Scan slots of different contexts can therefore follow each other in any order.
+
+Slot change. The last pairs of a budget stay in the pipeline until about cycle 26 of
+the next slot, and a pair can be cut by the budget end. Every value that such a pair
+still reads or writes is kept with its state:
+
+* The lanes pick a pair's weight 12 cycles and its shift 17 cycles after the issue,
+  which for the last pair of a budget is cycle 9 and cycle 14 of the next slot. The
+  lane vectors are therefore held from the end of the budget until cycle 24 and only
+  then follow the next slot's job, whose first cell can lie in another bank lane.
+* The sequencer stops at the budget end even inside a pair, and the pair cycle is part
+  of the saved position. The lane outputs of the last three issue cycles are written
+  to the carry memory at ``{state, pair cycle}``. An open pair has at most three
+  cycles issued, and they are the last ones written at their addresses.
+* When a state resumes inside a pair, the sequencer raises ``issue_replay`` for the
+  cycles already issued, in cycles 91 to 93, with no lane issue. The tail reads the
+  carry memory two cycles ahead and puts the words where the lane outputs would
+  stand, so the pair sum starts on the replayed ``q = 0`` and the kept outputs hold
+  every cycle of the pair. The replayed contributions reach the sum by an OR with the
+  lanes, which are idle in those cycles.
+* Lists, ``K``, ``c0`` and ``NTOP`` of the tail change only at the list load, after
+  the last insertion of the budget.
+
+The scan length ``C`` and the scan-slot count therefore do not depend on where the
+budgets cut the pairs.
 
 Geometry. cd issues the read as soon as the job's state is free. In ordinary
 operation that is at ``job_valid``. The state is freed by the hand-off of its
@@ -674,7 +711,9 @@ table of 257 entries (``rtl/gen/gen_cd_sin.py``).
 Satellite words. Each lane keeps its outputs (``tau``, ``c_k`` and ``Gi`` of both
 candidates) for 12 cycles, which covers the time from a lane output to the pair's
 insertion. When a fine candidate takes rank 0, the kept values of its satellites
-replace the satellite words. The hand-off then needs no bank read.
+replace the satellite words. The hand-off then needs no bank read. For a pair that
+resumed in a later slot, the replayed cycles stand in the kept outputs in the place
+of the cycles issued in the earlier slot.
 
 Hand-off. A state whose scan has finished is queued once its lists are stored. cd
 reads the result memory when the list store and load leave it free and offers on

@@ -293,7 +293,8 @@ test files are in ``dv/top`` and model test files in ``dv/model/tests``. A unit 
 is marked with its bench: (fft unit) for ``dv/unit/fft/test_brq_fft.py``, (ncacc
 unit) for ``dv/unit/ncacc/test_brq_ncacc.py``, (sched unit) for
 ``dv/unit/sched/test_brq_sched.py`` and (cd unit) for ``dv/unit/cd/test_brq_cd.py``,
-``dv/unit/cd/test_brq_cd_kill.py`` and ``dv/unit/cd/test_brq_cd_slots.py``. ``test_fairness`` is in
+``dv/unit/cd/test_brq_cd_kill.py``, ``dv/unit/cd/test_brq_cd_slots.py`` and
+``dv/unit/cd/test_brq_cd_slot_change.py``. ``test_fairness`` is in
 ``dv/unit/sched/test_brq_sched_fair.py``, which runs the scheduler with 64-cycle
 slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
 
@@ -471,7 +472,15 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        signal on the pair that a budget end cuts) and
        ``test_satellite_words_of_straddling_pair`` (``K = 9`` on flat cells, so that
        the first fine candidate, whose pair straddles the budget, keeps rank 0) in the
-       cd unit. Every word is compared with the model.
+       cd unit. ``test_brq_cd_slot_change.py`` covers the same three cases from other
+       inputs: ``test_first_cells_in_other_lanes`` (cells 4 and 10, ``K = 2``, four
+       drawn scenes), ``test_open_pairs_interleaved`` (two ``K = 10`` jobs on four
+       random grid pairs of three or four scan slots, each with at least one budget
+       end inside a pair), ``test_open_pairs_of_unequal_weights`` (flat cells with
+       ``WGT`` 255 in one job and 16 in the other, both budget ends of each job inside
+       a pair) and ``test_satellite_words_of_open_fine_pair`` (the ``K = 9`` case on
+       cells 3 to 11 of state 1). Every word is compared with the model. At the top,
+       ``cd_first_cells_in_other_lanes`` (see `Collective detection at the top`_).
    * - kills around a slot change and the hand-off (cd port timing)
      - In the cd unit a job A (``K = 2``) of context 0 scans one full budget, a job B
        (``K = 3``) of context 1 scans in the slot behind it, and A is killed in one
@@ -558,6 +567,12 @@ of the ordinary result blocks.
        together
      - a word differs from the model, or the scan slots of the two contexts switch
        fewer than two times
+   * - ``cd_first_cells_in_other_lanes`` (``cd_lanes`` build)
+     - two jobs of ``K`` = 2 and 4 in each of contexts 2 and 5 at weights 1:1, first
+       cells in lanes 1 and 0 and in lanes 2 and 3, ``WGT`` 16, 128, 40 and 88, a
+       coarse grid of 8 x 8 x 24 and a fine grid of 5 x 5 x 7 (three scan slots)
+     - a word differs from the model, or fewer than two scan slots directly follow a
+       scan slot of the other context (the case did not run)
    * - ``abort_during_scan``
      - a four-satellite job with three blocks per cell beside a search of another
        context, aborted about one slot into its scan, then two CD jobs in the context,
@@ -648,6 +663,16 @@ An earlier run of the same tests found two faults, both fixed in the scheduler b
 the run above. The spectrum hold of a CD job outlived its record (``a_hold_occupied``
 of the sched checker), and the second of two back-to-back jobs on other cells reported
 a wrong collective result.
+
+After the mend of a pair in flight across a slot change (review row R26), the 12 tests
+of the ``cd`` build, ``cd_rate_by_satellite_count`` and
+``cd_first_cells_in_other_lanes`` (``cd_lanes`` build) were run again and all pass, and
+the figures that they print are those above. The ``cd_fairness`` build was not run
+again then. ``cd_first_cells_in_other_lanes``
+launched its 12 scan slots alternating between the contexts, 10 of them directly
+behind a scan slot of the other context. On the RTL before the mend it fails at
+context 5 job 1, fine rank 0 word 0 (``0x8000003c210003e4`` where
+``0x800000b408000449`` is due).
 
 Launch port
 -----------
