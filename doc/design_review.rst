@@ -304,8 +304,9 @@ A row marked partly names the part of the failing case that still has no test.
        ``test_first_cells_in_different_lanes``,
        ``test_pairs_straddle_budget_interleaved`` and
        ``test_satellite_words_of_straddling_pair`` (cd unit). At the top (CD build),
-       ``cd_first_cells_in_other_lanes`` runs two contexts whose scan slots alternate
-       with first cells in other lanes. All pass.
+       ``cd_first_cells_in_other_lanes`` and
+       ``cd_scans_of_two_contexts_in_different_lanes`` run two contexts whose scan
+       slots alternate with first cells in other lanes. All pass.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

@@ -614,7 +614,9 @@ still reads or writes is kept with its state:
 * The sequencer stops at the budget end even inside a pair, and the pair cycle is part
   of the saved position. The lane outputs of the last three issue cycles are written
   to the carry memory at ``{state, pair cycle}``. An open pair has at most three
-  cycles issued, and they are the last ones written at their addresses.
+  cycles issued, and they are the last ones written at their addresses. Because the
+  budget, the bearing minimum and the gap are multiples of 4 cycles, only pairs of
+  three cycles (``K`` = 9 to 12) are ever cut, after one or two cycles.
 * When a state resumes inside a pair, the sequencer raises ``issue_replay`` for the
   cycles already issued, in cycles 91 to 93, with no lane issue. The tail reads the
   carry memory two cycles ahead and puts the words where the lane outputs would

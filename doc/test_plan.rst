@@ -657,8 +657,9 @@ of the ordinary result blocks.
 Each test stops at its first CD job with a clear cause when the CD words are missing:
 no collective words behind the peaks, no geometry read, a record before the first scan
 slot, a completed record where GEOMETRY was due, or a completed record for a refused
-descriptor. The three tests of scan-slot changes and kills above fail on the current RTL
-(see `Known issues`_). The other 15 tests of the CD build pass with every checker quiet, and
+descriptor. ``abort_at_slot_change_spares_next_context`` and
+``abort_swept_over_first_collective_write`` fail on the current RTL (see `Known
+issues`_). The other tests of the CD build pass with every checker quiet, and
 ``cd_job_rejected_by_base_build`` passes on the base build. The CD builds (``cd``,
 ``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
 machine, for 782,000 simulated cycles. The figures were:
@@ -691,10 +692,9 @@ of the sched checker), and the second of two back-to-back jobs on other cells re
 a wrong collective result.
 
 After the mend of a pair in flight across a slot change (review row R26), the 12 tests
-of the ``cd`` build, ``cd_rate_by_satellite_count`` and
-``cd_first_cells_in_other_lanes`` (``cd_lanes`` build) were run again and all pass, and
-the figures that they print are those above. The ``cd_fairness`` build was not run
-again then. ``cd_first_cells_in_other_lanes``
+of the ``cd`` build, ``cd_rate_by_satellite_count``, both ``cd_fairness`` tests,
+``cd_first_cells_in_other_lanes`` and ``cd_scans_of_two_contexts_in_different_lanes``
+were run again and all pass, and the figures that they print are those above. ``cd_first_cells_in_other_lanes``
 launched its 12 scan slots alternating between the contexts, 10 of them directly
 behind a scan slot of the other context. On the RTL before the mend it fails at
 context 5 job 1, fine rank 0 word 0 (``0x8000003c210003e4`` where
@@ -1540,13 +1540,6 @@ Weaknesses of the RTL:
   (``test_kill_at_pop_alone``, ``test_kill_at_pop_with_waiting_job`` and
   ``test_kill_sweep_over_handoff`` in the cd unit, ``abort_swept_over_first_collective_write``
   at the top, where a later job of the context records the killed job's words).
-* The scan's working state does not follow its job across a slot change. Pairs at the end
-  of a budget are weighted and shifted with the next job's lane values when its first
-  cell lies in another lane, a pair cut by the budget end loses its partial sum, and the
-  satellite words of such a pair are lost (``test_first_cells_in_different_lanes``,
-  ``test_pairs_straddle_budget_interleaved``,
-  ``test_satellite_words_of_straddling_pair`` in the cd unit,
-  ``cd_scans_of_two_contexts_in_different_lanes`` at the top).
 * A kill of the previous slot's job in cycles 1 to 3 of a scan slot cancels that slot's
   load, so the next job never hands off (``test_kill_cancels_next_slot_load``, cd unit,
   ``abort_at_slot_change_spares_next_context``, top). A kill from about cycle 494 of the
