@@ -106,7 +106,8 @@ def killed_cleanly(bench, job):
     if got and got[0][3] < killed and len(got) == 1:
         return words_differ(job, got[0][1])
     if got:
-        return [f"{job.name}: {len(got)} hand-offs after its kill"]
+        times = "" if len(got) == 1 else f" {len(got)} times"
+        return [f"{job.name}: handed off{times} after its kill"]
     taken = bench.cut.get(job.key, [])
     if taken != job.expected[:len(taken)]:
         return [f"{job.name}: the {len(taken)} words taken before the kill differ"]
@@ -122,16 +123,17 @@ def new_errors(bench, since, jobs=None):
     return found
 
 
-def judge(problems, what, points=None):
-    """Fail with every failing point first, then the first few problems."""
+def judge(problems, what, cycles=None):
+    """Fail with the failing kill cycles of a sweep first, then the first few problems."""
     if not problems:
         return
     failing = ""
-    if points:
-        failing = " at " + ", ".join(str(p) for p in points
-                                     if any(f"{p}: " in t for t in problems))
-    raise AssertionError(f"{len(problems)} problems over {what}{failing}: "
-                         + "; ".join(problems[:6]))
+    if cycles:
+        hit = [str(c) for c in sorted(set(cycles))
+               if any(t.startswith(f"kill in cycle {c}: ") for t in problems)]
+        failing = f", failing at kill cycles {', '.join(hit)}"
+    count = "1 problem" if len(problems) == 1 else f"{len(problems)} problems"
+    raise AssertionError(f"{count} over {what}{failing}: " + "; ".join(problems[:6]))
 
 
 # SCAN STATE ACROSS A SLOT CHANGE
@@ -305,22 +307,20 @@ async def kill_sweep(dut, name, cycles, seed):
 @cocotb.test()
 async def test_kill_cancels_next_slot_load(dut):
     cycles = [512, 513, 514, 515, 516] * 2
-    judge(await kill_sweep(dut, "load-kill", cycles, 710), "kills in cycles 512 to 516",
-          [f"kill in cycle {c}" for c in sorted(set(cycles))])
+    judge(await kill_sweep(dut, "load-kill", cycles, 710), "kills in cycles 512 to 516", cycles)
 
 
 @cocotb.test()
 async def test_kill_at_budget_end_spares_next_lists(dut):
     cycles = [501, 502, 511] * 8
     judge(await kill_sweep(dut, "drain-kill", cycles, 720), "kills in cycles 501, 502 and 511",
-          [f"kill in cycle {c}" for c in sorted(set(cycles))])
+          cycles)
 
 
 @cocotb.test()
 async def test_kill_sweep_over_slot_end(dut):
     cycles = list(range(440, 521))
-    judge(await kill_sweep(dut, "end-sweep", cycles, 730), "kills in cycles 440 to 520",
-          [f"kill in cycle {c}" for c in cycles])
+    judge(await kill_sweep(dut, "end-sweep", cycles, 730), "kills in cycles 440 to 520", cycles)
 
 
 # The hand-off of a lone K = 2 job with one scan slot is popped in cycle 565 and offers its
@@ -331,8 +331,8 @@ HANDOFF_POP = 565
 @cocotb.test()
 async def test_kill_sweep_over_handoff(dut):
     cycles = list(range(HANDOFF_POP - 9, HANDOFF_POP + 16))
-    judge(await kill_sweep(dut, "handoff-sweep", cycles, 740), f"kills in cycles {cycles[0]} to "
-          f"{cycles[-1]}", [f"kill in cycle {c}" for c in cycles])
+    judge(await kill_sweep(dut, "handoff-sweep", cycles, 740),
+          f"kills in cycles {cycles[0]} to {cycles[-1]}", cycles)
 
 
 @cocotb.test()
