@@ -614,8 +614,8 @@ of the ordinary result blocks.
        2, 0 and 3, ``WGT`` 16 in context 2 and 24 to 64 in context 5, and one strong
        satellite in the scene. The jobs of the two contexts match in block count, so
        their scan slots alternate slot by slot
-     - a word differs from the model, or the scan slots at cd change hands fewer than
-       four times
+     - a word differs from the model, or fewer than four scan slots at cd follow one of
+       the other context directly
    * - ``abort_at_slot_change_spares_next_context`` (``cd_slot_changes`` build)
      - contexts 0 and 1 at weight 1:1 with one ``K = 2`` job each, A with two scan slots
        and B with three. Context 0 is aborted so that the kill reaches cd in cycle 513,

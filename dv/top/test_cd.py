@@ -789,12 +789,13 @@ async def cd_scans_of_two_contexts_in_different_lanes(dut):
             env.fail(f"context {c}: records for {seen}, expected {indices}")
 
     order = "".join(str(ctx) for _, ctx, _, _ in ports.scans)
+    switches = sum(1 for a, b in zip(ports.scans, ports.scans[1:])
+                   if a[1] != b[1] and b[0] - a[0] == SLOT)
     dut._log.info(f"scan slots at cd by context: {order}, at cycles "
                   f"{[cycle - ports.scans[0][0] for cycle, _, _, _ in ports.scans]}")
-    if order.count("25") + order.count("52") < 4:
-        env.fail(f"the scan slots of the two contexts change hands only "
-                 f"{order.count('25') + order.count('52')} times ({order}), so the scans did not "
-                 "run at once")
+    if switches < 4:
+        env.fail(f"{switches} changes of context from one scan slot to the next ({order}), so "
+                 "the scans did not run at once")
     wall_time(dut, started)
     env.finish()
 
