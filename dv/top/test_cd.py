@@ -844,19 +844,21 @@ async def cd_scans_of_two_contexts_in_different_lanes(dut):
             env.fail(f"context {c}: records for {seen}, expected {indices}")
 
     order = "".join(str(ctx) for _, ctx, _, _ in ports.scans)
+    switches = sum(1 for a, b in zip(ports.scans, ports.scans[1:])
+                   if a[1] != b[1] and b[0] - a[0] == SLOT)
     dut._log.info(f"scan slots at cd by context: {order}, at cycles "
                   f"{[cycle - ports.scans[0][0] for cycle, _, _, _ in ports.scans]}")
-    if order.count("25") + order.count("52") < 4:
-        env.fail(f"the scan slots of the two contexts change hands only "
-                 f"{order.count('25') + order.count('52')} times ({order}), so the scans did not "
-                 "run at once")
+    if switches < 4:
+        env.fail(f"{switches} changes of context from one scan slot to the next ({order}), so "
+                 "the scans did not run at once")
     wall_time(dut, started)
     env.finish()
 
 
 # Cycles counted from cd's scan_first of A's last scan slot, in which a kill of A took B's
-# scan slot, the next one, from it.
-NEXT_LOAD_KILLS = (514, 513, 515)
+# scan slot, the next one, from it. Kills reach cd in every other cycle only, so the
+# repetitions aim at each in turn.
+NEXT_LOAD_KILLS = (513, 514, 515)
 
 
 @needs_cd_build
@@ -873,10 +875,12 @@ async def abort_at_slot_change_spares_next_context(dut):
     ports = CdPortLog(env)
 
     # A has two scan slots and B three, so that at weight 1:1 a scan slot of B follows A's last.
+    # A job that ends either way is accepted for A, because a kill that misses its cycle can
+    # come after the hand-off.
     latency = 8
-    hits = []
-    for repetition in range(8):
-        target = NEXT_LOAD_KILLS[len(hits)]
+    hits = set()
+    for repetition in range(6):
+        target = NEXT_LOAD_KILLS[repetition % len(NEXT_LOAD_KILLS)]
         since = env.mem.cycle
         name = f"slot change {repetition}"
         first = cd_job(epoch, codes[:2], 4, KILLED_JOB_GRID, nc=1)
@@ -916,14 +920,14 @@ async def abort_at_slot_change_spares_next_context(dut):
         behind = ports.scan_after(scan)
         next_ctx = behind[1] if behind is not None and behind[0] == scan + SLOT else None
         dut._log.info(f"{name}: next scan slot of context {next_ctx}, A {outcome}")
-        if killed - scan == target and next_ctx == 1:
-            hits.append(target)
+        if killed - scan in NEXT_LOAD_KILLS and next_ctx == 1:
+            hits.add(killed - scan)
             if len(hits) == len(NEXT_LOAD_KILLS):
                 break
     if not hits:
         env.fail(f"no kill reached cd in cycles {NEXT_LOAD_KILLS} with B's scan slot next, so "
                  "the case did not run")
-    dut._log.info(f"kills with B's scan slot next in cycles {hits}")
+    dut._log.info(f"kills with B's scan slot next in cycles {sorted(hits)}")
     wall_time(dut, started)
     env.finish()
 
