@@ -7,9 +7,10 @@ by step. A second review of the interface specification added five cases (R16 to
 R20). A review of the revised plan (eight jobs per context, reservation per
 satellite, several bursts outstanding and collective detection in detail) added
 R21 to R25. R26 is a fault of the RTL that followed from the fix of R15. R27 to R31
-are faults of the collective detection unit's kill handling, and R32 a fault of the
-scheduler's grant unit, that showed in simulation. The fix of every row is now part
-of ``doc/interface.rst`` and ``doc/microarchitecture.rst``.
+are faults of the collective detection unit's kill handling, R32 a fault of the
+scheduler's grant unit and R33 a fault of the collective detection unit's scan across
+a slot change, all found in simulation. The fix of every row is now part of
+``doc/interface.rst`` and ``doc/microarchitecture.rst``.
 
 The last column names the tests that exercise the fix in the RTL, with the suite of
 each (top, or the sched, ncacc or fft unit bench). All of them run under ``make test``.
@@ -368,6 +369,27 @@ A row marked partly names the part of the failing case that still has no test.
        ``test_cd_geometry_error_at_load`` (sched unit, 1 to 14 cycles into a cell
        load with a reservation) check the records, every release and the cell,
        satellite and entry of every granted block. All three pass.
+   * - R33
+     - A pair still in flight at the end of a budget lost part of its state to the
+       next scan slot. The lanes took its weight and shift from vectors already set
+       for the next slot's job, so with first cells in other bank lanes they used
+       another satellite's weight. A pair cut by the budget end resumed on a sum that
+       another state's pairs had overwritten, and its satellite words lacked the
+       cycles issued in the earlier slot.
+     - serious
+     - The lane vectors follow the slot's state only from cycle 24. The lane outputs
+       of the last three issue cycles of a budget go to a carry memory per state and
+       pair cycle, and a state that resumes inside a pair replays them just ahead of
+       its first issue. ``C`` and the scan-slot count are unchanged.
+     - ``test_first_cells_in_other_lanes``, ``test_open_pairs_interleaved``,
+       ``test_open_pairs_of_unequal_weights``,
+       ``test_satellite_words_of_open_fine_pair``,
+       ``test_first_cells_in_different_lanes``,
+       ``test_pairs_straddle_budget_interleaved`` and
+       ``test_satellite_words_of_straddling_pair`` (cd unit). At the top (CD build),
+       ``cd_first_cells_in_other_lanes`` and
+       ``cd_scans_of_two_contexts_in_different_lanes`` run two contexts whose scan
+       slots alternate with first cells in other lanes. All pass.
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.
