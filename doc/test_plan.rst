@@ -937,6 +937,10 @@ Checkers
    * - ``brq_sched_sva.sv``
      - slot launch, handshakes, kill generations, result space, bursts, quotas
        summing to 256, record ring room
+   * - ``brq_sched_part_sva.sv``
+     - accepted descriptors inside their context's region and window, launched cells
+       inside their context's region, records in ring order with their job ids, record
+       requests served in turn (see `Two contexts`_)
    * - ``brq_axim_chk.sv``, ``brq_axim_slice_chk.sv``
      - AXI master bursts and client handshakes, register slice order
    * - ``brq_ram_sp_chk.sv``
@@ -947,9 +951,10 @@ The cover properties in these files are not yet collected.
 Formal
 ------
 
-We prove the properties that simulation reaches least easily on four units, with
-SymbiYosys on one core each: the release queue of sched, the spectrum cache of code and
-its release order, and the deficit arbiter of sched. Each proof puts its unit in a
+We prove the properties that simulation reaches least easily with SymbiYosys on one
+core each: the release queue of sched, the spectrum cache of code and its release order,
+the deficit arbiter of sched, and partition isolation and single completion in sched
+for two contexts (see `Two contexts`_). Each proof puts its unit in a
 harness in ``dv/formal/`` that drives the inputs only as the neighbouring units may, and
 the same properties run in every simulation as concurrent assertions of the bound
 checkers. The Yosys frontend reads no SVA sequences or implications, so a formal
@@ -1005,6 +1010,43 @@ state.
        cycles after its start and names one of the two
      - k-induction of depth 12 (bitwuzla), unbounded
      - 28 s
+   * - ``check_region``
+     - ``brq_sched_check``, 2 contexts
+     - every decision belongs to the context and job slot of its allocation, and an
+       accepted descriptor has every cell in its context's region
+     - k-induction of depth 8 (bitwuzla), unbounded
+     - 3 s
+   * - ``check_window``
+     - as ``check_region``
+     - an accepted descriptor has a span check answer of its own that found its span
+       in its context's window and captured
+     - bounded, 45 cycles (bitwuzla)
+     - fails at cycle 37 after 131 s, see `Two contexts`_
+   * - ``grant_region``
+     - ``brq_sched_grant`` with an arbiter stand-in, 2 contexts
+     - every pushed block tag and every fold command names a cell of its own
+       context's region
+     - k-induction of depth 4 (bitwuzla), unbounded
+     - 2 s
+   * - ``record``
+     - both ``brq_sched_ctx`` trackers with ``brq_sched_write``, 2 contexts
+     - every fetched job gets exactly one record, in ring order, with its own job id
+       and descriptor index. A job leaves without a record only if its context had
+       a record write fail while it was held
+     - bounded, 24 cycles (bitwuzla)
+     - fails at cycle 21 after 179 s, see `Two contexts`_
+   * - ``record_clean``
+     - as ``record``, with no write error
+     - as ``record``
+     - bounded, 34 cycles (bitwuzla)
+     - 333 s
+   * - ``write_bound``
+     - ``brq_sched_write``, 2 contexts
+     - while a context asks for a record, at most 2 result blocks are taken and at
+       most 1 record of the other context is written before its own, and its record
+       is answered within 59 cycles
+     - bounded, 90 cycles (bitwuzla)
+     - 56 s
 
 The release harness keeps its own queue of the pushed job and entry pairs and its own
 list of the last three launch pulses. The head of that queue is decided in every cycle:
@@ -1088,9 +1130,194 @@ A fault planted in a scratch copy of each unit makes its proof fail:
    * - ``arb``
      - ties go to the higher context index
      - ``a_ledger`` fails at cycle 8
+   * - ``check_region``
+     - the region of context 0 is used for every descriptor
+     - ``a_region`` fails at cycle 9
+   * - ``grant_region``
+     - a loaded cell is written to the winner's cursor instead of the loader's
+     - ``a_push_cell`` and ``a_fold_cell`` fail at cycle 27
+   * - ``record_clean``
+     - a context asks for a record before its job's fields are final
+     - ``a_record_job`` fails at cycle 10
+   * - ``write_bound``
+     - a record request yields to every result summary that detection offers
+     - ``a_record_turn`` fails at cycle 31
 
-``make formal`` runs every proof and prints the result and wall time of each (the times
-above, 3 min 38 s and 134 CPU seconds in all). It fails on an error, a time-out of 600 s
+``check_window`` and ``record`` fail on the RTL as it is.
+
+Two contexts
+~~~~~~~~~~~~
+
+Partition isolation and single completion are proved on the sched units with two
+contexts. ``dv/formal/brq_two_contexts.vh`` is read ahead of the units as one
+compilation unit and sets ``BRQ_NCTX`` to 2 and ``BRQ_CTX_W`` to 1. Every other size is
+the real one (eight job numbers, 32 cells). Each harness drives its units at their
+ports and states its properties there. The invariants of the two inductions
+(``check_region`` and ``grant_region``) also name registers inside the units, so a
+change there may need them updated.
+
+* The validation harness decodes word 0 itself and collects the cells of the words
+  that the descriptor format makes cell words. It certifies the span when snap answers
+  a request that was taken after the descriptor's allocation and names the
+  descriptor's context, epoch and ``N S``. ``check_region`` and ``check_window`` share
+  it and keep different assertions.
+* The grant harness answers every descriptor store read in the next cycle with a word
+  whose cell field lies in the region of the context named by the address. Invariants
+  tie the cursors, the loader, the held fold command and the arbiter's stages to the
+  regions. ``brq_sched_arb`` is built for eight contexts, so
+  ``dv/formal/brq_sched_arb_free.sv`` stands in for it. It answers five cycles after
+  the start with any context that was live at the start, which is the timing and
+  choice that ``arb`` proves.
+* The record harness runs both trackers with the writer. Each context numbers its
+  fetched jobs, the harness gives job ``n`` of a context the job id ``n``, and a record
+  response must name the oldest fetched job of its context without a record, in word 0
+  and in the descriptor index of word 1. It must move the context's record index on by
+  one. The index may move without a record only past jobs that the context held when
+  one of its record writes failed, as the interface specification, Errors, allows.
+* The writer harness counts, for each waiting record request, the cycles, the result
+  blocks taken and the records of the other context.
+
+The harnesses assume the following of the neighbouring units. An assumption marked
+*not derived* is a choice of the harness, not a property of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proofs
+     - assumption
+     - reason
+   * - ``check_*``
+     - a descriptor is allocated only while validation is idle, the previous fetch
+       has ended and at least five cycles have passed since its end
+     - ``brq_sched_fetch`` allocates from its idle state with ``check_busy`` low and
+       passes through two gap cycles after a fetch
+   * - ``check_*``
+     - word 0 comes first, at least three cycles after the allocation, and later
+       words come with rising indices
+     - the fetch addresses and requests before the first beat and counts its beats
+   * - ``check_*``
+     - the fetch ends once, in a cycle without a word and at least five cycles after
+       word 0
+     - the first burst has four words, and words 2 and 3 wait for the count check
+   * - ``check_*``
+     - the region of the context under check does not change
+     - the region is writable only while the context is disabled and not busy
+       (interface specification, Context registers), which ``brq_regs_chk.sv`` checks
+   * - ``check_*``
+     - snap answers every request it took once, at least three cycles later, and code
+       answers only sign checks it was sent
+     - ``brq_snap_span`` walks at least one epoch before it answers
+   * - ``grant_region``
+     - the arbiter answers five cycles after its start with a context that was live
+       at the start
+     - ``arb`` proves the timing, and the choice for two backlogged members. The
+       choice in general is checked in simulation by ``a_arb_winner_grantable``
+   * - ``grant_region``
+     - the regions do not change during the run (*not derived*)
+     - a region only changes while its context holds no job, but a run in which it
+       does is left out
+   * - ``grant_region``
+     - every word of a context's store area has a cell of that context's region
+       (*not derived*)
+     - validation admits only such cell words (``check_region``). That fetch writes a
+       descriptor only into the area of its own context and slot, and that the
+       tracker grants only accepted jobs, is not proved. Satellite words lie in the
+       same area, so a loader that took a satellite word for a cell word would not
+       be seen here
+   * - ``record*``
+     - one descriptor at a time is allocated, fetched and then validated, only for a
+       context whose ``fetch_want`` is high. A fetch that ends without error has
+       delivered words 0 and 1
+     - the fetch waits for validation to be idle, and its first burst holds words 0
+       to 3
+   * - ``record*``
+     - word 1 of job ``n`` has job id ``n`` and a result address below 2\ :sup:`30`,
+       and every record ring base lies in [2\ :sup:`31`, 2\ :sup:`31` +
+       2\ :sup:`30`) (*not derived*)
+     - a record names its job, and record bursts are told from result bursts by
+       address
+   * - ``record*``
+     - detection offers a summary only for an accepted job whose last block was
+       granted
+     - detection hands a job off after its last block
+   * - ``record*``
+     - memory answers only bursts it has taken, in order
+     - AXI write responses
+   * - ``record_clean``, ``write_bound``
+     - no write fails (*not derived*)
+     - separates the ring order from the record write errors that ``record`` finds
+   * - ``write_bound``
+     - a context holds its record request until its record response
+     - the tracker's record pointer moves only at a record or, after a record write
+       error, a silent end
+   * - ``write_bound``
+     - memory takes every request and beat at once and answers within two cycles of
+       a burst's last beat. Detection streams a taken job's words without gaps, and
+       every job has one satellite (*not derived*)
+     - these only set the cycle bound. The counts of result blocks and records hold
+       for any timing
+
+The grant, launch, kill, release and chain inputs of the record harness and the kill
+and abort inputs of the writer harness are free. The CD paths (``cd_hold``, the CD
+commit and the geometry failure) are tied off.
+
+The 59 cycles of ``write_bound`` are tight. With a limit of 58 the run fails at cycle
+62, where the waiting context sees a two-burst result block, the other context's record,
+a second result block taken while that record's response is owed, and then its own
+record. The same harness did not close by k-induction of depth 70, so the proof is
+bounded.
+
+Two proofs fail on the RTL as it is:
+
+* ``check_window``, at cycle 37. The span check request of descriptor Z is still owed
+  when Z is abandoned by a fetch error, so it is marked stale. Descriptor A's count
+  check ends while that request is owed, and Z's answer arrives in the cycle before A's
+  fetch error, so A's own request starts in the cycle of the error and is not marked
+  stale. Its answer arrives in the allocation cycle of descriptor B. In
+  ``brq_sched_check`` the answer is taken after the allocation has cleared
+  ``chk_done_reg``, so B keeps A's answer and is accepted without a span check of its
+  own, in whatever context and window.
+* ``record``, at cycle 21. Job 0's record response returns an error in the cycle in
+  which job 1 is rejected. The rejection reads ``etg_reg`` before the error sets it,
+  so job 1 gets ``fin_reg`` and, once it has ended, ``norec_reg`` as well. The writer
+  has already picked the context for job 1's record, job 1 leaves without one, and the
+  writer writes word 0 of the job now at the record pointer, job 2, whose job id has
+  not yet been fetched. That record frees job 2 before it is validated.
+
+These proofs do not cover:
+
+* the tracker's part of the completion bound, from a job's last event to its record
+  request, so a record is bounded only from the request on, and only under the
+  ``write_bound`` assumptions
+* the path from the fetch into a context's store area, and the tracker's gate that
+  grants only accepted jobs. The launch checker below checks the whole path in
+  simulation
+* the CD build's paths in validation, the tracker and the writer
+
+In simulation ``dv/sva/brq_sched_part_sva.sv`` asserts the same properties at full size.
+It is bound into ``brq_sched_check``, ``brq_sched``, every ``brq_sched_ctx`` and
+``brq_sched_write``, and runs in the sched unit bench and in every top-level build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertions
+     - proofs
+   * - ``a_part_decision``, ``a_part_region``, ``a_part_window``
+     - ``check_region``, ``check_window``
+   * - ``a_part_launch``, ``a_part_fold_cmd``: every launched block and fold command
+       names a cell of its context's region, at the ports of ``brq_sched``
+     - ``grant_region``, and the path from validation to the launch
+   * - ``a_rec_job``, ``a_rec_step``, ``a_rec_single_step``, ``a_rec_silent``, with the
+       job ids that the fetch delivered
+     - ``record``, ``record_clean``
+   * - ``a_rec_turn``: at most ``NCTX`` result blocks and ``NCTX - 1`` records of other
+       contexts while a record request waits
+     - ``write_bound``, without the cycle bound, which depends on the memory
+
+``make formal`` runs every proof and prints the result and wall time of each. Its last
+run took 14 min 35 s and 13 min 23 s of CPU time in all, and the times of the
+two-context proofs above are from it. It fails on an error, a time-out of 600 s
 or any result other than PASS, except for a proof listed in ``dv/known_failures.txt`` as
 ``formal::NAME``, which must end with a counterexample.
 
@@ -1415,6 +1642,8 @@ Not yet tested
 
 * line, branch and cover-point coverage (no coverage run yet)
 * the share bound of the quota unit by a formal proof (see `Formal`_)
+* by a formal proof, the bound from a job's last event to its record request, and the
+  path from the fetch to the grant of a context's cells (see `Two contexts`_)
 
 Defects found by these tests
 ----------------------------
