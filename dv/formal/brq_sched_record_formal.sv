@@ -322,10 +322,12 @@ module brq_sched_record_formal #(
     end
 
     // JOB VIEW OF THE NEIGHBOURS
-    // Per context and job number: accepted, last block granted, result taken by the writer.
+    // Per context and job number: accepted, last block granted, result taken by the writer,
+    // and finished by a rejection or the last response of its result block.
     logic [NCTX*NJOB-1:0] accepted;
     logic [NCTX*NJOB-1:0] granted;
     logic [NCTX*NJOB-1:0] summarized;
+    logic [NCTX*NJOB-1:0] finished;
     wire [JW-1:0] val_jid = {val_ctx, val_num};
     wire [JW-1:0] res_jid = {res_ctx, res_job};
     wire [JW-1:0] alloc_jid = {alloc_ctx, seq_alloc[alloc_ctx][JBW-1:0]};
@@ -335,13 +337,17 @@ module brq_sched_record_formal #(
             accepted   <= '0;
             granted    <= '0;
             summarized <= '0;
+            finished   <= '0;
         end else begin
             if (alloc_valid) begin
                 accepted[alloc_jid]   <= 1'b0;
                 granted[alloc_jid]    <= 1'b0;
                 summarized[alloc_jid] <= 1'b0;
+                finished[alloc_jid]   <= 1'b0;
             end
             if (val_valid && val_ok) accepted[val_jid] <= 1'b1;
+            if (val_valid && !val_ok) finished[val_jid] <= 1'b1;
+            if (result_valid) finished[result_jid] <= 1'b1;
             if (gnt_last_valid) granted[gnt_last_jid] <= 1'b1;
             if (commit_valid) summarized[commit_jid] <= 1'b1;
         end
@@ -454,5 +460,19 @@ module brq_sched_record_formal #(
     assert property (@(posedge clk) !rst_n || index_jump == '0);
     a_silent_end :
     assert property (@(posedge clk) !rst_n || (index_step & ~recorded & ~silent_ok) == '0);
+
+    // A finished job at the head of its context asks for its record at once, which with
+    // write_bound bounds its record from its last event. Write errors change which jobs
+    // get records, so this is asserted only without them.
+    logic [NCTX-1:0] unasked;
+    always_comb begin
+        for (int c = 0; c < NCTX; c++) begin
+            unasked[c] = seq_record[c] != seq_fetched[c] && !recorded[c] && !rec_req[c]
+                && finished[{CW'(c), seq_record[c][JBW-1:0]}];
+        end
+    end
+
+    a_record_asked :
+    assert property (@(posedge clk) !rst_n || WRITE_ERRORS || unasked == '0);
 
 endmodule
