@@ -161,24 +161,31 @@ endmodule
 module brq_sched_record_sva #(
     parameter int CTX = 0
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   alloc_valid,
-    input logic [ `BRQ_CTX_W-1:0] alloc_ctx,
-    input logic                   word_valid,
-    input logic                   word_index,
-    input logic [`BRQ_AXI_DW-1:0] word_data,
-    input logic                   fetch_done_valid,
-    input logic                   fetch_err_valid,
-    input logic [ `BRQ_CTX_W-1:0] fetch_ctx,
-    input logic                   record_valid,
-    input logic [ `BRQ_CTX_W-1:0] record_ctx,
-    input logic                   record_err,
-    input logic [`BRQ_AXI_DW-1:0] rec_word0,
-    input logic [           15:0] rec_index
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             alloc_valid,
+    input logic [           `BRQ_CTX_W-1:0] alloc_ctx,
+    input logic                             word_valid,
+    input logic                             word_index,
+    input logic [          `BRQ_AXI_DW-1:0] word_data,
+    input logic                             fetch_done_valid,
+    input logic                             fetch_err_valid,
+    input logic [           `BRQ_CTX_W-1:0] fetch_ctx,
+    input logic                             val_valid,
+    input logic [           `BRQ_CTX_W-1:0] val_ctx,
+    input logic                             val_ok,
+    input logic                             result_valid,
+    input logic [`BRQ_CTX_W+`BRQ_JOB_W-1:0] result_jid,
+    input logic                             record_valid,
+    input logic [           `BRQ_CTX_W-1:0] record_ctx,
+    input logic                             record_err,
+    input logic                             rec_req,
+    input logic [          `BRQ_AXI_DW-1:0] rec_word0,
+    input logic [                     15:0] rec_index
 );
 
     localparam int DEPTH = `BRQ_NJOB + 1;
+    localparam int JBW = `BRQ_JOB_W;
 
     // FETCHED JOBS IN RING ORDER
     // Entry 0 is the oldest job without a record. The descriptor index of a job is the
@@ -186,6 +193,9 @@ module brq_sched_record_sva #(
     logic [31:0] job_id[DEPTH];
     logic [15:0] job_index[DEPTH];
     logic [DEPTH-1:0] fetched;
+    logic [DEPTH-1:0] finished;  // rejected, or its result block written
+    logic [JBW-1:0] job_num[DEPTH];
+    logic [JBW-1:0] next_num;
     int unsigned held;
     int unsigned silent_left;  // jobs that may still end without a record
     logic recorded;  // a record response in the cycle before
@@ -195,6 +205,8 @@ module brq_sched_record_sva #(
     wire here_alloc = alloc_valid && alloc_ctx == CTX;
     wire here_fetch = fetch_ctx == CTX;
     wire here_record = record_valid && record_ctx == CTX;
+    wire here_reject = val_valid && val_ctx == CTX && !val_ok;
+    wire here_result = result_valid && result_jid[`BRQ_CTX_W+JBW-1:JBW] == CTX;
     wire index_step = rec_index != index_last;
 
     always_ff @(posedge clk) begin
@@ -203,10 +215,21 @@ module brq_sched_record_sva #(
             silent_left <= 0;
             fetch_count <= '0;
             fetched     <= '0;
+            finished    <= '0;
+            next_num    <= '0;
             index_last  <= '0;
         end else begin
+            automatic logic [DEPTH-1:0] done = finished;
             automatic int unsigned n = held;
             index_last <= rec_index;
+
+            // Finished jobs, counted before this cycle's pop
+            if (here_reject && n != 0) done[n-1] = 1'b1;
+            if (here_result) begin
+                for (int i = 0; i < DEPTH; i++) begin
+                    if (i < n && job_num[i] == result_jid[JBW-1:0]) done[i] = 1'b1;
+                end
+            end
 
             // The record response comes a cycle before the pointer moves
             if (index_step && n != 0) begin
@@ -214,7 +237,9 @@ module brq_sched_record_sva #(
                     job_id[i]    <= job_id[i+1];
                     job_index[i] <= job_index[i+1];
                 end
+                for (int i = 0; i < DEPTH - 1; i++) job_num[i] <= job_num[i+1];
                 fetched <= fetched >> 1;
+                done = done >> 1;
                 n = n - 1;
                 if (!recorded && silent_left != 0) silent_left <= silent_left - 1;
             end
@@ -222,6 +247,9 @@ module brq_sched_record_sva #(
 
             if (here_alloc && n < DEPTH) begin
                 fetched[n] <= 1'b0;
+                done[n] = 1'b0;
+                job_num[n] <= next_num;
+                next_num   <= next_num + 1'b1;
                 n = n + 1;
             end
             if (here_fetch && word_valid && word_index && n != 0) begin
@@ -232,8 +260,12 @@ module brq_sched_record_sva #(
                 job_index[n-1] <= fetch_count;
                 fetch_count    <= fetch_count + 16'd1;
             end
-            if (here_fetch && fetch_err_valid && n != 0) n = n - 1;
+            if (here_fetch && fetch_err_valid && n != 0) begin
+                n = n - 1;
+                next_num <= next_num - 1'b1;
+            end
             held <= n;
+            finished <= done;
         end
     end
 
@@ -257,6 +289,12 @@ module brq_sched_record_sva #(
     a_rec_silent :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         index_step && !recorded |-> silent_left != 0);
+
+    // A finished job at the head asks for its record at once, unless a record write error
+    // of the context lets it end without one
+    a_rec_asked :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        held != 0 && fetched[0] && finished[0] && !recorded && silent_left == 0 |-> rec_req);
 
 endmodule
 
@@ -346,9 +384,15 @@ bind brq_sched_ctx brq_sched_record_sva #(
     .fetch_done_valid(fetch_done_valid),
     .fetch_err_valid (fetch_err_valid),
     .fetch_ctx       (fetch_ctx),
+    .val_valid       (val_valid),
+    .val_ctx         (val_ctx),
+    .val_ok          (val_ok),
+    .result_valid    (result_valid),
+    .result_jid      (result_jid),
     .record_valid    (record_valid),
     .record_ctx      (record_ctx),
     .record_err      (record_err),
+    .rec_req         (rec_req),
     .rec_word0       (rec_word0),
     .rec_index       (rec_index)
 );
