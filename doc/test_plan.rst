@@ -1037,9 +1037,10 @@ state.
      - fails at cycle 21 after 179 s, see `Two contexts`_
    * - ``record_clean``
      - as ``record``, with no write error
-     - as ``record``
+     - as ``record``, and a rejected job or one whose result block is written asks
+       for its record in the same cycle once it is the oldest of its context
      - bounded, 34 cycles (bitwuzla)
-     - 333 s
+     - 378 s
    * - ``write_bound``
      - ``brq_sched_write``, 2 contexts
      - while a context asks for a record, at most 2 result blocks are taken and at
@@ -1139,6 +1140,9 @@ A fault planted in a scratch copy of each unit makes its proof fail:
    * - ``record_clean``
      - a context asks for a record before its job's fields are final
      - ``a_record_job`` fails at cycle 10
+   * - ``record_clean``
+     - a record request also waits for an empty release queue
+     - ``a_record_asked`` fails at cycle 8
    * - ``write_bound``
      - a record request yields to every result summary that detection offers
      - ``a_record_turn`` fails at cycle 31
@@ -1174,6 +1178,8 @@ change there may need them updated.
   and in the descriptor index of word 1. It must move the context's record index on by
   one. The index may move without a record only past jobs that the context held when
   one of its record writes failed, as the interface specification, Errors, allows.
+  Without write errors a job that was rejected, or whose result block has been
+  written, must also have its record requested while it is the oldest.
 * The writer harness counts, for each waiting record request, the cycles, the result
   blocks taken and the records of the other context.
 
@@ -1284,11 +1290,16 @@ Two proofs fail on the RTL as it is:
   writer writes word 0 of the job now at the record pointer, job 2, whose job id has
   not yet been fetched. That record frees job 2 before it is validated.
 
+With ``record_clean`` and ``write_bound`` together, the record response of a rejected
+or completed job that is the oldest of its context comes within 60 cycles of its last
+event (the rejection or the last result response), under the ``write_bound``
+assumptions.
+
 These proofs do not cover:
 
-* the tracker's part of the completion bound, from a job's last event to its record
-  request, so a record is bounded only from the request on, and only under the
-  ``write_bound`` assumptions
+* the completion bound of a job that ends by an abort, a refused span or a geometry
+  failure, whose last event is the last of its kill, block completions, launch queue
+  drops and releases
 * the path from the fetch into a context's store area, and the tracker's gate that
   grants only accepted jobs. The launch checker below checks the whole path in
   simulation
@@ -1308,8 +1319,8 @@ It is bound into ``brq_sched_check``, ``brq_sched``, every ``brq_sched_ctx`` and
    * - ``a_part_launch``, ``a_part_fold_cmd``: every launched block and fold command
        names a cell of its context's region, at the ports of ``brq_sched``
      - ``grant_region``, and the path from validation to the launch
-   * - ``a_rec_job``, ``a_rec_step``, ``a_rec_single_step``, ``a_rec_silent``, with the
-       job ids that the fetch delivered
+   * - ``a_rec_job``, ``a_rec_step``, ``a_rec_single_step``, ``a_rec_silent``,
+       ``a_rec_asked``, with the job ids that the fetch delivered
      - ``record``, ``record_clean``
    * - ``a_rec_turn``: at most ``NCTX`` result blocks and ``NCTX - 1`` records of other
        contexts while a record request waits
@@ -1317,7 +1328,8 @@ It is bound into ``brq_sched_check``, ``brq_sched``, every ``brq_sched_ctx`` and
 
 ``make formal`` runs every proof and prints the result and wall time of each. Its last
 run took 14 min 35 s and 13 min 23 s of CPU time in all, and the times of the
-two-context proofs above are from it. It fails on an error, a time-out of 600 s
+two-context proofs above are from it, except that of ``record_clean``, which was run
+again after ``a_record_asked`` was added. It fails on an error, a time-out of 600 s
 or any result other than PASS, except for a proof listed in ``dv/known_failures.txt`` as
 ``formal::NAME``, which must end with a counterexample.
 
@@ -1642,8 +1654,8 @@ Not yet tested
 
 * line, branch and cover-point coverage (no coverage run yet)
 * the share bound of the quota unit by a formal proof (see `Formal`_)
-* by a formal proof, the bound from a job's last event to its record request, and the
-  path from the fetch to the grant of a context's cells (see `Two contexts`_)
+* by a formal proof, the record bound of a job that ends by a kill, and the path from
+  the fetch to the grant of a context's cells (see `Two contexts`_)
 
 Defects found by these tests
 ----------------------------
