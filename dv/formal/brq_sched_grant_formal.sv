@@ -166,9 +166,9 @@ module brq_sched_grant_formal (
     endfunction
 
     // DESCRIPTOR STORE
-    // A store address is the context, the job slot and the word. Every word of a context's
-    // own area carries a cell of its region, as validation admits only such cell words.
-    // The store answers a read in the cycle after its address.
+    // A store address is the context, the job slot and the word. The harness gives every
+    // word of a context's own area a cell of its region, which stands for the cell words
+    // that validation admits. The store answers a read in the cycle after its address.
     logic          read_last;
     logic [CW-1:0] read_ctx;
     always_ff @(posedge clk) begin
@@ -210,7 +210,6 @@ module brq_sched_grant_formal (
     assert property (@(posedge clk) !rst_n || !fold_cmd_valid || in_region(
         cmd_ctx, fold_cmd_tag[`BRQ_TAG_CELL]
     ));
-
 
     // INVARIANTS
     // They tie the cursors, the loader and the held command to the regions, so that the
