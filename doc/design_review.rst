@@ -9,8 +9,9 @@ satellite, several bursts outstanding and collective detection in detail) added
 R21 to R25. R26 is a fault of the RTL that followed from the fix of R15. R27 to R31
 are faults of the collective detection unit's kill handling, R32 a fault of the
 scheduler's grant unit and R33 a fault of the collective detection unit's scan across
-a slot change, all found in simulation. The fix of every row is now part of
-``doc/interface.rst`` and ``doc/microarchitecture.rst``.
+a slot change, all found in simulation. R34 was found by a formal proof of
+validation. The fix of every row is now part of ``doc/interface.rst`` and
+``doc/microarchitecture.rst``.
 
 The last column names the tests that exercise the fix in the RTL, with the suite of
 each (top, or the sched, ncacc or fft unit bench). All of them run under ``make test``.
@@ -390,6 +391,16 @@ A row marked partly names the part of the failing case that still has no test.
        ``cd_first_cells_in_other_lanes`` and
        ``cd_scans_of_two_contexts_in_different_lanes`` run two contexts whose scan
        slots alternate with first cells in other lanes. All pass.
+   * - R34
+     - A span check request that started in the cycle of a fetch error was not marked
+       stale. When its answer arrived in the allocation cycle of the next descriptor, it
+       was taken after the allocation had cleared the check, so that descriptor was
+       accepted on the abandoned descriptor's answer, in any context and window.
+     - serious
+     - A request that starts in the cycle of a fetch error is marked stale with the
+       requests already owed.
+     - ``check_window`` (formal, two contexts, bounded at 45 cycles), which failed at
+       cycle 37 before the fix and passes
 
 R14 is the only row without a design change. The parts still without a test are
 listed in ``doc/test_plan.rst``.

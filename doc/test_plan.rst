@@ -1268,7 +1268,7 @@ state.
      - an accepted descriptor has a span check answer of its own that found its span
        in its context's window and captured
      - bounded, 45 cycles (bitwuzla)
-     - fails at cycle 37 after 131 s, see `Two contexts`_
+     - 171 s
    * - ``grant_region``
      - ``brq_sched_grant`` with an arbiter stand-in, 2 contexts
      - every pushed block tag and every fold command names a cell of its own
@@ -1281,7 +1281,7 @@ state.
        and descriptor index. A job leaves without a record only if its context had
        a record write fail while it was held
      - bounded, 24 cycles (bitwuzla)
-     - fails at cycle 21 after 179 s, see `Two contexts`_
+     - 50 s
    * - ``record_clean``
      - as ``record``, with no write error
      - as ``record``, and a rejected job or one whose result block is written asks
@@ -1393,8 +1393,6 @@ A fault planted in a scratch copy of each unit makes its proof fail:
    * - ``write_bound``
      - a record request yields to every result summary that detection offers
      - ``a_record_turn`` fails at cycle 31
-
-``check_window`` and ``record`` fail on the RTL as it is.
 
 Two contexts
 ~~~~~~~~~~~~
@@ -1520,22 +1518,10 @@ a second result block taken while that record's response is owed, and then its o
 record. The same harness did not close by k-induction of depth 70, so the proof is
 bounded.
 
-Two proofs fail on the RTL as it is:
-
-* ``check_window``, at cycle 37. The span check request of descriptor Z is still owed
-  when Z is abandoned by a fetch error, so it is marked stale. Descriptor A's count
-  check ends while that request is owed, and Z's answer arrives in the cycle before A's
-  fetch error, so A's own request starts in the cycle of the error and is not marked
-  stale. Its answer arrives in the allocation cycle of descriptor B. In
-  ``brq_sched_check`` the answer is taken after the allocation has cleared
-  ``chk_done_reg``, so B keeps A's answer and is accepted without a span check of its
-  own, in whatever context and window.
-* ``record``, at cycle 21. Job 0's record response returns an error in the cycle in
-  which job 1 is rejected. The rejection reads ``etg_reg`` before the error sets it,
-  so job 1 gets ``fin_reg`` and, once it has ended, ``norec_reg`` as well. The writer
-  has already picked the context for job 1's record, job 1 leaves without one, and the
-  writer writes word 0 of the job now at the record pointer, job 2, whose job id has
-  not yet been fetched. That record frees job 2 before it is validated.
+``check_window`` covers review row R34, a span check answer that met the next
+allocation. ``record`` covers the same cycle of a rejection and a failed record write,
+which before the repair of R26 let the writer write a record for a job not yet
+validated.
 
 With ``record_clean`` and ``write_bound`` together, the record response of a rejected
 or completed job that is the oldest of its context comes within 60 cycles of its last

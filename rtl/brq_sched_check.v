@@ -399,8 +399,10 @@ module brq_sched_check #(
                     end
                 end
             endcase
+            // A request that starts in the cycle of a fetch error also belongs to the
+            // abandoned descriptor, and its answer could otherwise meet the next allocation.
             if (alloc_valid || (active_reg && fetch_err_valid)) begin
-                chk_stale_reg <= (chk_state_reg != CHK_IDLE);
+                chk_stale_reg <= (chk_state_reg != CHK_IDLE) || chk_start;
             end
         end
     end
