@@ -130,7 +130,10 @@ A row marked partly names the part of the failing case that still has no test.
      - Clock bias is the inner loop and each lane evaluates two bias candidates
        from one 16-phase read, giving ``2K / ceil(K/4)``, at least 3 for K from 2
        to 16.
-     - not yet covered: the collective detection unit is not built
+     - ``test_rate`` (cd unit) and ``cd_rate_by_satellite_count`` (top) at bias step 7
+       pass. ``test_rate_grids`` (cd unit) shows grids of a few thousand candidates
+       on which the bearing minimum, the gap and the last partial slot take the
+       margin, and is a listed known failure
    * - R11
      - Jobs of four satellites with one cell each and new rate words spent one slot
        in five on fills and reached 937.5 cell-ms per ms.
@@ -180,7 +183,8 @@ A row marked partly names the part of the failing case that still has no test.
        transfer.
      - partly: ``descriptor_fetch_error``, ``result_write_error``,
        ``record_write_error``, ``load_bus_error_and_busy`` (top); ``test_bus_errors``,
-       ``test_failures`` (sched unit). Geometry fetch not yet covered.
+       ``test_failures`` (sched unit); ``geometry_bus_error`` and
+       ``geometry_error_around_decision`` (top, CD build) for the geometry read.
    * - R16
      - Two contexts enabled on overlapping regions write the same accumulator
        cells.
