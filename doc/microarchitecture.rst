@@ -73,38 +73,54 @@ The tag (``BRQ_TAG_*``) travels with the block through fft, ncacc and det:
    :header-rows: 1
 
    * - field
+     - bits
      - meaning
    * - ``KIND``
+     - 1:0
      - idle, block, fill or scan
    * - ``CTX``, ``JOB``
+     - 4:2, 7:5
      - context and the job number (0 to 7, fetch order modulo 8); a context has at
        most eight jobs from fetch to record
    * - ``CELL``
+     - 12:8
      - accumulator cell
    * - ``ORD``
+     - 17:13
      - position of the cell in the job's cell list
    * - ``SAT``
+     - 21:18
      - satellite index in the job
    * - ``CFIRST``, ``CLAST``
+     - 22, 23
      - first and last block of the cell
    * - ``JFIRST``, ``JLAST``
+     - 24, 25
      - first and last block of the job
    * - ``DLO``, ``DHI``
+     - 26, 27
      - the cell is the first or last cell of its satellite
    * - ``SATLAST``
+     - 63
      - the cell belongs to the job's last satellite
    * - ``ENTRY``
+     - 32:28
      - spectrum cache entry read by the multiply, or written by a fill
    * - ``SLIDE``
+     - 43:33
      - phase slide of this block, ``s_b`` of the specification
    * - ``EXP``
+     - 50:44
      - block exponent, signed: fold writes ``sf``, fft replaces it with
        ``sf + sn + 22``
    * - ``NCLOG``
+     - 54:51
      - ``h = bitlen(N - 1)``
    * - ``THR``
+     - 62:55
      - detection threshold of the job
    * - ``GEN``
+     - 64
      - generation of the context and job number, flipped by each kill of that pair
 
 Lane order. Fold output, code chips and the forward input carry, at cycle ``t`` (0
@@ -394,10 +410,6 @@ the peaks.
      - 1
      - to sched
      - a beat of the geometry read had ``err`` set
-   * - ``state_busy``
-     - ``2 BRQ_NCTX``
-     - to sched
-     - bit ``2 c + s``: scan state ``s`` of context ``c`` holds a job
    * - ``mean_valid``
      - 1
      - det
@@ -481,7 +493,7 @@ pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
 * Jobs. ``job_valid`` names the state that sched assigned, alternating per context.
   It may arrive while the state still holds the previous job of that state. The new
   job then waits, at most one per state, and the state stays busy throughout.
-  ``state_busy`` rises in the cycle after ``job_valid``. It falls in the cycle after
+  A state is busy from the cycle after ``job_valid``. It is freed in the cycle after
   the last result word of the state's job is accepted, or in the cycle after a kill
   of that job once no geometry beat is owed, unless a job waits for the state. The
   waiting job takes the state one cycle later.
@@ -501,8 +513,8 @@ pulse (cycle 0). Every valid/ready pair follows the AXI-Stream rules above.
   several jobs of a context can delay some of them by a few cycles.
 * Means. det sends exactly one mean per satellite of the job, after the job's
   ``job_valid``, and at most one mean in any 64 cycles. The job's last mean must
-  arrive no later than cycle 40 of its first scan slot. Means of a job that holds
-  no state are ignored.
+  arrive no later than cycle 40 of its first scan slot. Means of a job that neither
+  holds nor waits for a scan state are ignored.
 * Scan slots. ``scan_first`` may pulse for every slot, and cd acts only on kind
   SCAN with the job's current ``GEN``. Pulses are at least 512 cycles apart. A job's
   scan slots carry ``SFIRST`` on the first, ``SLAST`` on the last and the job's state
@@ -597,7 +609,7 @@ whose job has been killed are discarded, and their error does not reach sched as
 second event. Reads are served in the order in which their jobs took a state.
 
 Job entry. The flags of the job table (running, waiting, killed, geometry state) are
-set in the cycle of ``job_valid``, so ``state_busy`` and the read request keep their
+set in the cycle of ``job_valid``, so the busy flags and the read request keep their
 timing. The job's fields pass through entry registers and are written into the table
 one cycle later. In that cycle kills, means and the read request take the fields
 from the entry registers. The clear of the state's position and lists is sent from
@@ -681,6 +693,24 @@ reads the result memory when the list store and load leave it free and offers on
 ``m_res`` 16 words of the fine list, 16 of the coarse list and ``K`` satellite words,
 ``last`` on the final one. The state stays busy until the last word is accepted.
 
+Kills. A job waiting for a killed job's state holds it two cycles after the kill, so
+after a kill cd reads no flag of that state on the killed job's behalf:
+
+* The sequencer takes two kills apart. A kill of the active state's job stops its
+  scan and its position is not saved. A kill of the job whose slot is being loaded
+  stops the load and the restore. Until the restore in cycle 3 the active state is
+  still that of the slot before, so a kill of that job leaves the new slot's load
+  alone.
+* A kill of the slot's job ends the slot's budget from the next cycle.
+* A killed job's lists are not stored, but the drain after its budget still runs its
+  40 cycles, so the next state's lists are cleared or loaded only after the killed
+  job's last pairs have left the pipeline.
+* Each entry of the hand-off queue is struck off by a kill of its job, also in the
+  cycle in which the entry is popped. A hand-off therefore starts only for the
+  state's present job.
+* Each entry of the geometry read queue is struck off by a kill of its job, so that
+  a job that takes the freed state is read in its own turn.
+
 Sched for CD jobs:
 
 * At acceptance it computes the scan length ``C`` and the scan-slot count by an
@@ -697,9 +727,13 @@ Sched for CD jobs:
   the record is written and the state is counted free.
 
 Rate. In every scan slot the budget holds 416 cycles, so ``2K / Q`` evaluations per
-budget cycle give at least 3.25 per slot cycle for any ``K`` from 2 to 16. The
-bearing minimum, the gap and the last partial slot take the rest of the margin over
-3 on grids of a few thousand candidates and more.
+budget cycle give at least 3.25 per slot cycle for any ``K`` from 2 to 16 while the
+pairs fill the budget. The 32-cycle minimum per bearing, the 64-cycle gap and the last
+partial slot come out of that margin, and on grids of a few thousand candidates they
+can take more than all of it, so such a scan can fall well below 3 evaluations per
+slot cycle. The minimum binds whenever ``NRHO NBIAS Q / 2`` is below 32, as with a
+short bias range and many bearings, and the gap and the partial slot weigh most on
+scans of a few slots.
 
 sched
 ~~~~~
@@ -986,10 +1020,13 @@ little to spare. The record write waits for the result block's response, so one 
 keeps the write channel busy for about 410 of the 512 cycles, and the read channel
 must take the descriptor prefetches of several contexts and the two bursts of a code
 load in the same slots. Each burst that queues behind another costs another 200
-cycles. Four bursts per direction carry about nine bursts per slot, so the 16
-descriptor fetches of eight contexts that start together take about four burst times
-instead of sixteen, and a code load is not held up behind them. The owner and length
-queues and the 3-bit counters are small, so we did not trim the depth to two.
+cycles. In practice the clients keep fewer bursts outstanding than the master
+allows. Sched fetches descriptors one at a time for all contexts, a code load and a
+geometry read each issue one burst at a time, and a result burst waits for its own
+response, so at most one burst per read client (two in the base build, three in the
+CD build) and two write bursts (a result burst and a record) are outstanding. The
+depth of four leaves room for a client that pipelines its requests. The owner and
+length queues and the 3-bit counters are small, so we did not trim the depth to two.
 
 Result buffers
 --------------

@@ -21,14 +21,34 @@ runs the collective detection tests on the CD build (see `Collective detection a
 top`_).
 
 ``make test`` runs the model tests first (``make test-model`` alone), then every suite
-of ``dv/suites.txt``. A test listed in ``dv/known_failures.txt`` is reported but does
-not fail the run.
+of ``dv/suites.txt``.
 
 In the top-level tests every random choice comes from a seed derived from a readable
 name (a SHA-256 of the name), so a failing case is rerun by its name alone. The unit
 benches draw from the suite seed (``seed`` in ``suite.toml``, 1 unless the runner's
 ``--seed`` overrides it) plus a fixed offset per test. Inputs that the project writes
 itself are in ``dv/tests/cases/``.
+
+Known failures
+--------------
+
+A test that fails for a known reason is listed in ``dv/known_failures.txt`` with a
+pattern of its own failure message and, when the message carries a figure, the bound
+that figure may reach (for example ``<= 1.47`` slots of deviation or ``>= 2.54``
+evaluations per cycle). Such a failure is reported and does not fail the run. A listed
+test fails the run when:
+
+* a line of its failure message does not match the pattern, as when another check of
+  the same test fails as well;
+* the figure that the pattern captures lies beyond the bound;
+* the simulator reports an error or a failed assertion while the test runs;
+* it passes.
+
+A crash or a time-out fails its suite whatever is listed. The model checks under pytest
+are listed by their id from the repository root (``dv/model/tests/FILE.py::TEST``) and
+judged in the same way by their ``conftest.py``, which reports a matching failure as an
+expected failure. A formal proof is listed as ``formal::NAME`` with its reason alone
+(see `Formal`_).
 
 Synthetic snapshots
 -------------------
@@ -98,6 +118,22 @@ shifted right by 11 and reads up to one unit below the exact mean.
        satellites, spans of 1, 2 and 4 ms, 2 or 3 blocks and one cell per satellite,
        to keep the simulation to about 200 block slots
      - ``implementation_loss`` in ``dv/top/test_implementation_loss.py``
+   * - model
+     - ``implementation_loss_many_blocks.json``: four seeds, each one 20 ms snapshot of
+       eight random codes at amplitudes 0.35, 0.12 and 0.07 in turn against unit
+       noise, Doppler within 4 kHz. Every satellite has a job of ``S = 1``, ``N = 10``
+       and one of ``S = 4``, ``N = 5``, each on the one cell at its true Doppler, which
+       gives 64 jobs.
+     - ``test_implementation_loss_many_blocks`` in
+       ``dv/model/tests/test_implementation_loss.py``
+   * - top
+     - the six jobs of the first seed's codes 0, 1 and 2, in build
+       ``implementation_loss_many_blocks``
+     - ``implementation_loss_many_blocks`` in ``dv/top/test_implementation_loss.py``
+
+The many-block cases are counted per job and take the engine's PNR from the rank-0
+peak over the reported mean, at the model level as at the top. The top case checks
+every result word against the model as well, so its PNR is the model's.
 
 The same file checks the references themselves:
 
@@ -227,8 +263,11 @@ Targets
        checks ``C``, the scan-slot count and the rate on three grids, the third being
        the grid of ``cd_rate_by_satellite_count``. ``test_rate``
        (cd unit) runs one job per ``K`` through the RTL in exactly that many scan
-       slots and compares its result with the model. ``cd_rate_by_satellite_count``
-       (top) counts the job's scan slots at the launch port.
+       slots and compares its result with the model. ``test_rate_grids`` (cd unit)
+       does the same on four grids of a few thousand candidates and also checks the
+       slot count against ``ceil(C / 416)`` written out from the specification.
+       ``cd_rate_by_satellite_count`` (top) counts the job's scan slots at the launch
+       port.
      - ``make test``
    * - grids and records
      - bit-identical to the model
@@ -249,7 +288,11 @@ Targets
      - none yet
 
 The model test of the implementation loss holds 40 of 40 snapshots within 0.5 dB
-(``make test-model``).
+(``make test-model``). With 5 and 10 blocks, 55 of 64 jobs are within 0.5 dB
+(85.9 %, ``test_implementation_loss_many_blocks``), and the six jobs at the top give 5
+of 6 (``implementation_loss_many_blocks``). Every miss lies 0.52 to 1.20 dB above
+floating point with a reported mean of 4 to 8, which reads up to one unit below the
+exact mean.
 
 CD scan rate from the scan length and scan-slot count of the specification, in
 evaluations per slot cycle (``test_scan_slots_and_rate``):
@@ -284,6 +327,51 @@ reads the banks in ``C - 64`` budget cycles for these grids (no reads in the gap
 between the grids), and the last read of ``K = 16`` falls at cycle 431 of the last
 scan slot.
 
+On grids of a few thousand candidates the target is missed. ``test_rate_grids`` counts
+the rate in the same way, ``K`` times the candidates over 512 cycles per scan slot, and
+in every case the RTL matches the model in exactly ``ceil(C / 416)`` scan slots:
+
+.. list-table::
+   :header-rows: 1
+
+   * - grid
+     - ``K``
+     - coarse, fine
+     - candidates
+     - ``C``
+     - scan slots
+     - evaluations per slot cycle
+   * - ``biases24``
+     - 2
+     - 8 x 16 x 24, 5 x 5 x 7
+     - 3,247
+     - 1,760
+     - 5
+     - 2.54
+   * - ``bearings64``
+     - 2
+     - 64 x 8 x 4, 5 x 5 x 5
+     - 2,173
+     - 2,272
+     - 6
+     - 1.41
+   * - ``b256_k2``
+     - 2
+     - 256 x 1 x 2, 15 x 15 x 15
+     - 3,887
+     - 10,056
+     - 25
+     - 0.61
+   * - ``b256_k9``
+     - 9
+     - 256 x 1 x 2, 15 x 15 x 15
+     - 3,887
+     - 13,656
+     - 33
+     - 2.07
+
+The four are listed in ``dv/known_failures.txt`` with these figures as lower bounds.
+
 Features
 --------
 
@@ -292,8 +380,8 @@ cover the RTL, and a feature whose only test is a model test is listed as such. 
 test files are in ``dv/top`` and model test files in ``dv/model/tests``. A unit test
 is marked with its bench: (fft unit) for ``dv/unit/fft/test_brq_fft.py``, (ncacc
 unit) for ``dv/unit/ncacc/test_brq_ncacc.py``, (sched unit) for
-``dv/unit/sched/test_brq_sched.py`` and (cd unit) for ``dv/unit/cd/test_brq_cd.py``
-and ``dv/unit/cd/test_brq_cd_kill.py``. ``test_fairness`` is in
+``dv/unit/sched/test_brq_sched.py`` and (cd unit) for ``dv/unit/cd/test_brq_cd.py``,
+``dv/unit/cd/test_brq_cd_kill.py`` and ``dv/unit/cd/test_brq_cd_slots.py``. ``test_fairness`` is in
 ``dv/unit/sched/test_brq_sched_fair.py``, which runs the scheduler with 64-cycle
 slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
 
@@ -413,9 +501,12 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        Which context takes a fill is not visible at the ports, so the order of the
        grants in these tests follows from the posting times and weights only
    * - bus errors on each transfer kind (Errors)
-     - ``descriptor_fetch_error``, ``result_write_error``, ``record_write_error`` in
-       ``test_bus_errors.py``, ``load_bus_error_and_busy`` in ``test_codes.py``;
-       ``test_bus_errors``, ``test_failures`` (sched unit). A geometry fetch error:
+     - ``descriptor_fetch_error``, ``result_write_error``, ``record_write_error``,
+       ``record_write_error_with_jobs_behind``, ``record_write_error_during_fetch``,
+       ``record_write_error_then_enabled`` in ``test_bus_errors.py``,
+       ``load_bus_error_and_busy`` in ``test_codes.py``;
+       ``test_bus_errors``, ``test_failures`` and
+       ``test_record_error_with_jobs_behind`` (sched unit). A geometry fetch error:
        ``test_geometry_bus_error`` (cd unit), which ends in one ``geo_done_valid``
        with the error set. The GEOMETRY record: ``geometry_bus_error`` in
        ``test_cd.py``.
@@ -462,7 +553,38 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        ``test_kill_with_geometry_outstanding_then_bus_error`` and
        ``test_kill_during_handoff`` (two to four of 41 words taken before the kill)
        in the cd unit. Each is followed by a job in the same state, whose result must
-       match the model.
+       match the model. ``test_kill_of_queued_read_keeps_read_order`` (cd unit) holds
+       one geometry read, queues the reads of jobs A and D, puts a job C behind A in
+       A's state and kills A, and fails unless the reads are taken in the order held
+       job, D, C.
+   * - a scan's working state across a slot change (Scan slots)
+     - ``test_first_cells_in_different_lanes`` (two jobs of two contexts whose first
+       cells lie in different bank lanes, scan slots A, B, A, B, B, four lane
+       pairings), ``test_pairs_straddle_budget_interleaved`` (two ``K = 10`` jobs in
+       alternate slots, eight random grids of three or four scan slots with the
+       signal on the pair that a budget end cuts) and
+       ``test_satellite_words_of_straddling_pair`` (``K = 9`` on flat cells, so that
+       the first fine candidate, whose pair straddles the budget, keeps rank 0) in the
+       cd unit. Every word is compared with the model.
+   * - kills around a slot change and the hand-off (cd port timing)
+     - In the cd unit a job A (``K = 2``) of context 0 scans one full budget, a job B
+       (``K = 3``) of context 1 scans in the slot behind it, and A is killed in one
+       cycle, counted from A's ``scan_first``. Each kill cycle runs after a reset of its
+       own. ``test_kill_cancels_next_slot_load`` kills in cycles 512 to 516,
+       ``test_kill_at_budget_end_spares_next_lists`` in 501, 502 and 511 over eight
+       pairs of scenes, ``test_kill_sweep_over_slot_end`` in every cycle from 440 to
+       520 and ``test_kill_sweep_over_handoff`` in every cycle from 556 to 580 (A's
+       state is popped in 565 and its first word offered in 568). Each fails when B's
+       words differ from the model or come later than cycle 1,024 of its scan slot, A
+       offers a word after its kill, a state stays busy, or a job has other than one
+       ``geo_done_valid``. ``test_kill_at_pop_alone`` kills a lone job in cycle 565.
+       ``test_kill_at_pop_with_waiting_job`` holds the hand-off of a job X of context
+       1 while jobs A and B of context 0 queue and a job C waits for A's state, and
+       kills A in the cycle after X's last word, when A's state is popped. B and then C
+       must hand off the model's words. ``test_kill_at_first_word`` kills A in the
+       cycle in which its first word is taken, with B queued, and fails on any checker
+       message. At the top (CD build), ``abort_at_slot_change_spares_next_context`` and
+       ``abort_swept_over_first_collective_write`` in ``test_cd.py``.
    * - collective search against the float reference, and sensitivity
      - ``test_model_against_float_search``,
        ``test_truth_found_where_single_detection_fails`` in ``test_cd.py``
@@ -591,6 +713,33 @@ of the ordinary result blocks.
        (ORDER), then an accepted job of one scan slot
      - a record differs from the model, a refused job reads its geometry or writes its
        result, or the accepted job differs from the model
+   * - ``cd_scans_of_two_contexts_in_different_lanes`` (``cd_slot_changes`` build)
+     - contexts 2 and 5 at weight 1:1 with two jobs each (``K`` = 3 and 2) on a coarse grid
+       of 8 x 8 x 24 and a fine grid of 5 x 5 x 7 (3 scan slots), first cells in lanes 1,
+       2, 0 and 3, ``WGT`` 16 in context 2 and 24 to 64 in context 5, and one strong
+       satellite in the scene. The jobs of the two contexts match in block count, so
+       their scan slots alternate slot by slot
+     - a word differs from the model, or the scan slots at cd change hands fewer than
+       four times
+   * - ``abort_at_slot_change_spares_next_context`` (``cd_slot_changes`` build)
+     - contexts 0 and 1 at weight 1:1 with one ``K = 2`` job each, A with two scan slots
+       and B with three. Context 0 is aborted so that the kill reaches cd in cycle 513,
+       514 or 515 of A's last scan slot, aimed at each in turn over at most six pairs,
+       with B's scan slot next. Each abort is timed from the latency measured on the one
+       before. In our runs kills reached cd in odd cycles of the slot only, so 514 was
+       aimed at but not reached
+     - B has no record within its job bound at a share of one half, a record or word
+       differs from the model, or no kill reaches cd in those cycles with B's scan slot
+       next (the case did not run)
+   * - ``abort_swept_over_first_collective_write`` (``cd_write_sweep`` build)
+     - a two-satellite job of one scan slot in context 3, once for reference, then with
+       the abort written in every cycle from 16 before to 6 after the reference's first
+       offer at cd (cycle 568 of its scan slot), which puts the kill at cd in cycles 557
+       to 579. The first collective write lands in cycle 596
+     - a job has other than one record, an aborted job has collective words written or
+       no kill at cd, a completed job differs from the model or writes its collective
+       block in another cycle than the reference, the sweep does not cross the commit
+       point, or any checker fires
    * - ``cd_job_rejected_by_base_build`` (``cd_on_base`` build)
      - on the base build, a CD job, a CD job of one satellite (both cause CD) and one
        with a span of 0 (COUNT first), then an ordinary search
@@ -600,13 +749,11 @@ of the ordinary result blocks.
 Each test stops at its first CD job with a clear cause when the CD words are missing:
 no collective words behind the peaks, no geometry read, a record before the first scan
 slot, a completed record where GEOMETRY was due, or a completed record for a refused
-descriptor. The other 15 tests of the CD build pass with every checker quiet, and
-``cd_job_rejected_by_base_build`` passes on the base build.
-``geometry_error_around_decision`` fails at the offsets from -2 to +3: the job behind J
-gets no record, the other context's peaks differ from the model, and ``a_rel_held`` of
-``brq_code_sva`` fires. The CD builds (``cd``,
+descriptor. Every test of the CD build passes with every checker quiet, and
+``cd_job_rejected_by_base_build`` passes on the base build. The CD builds (``cd``,
 ``cd_rate`` and ``cd_fairness``) took 1,500 to 1,810 CPU seconds in all on a loaded
-machine, for 782,000 simulated cycles. The figures were:
+machine, for 782,000 simulated cycles, in a run before the scan-slot and kill changes of
+brq_cd. The figures were:
 
 .. list-table::
    :header-rows: 1
@@ -635,6 +782,18 @@ the run above. The spectrum hold of a CD job outlived its record (``a_hold_occup
 of the sched checker), and the second of two back-to-back jobs on other cells reported
 a wrong collective result.
 
+In the last run of ``abort_at_slot_change_spares_next_context`` the kills of A reached
+cd in cycles 509, 515, 515, 513, 513 and 515 of its last scan slot, with B's scan slot
+next in every pair but the first, and every B job completed with the model's words. In
+that of ``abort_swept_over_first_collective_write`` the kills reached cd in every odd
+cycle from 557 to 571, the pop in 565 included, and those jobs ended aborted with no
+collective word written. Aborts written from cycle 567 on came after the commit point,
+and those jobs completed with their collective block in cycle 596 like the reference.
+The two builds (``cd_slot_changes`` and ``cd_write_sweep``) took 76 and 135 CPU
+seconds. On the same RTL ``abort_during_scan``, ``abort_before_first_scan``,
+``abort_with_geometry_held_then_bus_error`` and ``disable_during_scan_with_job_behind``
+passed with the figures above.
+
 Launch port
 -----------
 
@@ -662,7 +821,10 @@ fill slots of every context must lie within one slot of its share ``256 w / W``,
 the launches must stay exactly 512 cycles apart. Counts that differ from the quota
 are printed but do not fail, and every test prints its worst deviation, its windows
 counted and excluded, and its simulated cycles. Windows are counted over the 272 slots
-after the first 16, so that 17 windows are counted when nothing is excluded.
+after the first 16, so that 17 windows are counted when nothing is excluded. A failure
+names the worst deviation of any counted window, which the known-failure entries bound.
+``fairness_start_up`` counts from the doorbell instead, over 352 slots, so that it
+includes every window that begins during the start-up repayment.
 
 The search rate is the block slots over all slots of the measured interval times
 1,171.875, because a block slot of a 1 ms span is one cell-ms and 1 ms holds 1,171.875
@@ -688,6 +850,11 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
    * - ``fairness_light_context_first``
      - two contexts of one-block jobs at weights 1 and 10, the lighter one rung first,
        so that it takes the first decisions alone (see `Start-up debt`_)
+     - as above
+   * - ``fairness_start_up``
+     - eight contexts of one-block jobs of one satellite at weights 13, 3, 8, 8, 2, 8,
+       32 and 1, descriptors posted before the doorbell, windows from the first slot
+       (build ``throughput_start_up``)
      - as above
    * - ``fairness_many_satellite_jobs`` (``test_contexts.py``)
      - three contexts of ten cells running ten-satellite jobs, each satellite at a new
@@ -786,16 +953,17 @@ such win it is granted less than on the steady sequence and the others more:
   contexts still waiting for their descriptors, and drops to -231. It takes 46 decisions to
   repay that.
 
-A window that starts while such a debt is repaid holds the quota plus or minus one, even
-though every context has a slot to grant at every decision inside it. This is more than
-one slot from the share when the quota was rounded the other way, as 52 against 50.53
-for a quota of 51, or 4 against 5.05 for a quota of 5. The fairness target therefore
-cannot hold under this rule for windows that begin within about ``(256 - q) / q``
-decisions of the start-up. The statement of the specification that every window holds
-exactly each quota when every backlogged context has a slot to grant needs that
-condition to have held since the deficits last settled. The two tests keep counting from
-slot 16 and stay listed in ``dv/known_failures.txt`` until the rule or the bound is
-changed.
+A window that starts while such a debt is repaid is not bound to the quota, even though
+every context has a slot to grant at every decision inside it. In ``fairness_windows``
+and ``fairness_light_context_first`` such windows hold one slot off the quota, which is
+more than one slot from the share when the quota was rounded the other way, as 52
+against 50.53 for a quota of 51. In ``fairness_start_up``, counted from the first slot,
+the window from slot 3 gives context 0 (quota 45, share 44.37) 43 slots. The fairness
+target therefore cannot hold under this rule for windows that begin within about
+``(256 - q) / q`` decisions of the start-up. The statement of the specification that
+every window holds exactly each quota when every backlogged context has a slot to grant
+needs that condition to have held since the deficits last settled. The three tests stay
+listed in ``dv/known_failures.txt`` until the rule or the bound is changed.
 
 The bound of ``disable_with_second_job_accepted`` is derived from slot counts. With
 both contexts backlogged at weight 1 the deficit rule grants the ``n`` blocks left at
@@ -854,6 +1022,18 @@ Corner cases
    * - reset in mid-traffic, and an access in the first cycle after reset
      - ``reset_in_mid_traffic``, ``access_in_first_cycle`` in ``test_reset.py``;
        ``test_reset`` (fft unit)
+   * - a record write bus error with jobs accepted behind it and a descriptor fetch
+       under way, with and without enable cleared and set before the fetch ends
+     - ``test_record_error_with_jobs_behind`` (sched unit, in
+       ``test_brq_sched_results.py``). Four one-block jobs are posted, the second
+       record's write gets SLVERR once, and the fifth descriptor's read is held for
+       150 cycles across the error response. The three jobs behind the failed one must
+       get one record each in ring order from the failed slot on, each within
+       ``(n + 9) 512`` cycles of the error plus the held read, with ``n`` = 3 blocks
+       left. ``RRING_HEAD`` must end at 4, ``ERR_INFO`` must name the failed job, and
+       the error state must stay set unless the context was enabled again. In the
+       last run the records came 1,493 to 3,555 cycles after the error, against a
+       bound of 6,294.
    * - record rings of one, two and four entries with a slow host
      - ``two_record_slots_slow_host`` in ``test_records.py``;
        ``test_record_ring_one_slot``, ``test_record_ring_two_slots_slow_host``,
@@ -1464,6 +1644,10 @@ Each was fixed at its cause, and its test stays in the suite.
 * The record writer kept taking result words after the job's last one while it
   finished a result block, and so swallowed the next job's summary word
   (``test_brq_sched_drain``, sched unit).
+* A bus error on one record write ended every other job of the context without a
+  record, a descriptor being fetched at the time included, even when the context was
+  enabled again before that fetch ended (``test_record_error_with_jobs_behind``, sched
+  unit). Only the failed job now goes without a record.
 * An abort marked the next job dead a few cycles before its kill, and in between the
   launch queue discarded that job's folded block without a fold error
   (``abort_with_results_outstanding``, top, fold checker ``a_discard_err``).
@@ -1479,8 +1663,11 @@ Known issues
 ------------
 
 The model test of the implementation loss passes since the accumulation shift rounds
-to nearest. ``dv/known_failures.txt`` lists ``fairness_windows`` and
-``fairness_light_context_first`` (see `Start-up debt`_).
+to nearest. ``dv/known_failures.txt`` lists ``fairness_windows``,
+``fairness_light_context_first`` and ``fairness_start_up`` (see `Start-up debt`_), and
+``test_implementation_loss_many_blocks`` and ``implementation_loss_many_blocks``, whose
+reported noise mean is too coarse for 0.5 dB once 5 to 10 blocks leave it at 4 to 8. The
+four grids of ``test_rate_grids`` are listed because their CD scan rate is below 3.
 
 Weaknesses of the RTL:
 
@@ -1488,9 +1675,13 @@ Weaknesses of the RTL:
   checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
   only by moving one read out of the window, because no port sequence refuses the
   span of an accepted job.
-* A kill in the cycle in which cd pops a scan state for its hand-off is missed, so the
-  job's collective words can go out under the number of the job promoted next. No test
-  reaches that cycle.
+* The scan's working state does not follow its job across a slot change. Pairs at the end
+  of a budget are weighted and shifted with the next job's lane values when its first
+  cell lies in another lane, a pair cut by the budget end loses its partial sum, and the
+  satellite words of such a pair are lost (``test_first_cells_in_different_lanes``,
+  ``test_pairs_straddle_budget_interleaved``,
+  ``test_satellite_words_of_straddling_pair`` in the cd unit,
+  ``cd_scans_of_two_contexts_in_different_lanes`` at the top).
 * The scheduler's per-job table of eight jobs per context is held in flip-flops
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage run has been made yet.

@@ -14,12 +14,11 @@ module brq_cd (
     input wire [  `BRQ_CELL_W-1:0] job_cell,
     input wire [3*`BRQ_AXI_DW-1:0] job_grid,   // {G2, G1, G0}
 
-    // GEOMETRY DONE AND STATE USE
-    output wire                   geo_done_valid,
-    output wire [ `BRQ_CTX_W-1:0] geo_done_ctx,
-    output wire                   geo_done_state,
-    output wire                   geo_done_err,
-    output wire [2*`BRQ_NCTX-1:0] state_busy,
+    // GEOMETRY DONE
+    output wire                  geo_done_valid,
+    output wire [`BRQ_CTX_W-1:0] geo_done_ctx,
+    output wire                  geo_done_state,
+    output wire                  geo_done_err,
 
     // CELL MEANS
     input wire                  mean_valid,
@@ -86,7 +85,6 @@ module brq_cd (
     end
 
     // JOBS
-    wire [15:0] state_ready;
     wire [15:0] state_killed;
     wire [15:0] clear_states;
     wire [16*`BRQ_JOB_W-1:0] table_job;
@@ -118,8 +116,6 @@ module brq_cd (
         .kill_jobs       (kill_jobs),
         .handoff_done    (handoff_done),
         .handoff_state   (handoff_state),
-        .state_busy      (state_busy),
-        .state_ready     (state_ready),
         .state_killed    (state_killed),
         .clear_states    (clear_states),
         .table_job       (table_job),
@@ -158,12 +154,16 @@ module brq_cd (
     reg scan_slot_reg;
     reg [3:0] front_state_reg;
 
+    // A kill of the slot's job ends the slot. Its state can be taken by a waiting job before
+    // the slot ends, so the state's own flags are not read after the start.
+    wire front_killed = state_killed[front_state_reg];
+
     always @(posedge clk) begin
         if (!rst_n) begin
             scan_slot_reg <= 1'b0;
         end else if (start) begin
             scan_slot_reg <= 1'b1;
-        end else if (scan_first || slot_cycle == {`BRQ_SLOT_W{1'b1}}) begin
+        end else if (scan_first || slot_cycle == {`BRQ_SLOT_W{1'b1}} || front_killed) begin
             scan_slot_reg <= 1'b0;
         end
     end
@@ -202,7 +202,7 @@ module brq_cd (
         end
     end
 
-    wire budget = issue_window_reg && !scan_first && state_ready[front_state_reg];
+    wire budget = issue_window_reg && !scan_first && scan_slot_reg;
 
     // WEIGHTS
     wire weight_valid;
@@ -293,6 +293,7 @@ module brq_cd (
         .slot_cycle       (slot_cycle),
         .budget           (budget),
         .halt             (state_killed[active_state]),
+        .halt_load        (front_killed),
         .clear_states     (clear_states),
         .active_state     (active_state),
         .done_states      (done_states),
@@ -387,7 +388,7 @@ module brq_cd (
         .lane_phase       (lane_phase),
         .lane_value       (lane_value),
         .budget           (budget),
-        .load             (restored),
+        .load             (restored && !front_killed),
         .load_state       (front_state_reg),
         .load_ntop        (front_grid_reg[`BRQ_G0_NTOP]),
         .load_k           (front_k_reg),
@@ -431,7 +432,6 @@ module brq_cd (
         .rst_n         (rst_n),
         .finished_valid(finished_valid),
         .finished_state(finished_state),
-        .state_live    (state_ready),
         .state_killed  (state_killed),
         .table_job     (table_job),
         .table_k       (table_k),
