@@ -82,22 +82,28 @@ in `tools/README.rst`.
 | grids and records against the fixed-point model | bit-identical in every job test | bit-identical | `make test` (`dv/top`) |
 | implementation loss, model against floating point | 40 of 40 snapshots within 0.5 dB | at least 95 % | `make test-model` |
 | implementation loss, RTL against floating point | 40 of 40 snapshots within 0.5 dB | at least 95 % | `make test` (`implementation_loss`) |
+| implementation loss with 5 or 10 noncoherent blocks, strong and weak satellites, model against floating point | 55 of 64 jobs within 0.5 dB (85.9 %), every miss 0.52 to 1.20 dB above floating point at a reported noise mean of 4 to 8 (fails) | at least 95 % | `make test-model` (`test_implementation_loss_many_blocks`) |
+| the same, RTL against the model and floating point, six jobs | result words equal to the model; 5 of 6 within 0.5 dB (fails) | at least 95 % | `make test` (`implementation_loss_many_blocks`) |
 | search rate, 8 contexts backlogged, 1 ms spans, mixed searches, host memory at 200 cycles | 1,142.6 cell-ms per ms (97.5 % block slots, fill share 2.5 %) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_ms`) |
 | search rate, one-block jobs of one satellite, host memory at 200 cycles | 1,171.9 cell-ms per ms (every slot a block) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_block_jobs`) |
 | grants per 256-slot window, sched unit, random weights and one-block jobs at 3:1 and 32:1 | every window holds exactly each quota | within one slot of the weighted share | `make test` (`dv/unit/sched`, `test_fairness`, `test_one_block_jobs_weighted`) |
-| 256-slot windows at the launch port, host memory at 200 cycles | one-block jobs at 3:1 and 32:1: worst 0; three 10-satellite contexts beside a one-satellite context: worst 0; a disabled and a draining context finishing their jobs: 88 windows, worst 0.60; a CD context beside one-block jobs at 1:1 and 3:1: 17 windows each, worst 0; eight contexts at random weights with mixed jobs: worst 1.47 in the windows that start during the start-up repayment (fails); weights 1 and 10 with the light context first: worst 1.27 (fails) | within one slot of the weighted share | `make test` (`fairness_two_contexts_three_to_one`, `fairness_two_contexts_thirty_two_to_one`, `fairness_many_satellite_jobs`, `fairness_disable_and_drain`, `cd_fairness_one_to_one`, `cd_fairness_three_to_one`, `fairness_windows`, `fairness_light_context_first`) |
+| 256-slot windows at the launch port, host memory at 200 cycles | one-block jobs at 3:1 and 32:1: within one slot; three 10-satellite contexts beside a one-satellite context: worst 0; a disabled and a draining context finishing their jobs: 88 windows, worst 0.60; a CD context beside one-block jobs at 1:1 and 3:1: 17 windows each, worst 0; eight contexts at random weights with mixed jobs: worst 1.47 in the windows that start during the start-up repayment (fails); weights 1 and 10 with the light context first: worst 1.27 (fails); eight contexts at weights 13, 3, 8, 8, 2, 8, 32 and 1 counted from the first slot: worst 1.37, context 0 with 43 slots against a share of 44.37 and a quota of 45 (fails) | within one slot of the weighted share | `make test` (`fairness_two_contexts_three_to_one`, `fairness_two_contexts_thirty_two_to_one`, `fairness_many_satellite_jobs`, `fairness_disable_and_drain`, `cd_fairness_one_to_one`, `cd_fairness_three_to_one`, `fairness_windows`, `fairness_light_context_first`, `fairness_start_up`) |
 | records of two contexts of one-block jobs at weights 3:1 | 22:8 (2.75) | weights show | `make test` (`weights_one_block_jobs`) |
 | last slot of an aborted job after the abort | 0 cycles (sched unit, also with eight jobs held); at the top the last slot starts before the abort | at most 1,024 cycles | `make test` (`test_abort`, `test_abort_eight_jobs`, `abort_in_long_fold`) |
 | other contexts' grids after an abort | bit-identical, also beside a 20 ms fold and beside CD scans | bit-identical | `make test` (`abort_beside_running_context`, `long_and_short_contexts`, `abort_during_scan`) |
 | records per accepted job, random soak of 8 contexts with aborts and bus errors | exactly one each, seeds 1 to 3 | exactly one, within a bound | `make test` (`random_soak`) |
+| records after a record write bus error | the jobs behind it and a descriptor being fetched each get exactly one record, in ring order from the failed slot, also when the context is enabled again meanwhile | exactly one, within a bound | `make test` (`test_record_error_with_jobs_behind`, `record_write_error_with_jobs_behind`, `record_write_error_during_fetch`, `record_write_error_then_enabled`) |
+| a geometry bus error at each cycle from 8 before to 4 after a slot decision | one failed record for the job, the next job and another context's job equal to the model, no spectrum released twice | exactly one record, bit-identical grids | `make test` (`geometry_error_around_decision`, `test_cd_geometry_error_at_decision`, `test_cd_geometry_error_at_load`) |
+| collective results across scan-slot changes and kills | equal to the model with two contexts scanning at once from other bank lanes, with pairs cut by a budget end, and with kills swept over the end of a scan slot and over the hand-off | bit-identical | `make test` (`dv/unit/cd`, `test_brq_cd_slots`, `test_brq_cd_slot_change`; `cd_scans_of_two_contexts_in_different_lanes`, `cd_first_cells_in_other_lanes`, `abort_at_slot_change_spares_next_context`, `abort_swept_over_first_collective_write`) |
 | collective detection rate at the top, bias step 7, counted over the scan slots' cycles | 3.05, 4.01, 4.81 and 6.41 evaluations per cycle at K = 2, 5, 9 and 16 (21, 40, 60 and 80 scan slots) | at least 3 evaluations per cycle | `make test` (`cd_rate_by_satellite_count`) |
 | collective detection rate, cd unit bench, bias step 7 | 3.11, 3.98, 4.82 and 6.45 evaluations per slot cycle at K = 2, 5, 9 and 16 | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate`) |
+| collective detection rate, cd unit bench, grids of a few thousand candidates | 2.54 (K = 2, 8 x 16 x 24, 5 scan slots), 1.41 (K = 2, 64 x 8 x 4, 6 slots), 0.61 (K = 2, 256 x 1 x 2, 25 slots) and 2.07 (K = 9, 256 x 1 x 2, 33 slots) evaluations per slot cycle (fails) | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate_grids`) |
 | collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan; at the top the engine's best candidate equals the float best | agreement rule | `make test-model` (`test_cd.py`), `make test` (`cd_job_against_model_and_float`) |
 | synthesis of the base build, ASAP7 slow corner | 514,385 cells, worst slack +47.3 ps by the layout estimate, -3.9 ps in netlist timing before buffering (2 endpoints, scheduler record pointer into the result write count) | 600 MHz | `make synth` |
 | synthesis of the CD build, ASAP7 slow corner | 651,324 cells, +9.8 ps by the layout estimate, -218.2 ps in netlist timing (1,045 endpoints: 949 in the scheduler from cd's result hand-off, 66 in brq_cd's fine list at -109.4 ps, 26 in det from the scheduler's result ready) | 600 MHz | `make synth-cd` |
 | netlist timing of units alone | brq_sched +47.4, brq_cd +35.1, brq_code +77.3, brq_snap +114.9, brq_fft +53.4, brq_regs +34.6, brq_axim +262.2, brq_ncacc +27.0, brq_fold +86.1, brq_det +107.1 ps (brq_sched and brq_cd after this round's changes, the others before them) | 600 MHz | `make synth-unit UNIT=...` |
 | mutants, 36 drawn one-line faults (30, then 6 in brq_cd) | 30 killed by their tests, 6 proved equivalent (M01, M22, M25, M27, M29, M40), none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
-| formal proofs | six proofs pass: spectrum cache ownership at 4 and 8 entries, least-recently-released choice at 8 entries and the arbiter's 256-decision quota for any two contexts (unbounded); cache answers (bounded, 24 cycles); release queue with held releases (bounded, 18 cycles, reduced widths) | every proof passes | `make formal` |
+| formal proofs | twelve proofs pass: spectrum cache ownership at 4 and 8 entries, least-recently-released choice at 8 entries, the arbiter's 256-decision quota for any two contexts, and for two contexts validation keeping every accepted cell in its region and the grant unit tagging blocks only with cells of their context's region (unbounded); cache answers (24 cycles), release queue with held releases (18 cycles, reduced widths), span checks of accepted descriptors in their own window (45 cycles), one record per job in ring order (24 and 34 cycles) and the record writer's 59-cycle wait (90 cycles) (bounded) | every proof passes | `make formal` |
 
 ## Known issues
 
@@ -112,15 +118,27 @@ in `tools/README.rst`.
   disable-and-drain and CD cases, but not in windows that begin while a start-up debt is
   repaid. Contexts become grantable one at a time at start-up, and a context that wins
   while the others wait for their first descriptors pays the whole quota sum for one
-  slot. The windows that begin during the repayment hold the quota plus or minus one,
-  which is 1.47 slots from the share in `fairness_windows` and 1.27 in
-  `fairness_light_context_first` (both listed in `dv/known_failures.txt`). The test plan
-  (Start-up debt) gives the arithmetic; a rule that gives such slots away without a debt
+  slot. The windows that begin during the repayment are not bound to the quota. They lie
+  1.47 slots from the share in `fairness_windows`, 1.27 in `fairness_light_context_first`
+  and 1.37 in `fairness_start_up`, where the window from slot 3 gives context 0 43 slots
+  against a quota of 45 (all three listed in `dv/known_failures.txt`). The test plan
+  (Start-up debt) gives the arithmetic. A rule that gives such slots away without a debt
   breaks the windows that contain them instead.
-- A kill that arrives in the very cycle in which cd takes a scan state off its queue for
-  the hand-off is missed, so that job's collective words can be offered under the job
-  number of the state promoted next. The pop must also require that the state was not
-  killed. No test reaches that cycle, and the fix has not been made.
+- Implementation loss misses 0.5 dB in 9 of 64 jobs of 5 or 10 noncoherent blocks
+  (`test_implementation_loss_many_blocks`, 85.9 %, and 1 of 6 at the top). With such block
+  counts the job exponent leaves the noise floor in the lowest bits of the accumulator,
+  and the reported mean (cell sum >> 11) drops up to one unit below the exact mean, so
+  the engine's peak-to-noise ratio lies 0.52 to 1.20 dB above floating point. The
+  specification's arithmetic is unchanged.
+- The collective detection rate misses 3 evaluations per cycle on grids where a scan
+  bearing has fewer pairs than the 32-cycle bearing minimum (NRHO NBIAS Q / 2 below 32,
+  for example a short bias range with many bearings), and on scans of a few slots, where
+  the 64-cycle gap and the last partial slot weigh (`test_rate_grids`, 0.61 to 2.54).
+- The two-context proofs do not cover the record bound of a job that ends by an abort, a
+  refused span or a geometry failure, the path from the fetch into a context's store
+  area, or the CD build's paths. The record proofs are bounded (24 and 34 cycles), and the
+  writer's bound assumes instant memory, one satellite per job and no write errors. The
+  test plan (Formal, Two contexts) lists every assumption.
 - The scheduler's per-job table (eight jobs per context, about 8,450 bits over the
   eight contexts) and `brq_sched_cd`'s grid words (about 3,000 flip-flops) are held in
   flip-flops rather than a RAM behind `brq_ram_sp`.
@@ -138,4 +156,11 @@ in `tools/README.rst`.
   minutes of wall time on a shared eight-core machine), six mutants of `brq_cd`, the
   eqy proof of M40 (about 12 minutes of CPU) and the formal proofs (about 10 minutes,
   the release proof about 5 to 7). A run on a two-core machine has not been made.
+- Two margins rest on timing that no test or checker isolates. cd writes the means of a
+  job that waits for a scan state into that state's weight rows while the running job
+  still holds it, which is safe only because the scheduler grants the next job's blocks
+  after the running job's last scan slot. Validation does not cancel the product step of
+  N and S at a new allocation, which is safe only because a fetch leaves at least five
+  cycles after word 0 and after its end. The replay of a pair cut by a budget end has no
+  checker assertion of its own.
 - Line and branch coverage and place and route are not run yet.
