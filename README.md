@@ -87,7 +87,7 @@ in `tools/README.rst`.
 | search rate, 8 contexts backlogged, 1 ms spans, mixed searches, host memory at 200 cycles | 1,142.6 cell-ms per ms (97.5 % block slots, fill share 2.5 %) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_ms`) |
 | search rate, one-block jobs of one satellite, host memory at 200 cycles | 1,171.9 cell-ms per ms (every slot a block) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_block_jobs`) |
 | grants per 256-slot window, sched unit, random weights and one-block jobs at 3:1 and 32:1 | every window holds exactly each quota | within one slot of the weighted share | `make test` (`dv/unit/sched`, `test_fairness`, `test_one_block_jobs_weighted`) |
-| 256-slot windows at the launch port, host memory at 200 cycles | one-block jobs at 3:1 and 32:1: within one slot; three 10-satellite contexts beside a one-satellite context: worst 0; a disabled and a draining context finishing their jobs: 88 windows, worst 0.60; a CD context beside one-block jobs at 1:1 and 3:1: 17 windows each, worst 0; eight contexts at random weights with mixed jobs: worst 1.47 in the windows that start during the start-up repayment (fails); weights 1 and 10 with the light context first: worst 1.27 (fails); eight contexts at weights 13, 3, 8, 8, 2, 8, 32 and 1 counted from the first slot: worst 1.37, context 0 with 43 slots against a share of 44.37 and a quota of 45 (fails) | within one slot of the weighted share | `make test` (`fairness_two_contexts_three_to_one`, `fairness_two_contexts_thirty_two_to_one`, `fairness_many_satellite_jobs`, `fairness_disable_and_drain`, `cd_fairness_one_to_one`, `cd_fairness_three_to_one`, `fairness_windows`, `fairness_light_context_first`, `fairness_start_up`) |
+| 256-slot windows at the launch port, host memory at 200 cycles | one-block jobs at 3:1: worst 0, at 32:1: worst 0.76; three 10-satellite contexts beside a one-satellite context: worst 0; a disabled and a draining context finishing their jobs: 88 windows, worst 0.60; a CD context beside one-block jobs at 1:1 and 3:1: 17 windows each, worst 0; eight contexts at random weights with mixed jobs: worst 1.47 in the windows that start during the start-up repayment (fails); weights 1 and 10 with the light context first: worst 1.27 (fails); eight contexts at weights 13, 3, 8, 8, 2, 8, 32 and 1 counted from the first slot: worst 1.37, context 0 with 43 slots against a share of 44.37 and a quota of 45 (fails) | within one slot of the weighted share | `make test` (`fairness_two_contexts_three_to_one`, `fairness_two_contexts_thirty_two_to_one`, `fairness_many_satellite_jobs`, `fairness_disable_and_drain`, `cd_fairness_one_to_one`, `cd_fairness_three_to_one`, `fairness_windows`, `fairness_light_context_first`, `fairness_start_up`) |
 | records of two contexts of one-block jobs at weights 3:1 | 22:8 (2.75) | weights show | `make test` (`weights_one_block_jobs`) |
 | last slot of an aborted job after the abort | 0 cycles (sched unit, also with eight jobs held); at the top the last slot starts before the abort | at most 1,024 cycles | `make test` (`test_abort`, `test_abort_eight_jobs`, `abort_in_long_fold`) |
 | other contexts' grids after an abort | bit-identical, also beside a 20 ms fold and beside CD scans | bit-identical | `make test` (`abort_beside_running_context`, `long_and_short_contexts`, `abort_during_scan`) |
