@@ -38,6 +38,7 @@ module brq_sched_release #(
     localparam integer ROOM_LIMIT = DEPTH - 2 * PORTS;
     localparam NHELD = 4;  // releases held back at once
     localparam HW = $clog2(NHELD);
+    localparam PW = $clog2(PORTS);  // pushes ahead of the last port
 
     reg [DEPTH*FW-1:0] fifo_reg;
     reg [CW-1:0] count_reg;
@@ -53,30 +54,40 @@ module brq_sched_release #(
 
     wire [FW-1:0] head = fifo_reg[0+:FW];
     wire head_valid = (count_reg != {CW{1'b0}});
-    reg [1:0] head_wait;
+
+    // The head is compared with the window both as it stands and as a launch pulse would shift
+    // it, and launch_valid only picks between the two results. This keeps the high-fanout
+    // launch_valid off the compare.
+    wire launch_hit = launch_block & ({launch_jid, launch_entry} == head);
+    reg [2:0] past_hit;
     integer r;
     always @(*) begin
-        head_wait = 2'd0;
-        for (r = 2; r >= 0; r = r - 1) begin
-            if (recent_now[r*LW+FW] && recent_now[r*LW+:FW] == head) begin
-                head_wait = 2'd3 - r[1:0];
-            end
+        for (r = 0; r < 3; r = r + 1) begin
+            past_hit[r] = recent_reg[r*LW+FW] & (recent_reg[r*LW+:FW] == head);
         end
     end
-    wire                   head_send = head_valid & (head_wait == 2'd0);
-    wire                   head_hold = head_valid & (head_wait != 2'd0);
+
+    wire [1:0] wait_launch = launch_hit ? 2'd3 : past_hit[0] ? 2'd2 : past_hit[1] ? 2'd1 : 2'd0;
+    wire [1:0] wait_quiet = past_hit[0] ? 2'd3 : past_hit[1] ? 2'd2 : past_hit[2] ? 2'd1 : 2'd0;
+    wire [1:0] head_wait = launch_valid ? wait_launch : wait_quiet;
+    wire match_launch = launch_hit | past_hit[0] | past_hit[1];
+    wire match_quiet = |past_hit;
+    wire head_match = launch_valid ? match_launch : match_quiet;
+
+    wire head_send = head_valid & ~head_match;
+    wire head_hold = head_valid & head_match;
 
     // HELD RELEASES
-    reg     [   NHELD-1:0] held_valid_reg;
-    reg     [ NHELD*2-1:0] held_wait_reg;
-    reg     [NHELD*EW-1:0] held_entry_reg;
+    reg [NHELD-1:0] held_valid_reg;
+    reg [NHELD*2-1:0] held_wait_reg;
+    reg [NHELD*EW-1:0] held_entry_reg;
 
-    reg     [   NHELD-1:0] held_due;
-    reg     [      HW-1:0] free_pick;
-    reg                    free_any;
-    reg     [      HW-1:0] due_pick;
-    reg                    due_any;
-    integer                h;
+    reg [NHELD-1:0] held_due;
+    reg [HW-1:0] free_pick;
+    reg free_any;
+    reg [HW-1:0] due_pick;
+    reg due_any;
+    integer h;
     always @(*) begin
         free_pick = {HW{1'b0}};
         free_any  = 1'b0;
@@ -101,24 +112,67 @@ module brq_sched_release #(
     wire head_pop = head_send | (head_hold & free_any);
 
     // COMPACTION
-    reg [DEPTH*FW-1:0] next_fifo;
-    reg [CW-1:0] at;
+    // Pushes are placed behind the unpopped queue, one slot deeper than the queue, and head_pop
+    // then shifts the result down by one entry. The write position is one-hot over every count
+    // value, so a push only rotates it and a position wraps exactly as the count does. The last
+    // port is picked by its valid at the end, because that valid is the launch queue's discard,
+    // which waits on the kill request.
+    localparam LAST = PORTS - 1;
+    localparam NPOS = 1 << CW;
+    localparam [NPOS-1:0] POS_FIRST = {{(NPOS - 1) {1'b0}}, 1'b1};
+    wire [FW-1:0] last_word = {push_jids[LAST*JW+:JW], push_entries[LAST*EW+:EW]};
+    wire last_valid = push_valid[LAST];
+
+    reg [NPOS-1:0] slot_at;
+    reg [(DEPTH+1)*PORTS-1:0] lands;
+    reg [PW-1:0] pushes;
     integer p;
     always @(*) begin
-        next_fifo = fifo_reg;
-        at = count_reg;
-        if (head_pop) begin
-            next_fifo = fifo_reg >> FW;
-            at = count_reg - {{(CW - 1) {1'b0}}, 1'b1};
-        end
-        for (p = 0; p < PORTS; p = p + 1) begin
+        slot_at = POS_FIRST << count_reg;
+        pushes  = {PW{1'b0}};
+        for (p = 0; p < LAST; p = p + 1) begin
+            lands[p*(DEPTH+1)+:DEPTH+1] = push_valid[p] ? slot_at[DEPTH:0] : {(DEPTH + 1) {1'b0}};
             if (push_valid[p]) begin
-                next_fifo[at*FW+:FW] = {push_jids[p*JW+:JW], push_entries[p*EW+:EW]};
-                at = at + {{(CW - 1) {1'b0}}, 1'b1};
+                slot_at = {slot_at[NPOS-2:0], slot_at[NPOS-1]};
+                pushes  = pushes + {{(PW - 1) {1'b0}}, 1'b1};
             end
+        end
+        lands[LAST*(DEPTH+1)+:DEPTH+1] = slot_at[DEPTH:0];
+    end
+
+    reg [(DEPTH+1)*FW-1:0] placed;
+    reg [(DEPTH+1)*FW-1:0] placed_last;
+    reg [FW-1:0] word;
+    reg hit;
+    integer k;
+    always @(*) begin
+        for (k = 0; k <= DEPTH; k = k + 1) begin
+            word = {FW{1'b0}};
+            hit  = 1'b0;
+            for (p = 0; p < LAST; p = p + 1) begin
+                if (lands[p*(DEPTH+1)+k]) begin
+                    word = word | {push_jids[p*JW+:JW], push_entries[p*EW+:EW]};
+                    hit  = 1'b1;
+                end
+            end
+            if (hit) begin
+                placed[k*FW+:FW] = word;
+            end else if (k < DEPTH) begin
+                placed[k*FW+:FW] = fifo_reg[k*FW+:FW];
+            end else begin
+                placed[k*FW+:FW] = {FW{1'b0}};
+            end
+            placed_last[k*FW+:FW] = lands[LAST*(DEPTH+1)+k] ? last_word : placed[k*FW+:FW];
         end
     end
 
+    wire [(DEPTH+1)*FW-1:0] placed_all = last_valid ? placed_last : placed;
+    wire [DEPTH*FW-1:0] next_fifo = head_pop ? placed_all[FW+:DEPTH*FW] : placed_all[0+:DEPTH*FW];
+
+    wire [CW-1:0] at = count_reg + {{(CW - PW) {1'b0}}, pushes};
+    wire [CW-1:0] at_less = at - {{(CW - 1) {1'b0}}, 1'b1};
+    wire [CW-1:0] at_more = at + {{(CW - 1) {1'b0}}, 1'b1};
+    wire [CW-1:0] next_count = last_valid ? (head_pop ? at : at_more) : (head_pop ? at_less : at);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -132,7 +186,7 @@ module brq_sched_release #(
             rel_sched_entry <= {EW{1'b0}};
         end else begin
             fifo_reg        <= next_fifo;
-            count_reg       <= at;
+            count_reg       <= next_count;
             recent_reg      <= recent_now;
             rel_sched_valid <= head_send | due_send;
             rel_sched_entry <= head_send ? head[EW-1:0] : held_entry_reg[due_pick*EW+:EW];
