@@ -126,6 +126,8 @@ module brq_cd_scan (
 
     // POSITION
     reg [1:0] phase_reg;
+    reg fine_reg;  // phase_reg == FINE, for the grid muxes and the issue
+    reg fine_last_reg;  // phase_reg == FINE, for the last-position compares
     reg [7:0] bearing_reg;
     reg [6:0] row_reg;
     reg [6:0] pair_reg;
@@ -143,10 +145,10 @@ module brq_cd_scan (
     reg [BW-1:0] start_bias_reg;
     wire [RW-1:0] rho_now;
 
-    wire fine = phase_reg == FINE;
-    wire [7:0] bearing_last = fine ? fine_count_last : coarse_bearings_last[7:0];
-    wire [6:0] row_last = fine ? {3'd0, frn, 1'b0} : nrho[6:0] - 7'd1;
-    wire [6:0] pair_last = fine ? {4'd0, fbn} : coarse_pair_last;
+    wire fine = fine_reg;
+    wire [7:0] bearing_last = fine_last_reg ? fine_count_last : coarse_bearings_last[7:0];
+    wire [6:0] row_last = fine_last_reg ? {3'd0, frn, 1'b0} : nrho[6:0] - 7'd1;
+    wire [6:0] pair_last = fine_last_reg ? {4'd0, fbn} : coarse_pair_last;
     wire [BW-1:0] pair_step = fine ? fine_pair_step : coarse_pair_step;
     wire [BW-1:0] second_step = fine ? fine_second : coarse_second;
     wire [BW-1:0] row_bias = fine ? start_bias_reg : {BW{1'b0}};
@@ -379,27 +381,58 @@ module brq_cd_scan (
     };
 
     // SEQUENCER
-    wire seq = running_reg && budget && (phase_reg == COARSE || phase_reg == FINE);
-    wire gap_tick = running_reg && budget && phase_reg == GAP;
-    wire issuing = seq && !issue_done_reg;
+    // The steps are decoded from registers and gated by budget last, because budget comes late
+    // from scan_first and reaches the whole position and every tau base.
+    wire scanning = phase_reg == COARSE || phase_reg == FINE;
     wire last_q = q_reg == q_last;
     wire last_pair = pair_reg == pair_last;
     wire last_row = row_reg == row_last;
     wire last_bearing = bearing_reg == bearing_last;
-    wire pair_end = issuing && last_q;
-    wire row_end = pair_end && last_pair;
+    wire issue_due = running_reg && scanning && !issue_done_reg;
+    wire pair_due = issue_due && last_q;
+    wire row_due = pair_due && last_pair;
+    wire seq = budget && running_reg && scanning;
+    wire gap_tick = budget && running_reg && phase_reg == GAP;
+    wire issuing = budget && issue_due;
+    wire pair_end = budget && pair_due;
+    wire row_end = budget && row_due;
     wire bearing_issued = row_end && last_row;
     wire bearing_end = seq && (bearing_issued || issue_done_reg) && count_reg >= {1'b0, BEARING_LAST};
     wire gap_end = gap_tick && count_reg == GAP_LAST;
-    wire op_step = row_end && !last_row;
-    wire op_next = bearing_end && !last_bearing || gap_end;
+    wire step_due = running_reg && scanning && !issue_done_reg && last_q && last_pair && !last_row;
+    wire next_due = running_reg && (scanning && (issue_done_reg || last_q && last_pair && last_row) &&
+        count_reg >= {1'b0, BEARING_LAST} && !last_bearing || phase_reg == GAP &&
+        count_reg == GAP_LAST);
+    wire op_step = budget && step_due;
+    wire op_next = budget && next_due;
+
+    // FINE PHASE COPIES
+    // Both registers follow every write of phase_reg, because its decode drove the grid muxes
+    // and the last-position compares on the slowest paths into the step enables. They are
+    // marked keep so that synthesis does not merge them.
+    (* keep *)
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fine_reg      <= 1'b0;
+            fine_last_reg <= 1'b0;
+        end else if (restore) begin
+            fine_reg      <= stored[POS_W-1-:2] == FINE;
+            fine_last_reg <= stored[POS_W-1-:2] == FINE;
+        end else if (bearing_end && last_bearing) begin
+            fine_reg      <= 1'b0;
+            fine_last_reg <= 1'b0;
+        end else if (gap_end) begin
+            fine_reg      <= 1'b1;
+            fine_last_reg <= 1'b1;
+        end
+    end
 
     // FINE GRID START
     reg [18:0] rho_extent_reg;
-    reg [8:0] bias_extent_reg;
+    reg [ 8:0] bias_extent_reg;
     reg [10:0] theta_extent_reg;
     reg [16:0] start_rho_low_reg;
-    reg [1:0] starts_delay_reg;
+    reg [ 1:0] starts_delay_reg;
 
     always @(posedge clk) begin
         rho_extent_reg <= frn * frstep;
@@ -541,7 +574,6 @@ module brq_cd_scan (
     reg gap_proj_reg;
     reg switched_reg;
 
-    wire scanning = phase_reg == COARSE || phase_reg == FINE;
     wire load_current = loading_reg && slot_cycle == CURRENT_AT && owner_reg && scanning;
     wire load_next = loading_reg && slot_cycle == NEXT_AT && owner_reg &&
         (scanning && !last_bearing || phase_reg == GAP && latched_reg);
