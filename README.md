@@ -99,21 +99,22 @@ in `tools/README.rst`.
 | collective detection rate, cd unit bench, bias step 7 | 3.11, 3.98, 4.82 and 6.45 evaluations per slot cycle at K = 2, 5, 9 and 16 | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate`) |
 | collective detection rate, cd unit bench, grids of a few thousand candidates | 2.54 (K = 2, 8 x 16 x 24, 5 scan slots), 1.41 (K = 2, 64 x 8 x 4, 6 slots), 0.61 (K = 2, 256 x 1 x 2, 25 slots) and 2.07 (K = 9, 256 x 1 x 2, 33 slots) evaluations per slot cycle (fails) | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate_grids`) |
 | collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan; at the top the engine's best candidate equals the float best | agreement rule | `make test-model` (`test_cd.py`), `make test` (`cd_job_against_model_and_float`) |
-| synthesis of the base build, ASAP7 slow corner | 514,385 cells, worst slack +47.3 ps by the layout estimate, -3.9 ps in netlist timing before buffering (2 endpoints, scheduler record pointer into the result write count) | 600 MHz | `make synth` |
-| synthesis of the CD build, ASAP7 slow corner | 651,324 cells, +9.8 ps by the layout estimate, -218.2 ps in netlist timing (1,045 endpoints: 949 in the scheduler from cd's result hand-off, 66 in brq_cd's fine list at -109.4 ps, 26 in det from the scheduler's result ready) | 600 MHz | `make synth-cd` |
-| netlist timing of units alone | brq_sched +47.4, brq_cd +35.1, brq_code +77.3, brq_snap +114.9, brq_fft +53.4, brq_regs +34.6, brq_axim +262.2, brq_ncacc +27.0, brq_fold +86.1, brq_det +107.1 ps (brq_sched and brq_cd after this round's changes, the others before them) | 600 MHz | `make synth-unit UNIT=...` |
+| synthesis of the base build, ASAP7 slow corner | 513,255 cells, worst slack +9.7 ps by the layout estimate, -145.7 ps in netlist timing before buffering (148 endpoints: 146 in the scheduler from fold's tail register into a context's job table, 2 in fft at -49.4 ps) | 600 MHz | `make synth` |
+| synthesis of the CD build, ASAP7 slow corner | 653,673 cells, +4.5 ps by the layout estimate, -270.2 ps in netlist timing (1,536 endpoints: 1,212 in the scheduler from the grant unit's cursor owner into the release queue, 31 in det at -100.4 ps, 4 in fft at -11.2 ps) | 600 MHz | `make synth-cd` |
+| netlist timing of units alone | brq_sched +66.2, brq_sched_check +247.1, brq_cd -6.8 (1 endpoint, the tail's state into its held flag), brq_code +77.3, brq_snap +114.9, brq_fft +53.4, brq_regs +34.6, brq_axim +262.2, brq_ncacc +27.0, brq_fold +86.1, brq_det +107.1 ps (brq_sched, brq_sched_check and brq_cd on this RTL, the others before this round's changes) | 600 MHz | `make synth-unit UNIT=...` |
 | mutants, 36 drawn one-line faults (30, then 6 in brq_cd) | 30 killed by their tests, 6 proved equivalent (M01, M22, M25, M27, M29, M40), none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
 | formal proofs | twelve proofs pass: spectrum cache ownership at 4 and 8 entries, least-recently-released choice at 8 entries, the arbiter's 256-decision quota for any two contexts, and for two contexts validation keeping every accepted cell in its region and the grant unit tagging blocks only with cells of their context's region (unbounded); cache answers (24 cycles), release queue with held releases (18 cycles, reduced widths), span checks of accepted descriptors in their own window (45 cycles), one record per job in ring order (24 and 34 cycles) and the record writer's 59-cycle wait (90 cycles) (bounded) | every proof passes | `make formal` |
 
 ## Known issues
 
-- Netlist timing before layout buffering misses 600 MHz in both full builds. The base
-  build is at -3.9 ps (2 endpoints, the scheduler's record pointer into the result write
-  count). The CD build is at -218.2 ps: the scheduler's result write path from cd's
-  hand-off (949 endpoints), brq_cd's fine candidate list (66 endpoints, -109.4 ps) and
-  det's result hand-off from the scheduler's ready (26 endpoints). brq_cd and brq_sched
-  each meet the clock alone, and the layout estimate meets it in both builds. Place and
-  route has not been run.
+- Netlist timing before layout buffering misses 600 MHz in both full builds, and the
+  repairs of this round made it worse. The base build is at -145.7 ps (146 scheduler
+  endpoints from fold's tail register into a context's job table, 2 in fft), where it was
+  -3.9 ps before them. The CD build is at -270.2 ps (1,212 scheduler endpoints from the
+  grant unit's cursor owner into the release queue, 31 in det, 4 in fft). brq_sched meets
+  the clock alone (+66.2 ps) and brq_cd misses it by 6.8 ps at one endpoint, so the
+  failing scheduler paths are those that cross into it from other units. The layout
+  estimate meets the clock in both builds. Place and route has not been run.
 - The fairness target holds in every counted window of the two-context, many-satellite,
   disable-and-drain and CD cases, but not in windows that begin while a start-up debt is
   repaid. Contexts become grantable one at a time at start-up, and a context that wins
@@ -150,12 +151,11 @@ in `tools/README.rst`.
   quota computation has no proof.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
-- `.ci/run` does not meet the 60-minute aim on two cores. Before this round a longest-first
-  schedule of the measured CPU on two cores gave 63 to 66 minutes. This round added the
-  collective detection tests of the CD build (each of its three builds took 9 to 33
-  minutes of wall time on a shared eight-core machine), six mutants of `brq_cd`, the
-  eqy proof of M40 (about 12 minutes of CPU) and the formal proofs (about 10 minutes,
-  the release proof about 5 to 7). A run on a two-core machine has not been made.
+- `.ci/run` does not meet the 60-minute aim on two cores. A run on a clean clone with
+  eight cores, shared with other work, took 39 minutes of wall time. Its test builds
+  took 6,355 CPU seconds, the formal proofs 1,130 seconds in one worker (`record_clean`
+  498 and `check_window` 279) and M22's proof 361, so two cores would need well over an
+  hour. A run on a two-core machine has not been made.
 - Two margins rest on timing that no test or checker isolates. cd writes the means of a
   job that waits for a scan state into that state's weight rows while the running job
   still holds it, which is safe only because the scheduler grants the next job's blocks
