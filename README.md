@@ -151,11 +151,11 @@ in `tools/README.rst`.
   quota computation has no proof.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
-- `.ci/run` does not meet the 60-minute aim on two cores. A run on a clean clone with
-  eight cores, shared with other work, took 39 minutes of wall time. Its test builds
-  took 6,355 CPU seconds, the formal proofs 1,130 seconds in one worker (`record_clean`
-  498 and `check_window` 279) and M22's proof 361, so two cores would need well over an
-  hour. A run on a two-core machine has not been made.
+- `.ci/run` does not meet the 60-minute aim on two cores. Two runs on clean clones with
+  eight cores, shared with other work, took 26 and 39 minutes of wall time. In the
+  second the test builds took 6,355 CPU seconds, the formal proofs 1,130 seconds in one
+  worker (`record_clean` 498 and `check_window` 279) and M22's proof 361, so two cores
+  would need well over an hour. A run on a two-core machine has not been made.
 - Two margins rest on timing that no test or checker isolates. cd writes the means of a
   job that waits for a scan state into that state's weight rows while the running job
   still holds it, which is safe only because the scheduler grants the next job's blocks
