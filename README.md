@@ -153,7 +153,7 @@ in `tools/README.rst`.
   rejects others with cause COUNT.
 - `.ci/run` does not meet the 60-minute aim on two cores. Two runs on clean clones with
   eight cores, shared with other work, took 26 and 39 minutes of wall time. In the
-  second the test builds took 6,355 CPU seconds, the formal proofs 1,130 seconds in one
+  longer run the test builds took 6,355 CPU seconds, the formal proofs 1,130 seconds in one
   worker (`record_clean` 498 and `check_window` 279) and M22's proof 361, so two cores
   would need well over an hour. A run on a two-core machine has not been made.
 - Two margins rest on timing that no test or checker isolates. cd writes the means of a
