@@ -6,7 +6,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import cocotb
 
-from brq_model import Cell, Satellite, cd, words
+from brq_model import Satellite, cd, words
 from brq_model.fixed import signed
 from env import SLOT
 from test_cd import (ABORT_BOUND, CD_PARAMETER, COLLECTIVE_WORDS, KILLED_JOB_GRID, SCAN_GRID,
@@ -103,12 +103,24 @@ CAUSE_CODES = [1, 2, 3, 4, 6, 7]
 MISSING_CODE = 30
 
 
+# Good CD jobs alternate between two grids of one scan slot, so that a job that took the grid
+# words of the descriptor before it would scan another grid.
+GOOD_GRIDS = (SHORT_GRID, cd.CdParams(ntop=4, thlog=2, nrho=3, rstep=20, bstep=3, nbias=6,
+                                      frstep=5, frn=1, ftstep=32, ftn=1, fbstep=12, fbn=1))
+
+
 def cause_cases(c, codes):
     """Good CD and ordinary jobs between CD descriptors with faulty grid words or cells."""
     first = 8 * c
 
     def job(params=SHORT_GRID, count=3, start=first):
         return cd_job(CAUSE_EPOCH, codes[:count], start, params, nc=1)
+
+    def good(number):
+        if number % 2:
+            return ("ordinary job", plain_job(CAUSE_EPOCH, codes[0], first + 4, cells=1, nc=1),
+                    words.NONE)
+        return ("CD job", job(GOOD_GRIDS[number // 2 % 2]), words.NONE)
 
     apart = job(count=2)
     apart.cells[1].cell = first + 2
@@ -123,17 +135,11 @@ def cause_cases(c, codes):
                   ("code not loaded", missing, words.CODE),
                   ("NBIAS 15", job(grid_with(nbias=15)), words.COUNT),
                   ("C over 2**20", job(grid_with(thlog=7, nrho=64, nbias=256)), words.COUNT)]}
-    goods = [("CD job", job(), words.NONE),
-             ("ordinary job", plain_job(CAUSE_EPOCH, codes[0], first + 4, cells=1, nc=1),
-              words.NONE)]
     cases = []
     for number, fault in enumerate(faults[c]):
-        if c == 1:
-            cases.append(fault)
-        cases.append(goods[number % 2])
-        if c == 0:
-            cases.append(fault)
-    return [(text, desc, cause) for text, desc, cause in cases]
+        pair = [good(number), fault] if c == 0 else [fault, good(number)]
+        cases += pair
+    return cases
 
 
 # Two contexts post CD descriptors with a faulty grid word, cell list, region or code, each next
@@ -188,100 +194,158 @@ async def cd_causes_back_to_back(dut):
     env.finish()
 
 
-# ABORT OF ANOTHER CONTEXT AT CD'S REPORT
+# ABORTS AT CD'S REPORT
 
 REPORT_EPOCH = 860
-REPORT_CODES = [6, 11, 14, 23]
-REPORTING, ABORTED_CTX = 3, 1
+REPORT_CODES = [6, 11, 14, 23, 26]
+REPORTING, BESIDE = 3, 1
 
 # Abort writes from this many cycles before the reference's first offer at cd to this many
 # after it
 REPORT_SWEEP = range(-10, 7)
 
+# The sweep posts more jobs per context than the CD host areas hold, so every job of it gets
+# a result block of its own here.
+REPORT_RESULTS = 0x0070_0000
 
-# Context 3 runs a CD job of one scan slot and context 1 a CD job of two scan slots behind it.
-# Context 1 is aborted at every cycle around context 3's first offer of collective words at
-# cd. Context 3's job must complete with the words of the model, written in the cycle of the
-# reference run, and context 1's job must end aborted with one record and no collective word.
-@needs_cd_build
-@cocotb.test()
-async def other_abort_at_cd_report(dut):
+
+def report_jobs(name, number, phases, behind):
+    """The reporting job X of one scan slot, a job Y of two scan slots in the other context,
+    and with behind a job W of two scan slots queued behind X in X's context."""
+    def job(c, sats, first_cell, params, nc, tag):
+        desc = cd_job(REPORT_EPOCH, REPORT_CODES[sats], first_cell, params, nc=nc)
+        desc.resaddr = REPORT_RESULTS + 0x800 * (4 * number + len(jobs))
+        return c, desc, geometry_toward(f"{name} {number} {tag}", phases[sats],
+                                        truth_in(f"{name} {number} {tag}", params))
+
+    jobs = {}
+
+    jobs["X"] = job(REPORTING, slice(0, 2), 12, SWEPT_JOB_GRID, 1, "x")
+    jobs["Y"] = job(BESIDE, slice(2, 4), 4, KILLED_JOB_GRID, 2, "y")
+    if behind:
+        jobs["W"] = job(REPORTING, slice(3, 5), 14, KILLED_JOB_GRID, 1, "w")
+    return jobs
+
+
+async def abort_at_report(dut, name, aborted):
     started = time.monotonic()
-    env = await cd_env(dut, "cd hazards/other abort at report", latency=(2, 2))
-    phases = sky_phases("hazards report", len(REPORT_CODES))
-    await captured(env, "cd hazards/report scene", REPORT_EPOCH, 2,
+    env = await cd_env(dut, f"cd hazards/{name}", latency=(2, 2))
+    phases = sky_phases(name, len(REPORT_CODES))
+    await captured(env, f"cd hazards/{name} scene", REPORT_EPOCH, 2,
                    sky_specs(REPORT_CODES, phases))
     await env.setup_context(REPORTING, region=(12, 4), window=(REPORT_EPOCH, 2))
-    await env.setup_context(ABORTED_CTX, region=(4, 4), window=(REPORT_EPOCH, 2))
+    await env.setup_context(BESIDE, region=(4, 4), window=(REPORT_EPOCH, 2))
     ports = CdPortLog(env)
+    own = aborted == REPORTING
 
     async def run_once(number, offset=None, offer=None):
-        """Returns the outcome of both jobs, and the cycles of the reporting job's first offer,
-        its first collective write and the abort write, counted from its scan_first."""
+        """Returns the outcome of every job, and the cycles of X's first offer, its first
+        collective write, the abort write and the kill at cd, counted from X's scan_first."""
         since = env.mem.cycle
-        name = f"hazards report {number}"
-        reporting = cd_job(REPORT_EPOCH, REPORT_CODES[:2], 12, SWEPT_JOB_GRID, nc=1)
-        behind = cd_job(REPORT_EPOCH, REPORT_CODES[2:], 4, KILLED_JOB_GRID, nc=2)
-        post_cd(env, REPORTING, reporting, geometry_toward(
-            name + " a", phases[:2], truth_in(name + " a", SWEPT_JOB_GRID)))
-        index = post_cd(env, ABORTED_CTX, behind, geometry_toward(
-            name + " b", phases[2:], truth_in(name + " b", KILLED_JOB_GRID)))
+        jobs = report_jobs(name, number, phases, own)
+        indices = {}
+        for key, (c, desc, geometry) in jobs.items():
+            indices[key] = post_cd(env, c, desc, geometry)
         await env.to_slot_phase(32)
         await env.ring(REPORTING)
-        await env.ring(ABORTED_CTX)
+        await env.ring(BESIDE)
+        reporting = jobs["X"][1]
         scan, _, _, _ = await wait_for_last_scan(env, ports, REPORTING, since,
-                                                 cd_job_cycles(reporting, 2), name)
-        written = None
+                                                 cd_job_cycles(reporting, 3), name)
+        written = killed = None
         if offset is not None:
-            env.expect_aborted(ABORTED_CTX, index)
-            written, killed = await abort_in_cycle(env, ports, ABORTED_CTX, scan + offer + offset,
-                                                   0)
+            for key, (c, _, _) in jobs.items():
+                if c == aborted and key != "X":
+                    env.expect_aborted(c, indices[key])
+            written, killed = await abort_in_cycle(env, ports, aborted, scan + offer + offset, 0)
             if killed is None:
-                env.fail(f"{name}: no kill of context {ABORTED_CTX} reached cd")
+                env.fail(f"{name} {number}: no kill of context {aborted} reached cd")
             written -= scan
+            killed = None if killed is None else killed - scan
+
         outcome = {}
-        for c, desc in ((REPORTING, reporting), (ABORTED_CTX, behind)):
-            await env.wait_records(c, 1, cd_job_cycles(desc, 2) + ABORT_BOUND)
+        for c in (REPORTING, BESIDE):
+            count = sum(1 for job_c, _, _ in jobs.values() if job_c == c)
+            limit = sum(cd_job_cycles(desc, 3) for _, desc, _ in jobs.values()) + ABORT_BOUND
+            await env.wait_records(c, count, limit)
         await env.cycles(2 * SLOT)
-        for c in (REPORTING, ABORTED_CTX):
-            if len([cycle for cycle in env.record_cycles(c) if cycle >= since]) != 1:
-                env.fail(f"{name}: context {c} has other than one record")
+        for key, (c, _, _) in jobs.items():
+            outcome[key] = check_either_outcome(env, c, await env.take_record(c))
+        for c in (REPORTING, BESIDE):
+            count = sum(1 for job_c, _, _ in jobs.values() if job_c == c)
+            records = [cycle for cycle in env.record_cycles(c) if cycle >= since]
+            if len(records) != count:
+                env.fail(f"{name} {number}: context {c} has {len(records)} records for {count} "
+                         "jobs")
                 env.finish()
-            outcome[c] = check_either_outcome(env, c, await env.take_record(c))
         start = reporting.resaddr + 64 * reporting.nsat
         writes = [entry[0] - scan for entry in env.mem.write_log
                   if start <= entry[1] < start + 8 * (COLLECTIVE_WORDS + reporting.nsat)
                   and entry[0] >= since]
         offers = [cycle - scan for cycle, ctx, _ in ports.offers
                   if ctx == REPORTING and cycle >= scan]
-        return outcome, offers[0] if offers else None, writes[0] if writes else None, written
+        return (outcome, offers[0] if offers else None, writes[0] if writes else None, written,
+                killed)
 
-    outcome, offer, write, _ = await run_once(0)
+    outcome, offer, write, _, _ = await run_once(0)
     if set(outcome.values()) != {"completed"} or offer is None or write is None:
         env.fail(f"reference run {outcome}, first offer in cycle {offer} and first collective "
-                 f"write in cycle {write} of the reporting job's scan slot")
+                 f"write in cycle {write} of X's scan slot")
         env.finish()
     dut._log.info(f"first offer in cycle {offer} and first collective write in cycle {write} of "
-                  "the reporting job's scan slot")
+                  "X's scan slot")
 
+    seen = {}
     for number, offset in enumerate(REPORT_SWEEP, 1):
-        outcome, offered, collective, written = await run_once(number, offset, offer)
-        dut._log.info(f"abort of context {ABORTED_CTX} written in cycle {written}: first offer "
-                      f"in {offered}, first collective write in {collective}, {outcome}")
-        if outcome[REPORTING] != "completed" or collective != write:
-            env.fail(f"abort of context {ABORTED_CTX} in cycle {written}: the reporting job "
-                     f"{outcome[REPORTING]} with its first collective write in cycle "
-                     f"{collective}, reference {write}")
+        outcome, offered, collective, written, killed = await run_once(number, offset, offer)
+        dut._log.info(f"abort of context {aborted} written in cycle {written}, kill at cd in "
+                      f"cycle {killed}: first offer in {offered}, first collective write in "
+                      f"{collective}, {outcome}")
+        seen[written] = outcome["X"]
+        if outcome["X"] == "completed" and collective != write:
+            env.fail(f"abort of context {aborted} in cycle {written}: X completed with its "
+                     f"first collective write in cycle {collective}, reference {write}")
+        if not own and outcome["X"] != "completed":
+            env.fail(f"abort of context {aborted} in cycle {written}: X {outcome['X']}")
         if env.failures:
             break
 
+    if own:
+        ended = sorted(cycle for cycle, result in seen.items() if result == "aborted")
+        done = sorted(cycle for cycle, result in seen.items() if result == "completed")
+        dut._log.info(f"X aborted with the abort in cycles {ended} and completed in {done}")
+        if not ended or not done:
+            env.fail("the sweep did not cross X's commit point, so the case did not run")
+        elif max(ended) > min(done):
+            env.fail(f"X's outcome is not monotonic in the abort cycle: aborted in {ended}, "
+                     f"completed in {done}")
+
     # both scan states of both contexts serve a job after the sweep
-    for c, first_cell, sats in ((REPORTING, 12, slice(0, 2)), (ABORTED_CTX, 4, slice(2, 4))):
+    for c, first_cell, sats in ((REPORTING, 12, slice(0, 2)), (BESIDE, 4, slice(2, 4))):
         jobs = []
         for number in range(2):
-            name = f"hazards report after {c} {number}"
+            job_name = f"{name} after {c} {number}"
             jobs.append((cd_job(REPORT_EPOCH, REPORT_CODES[sats], first_cell, SHORT_GRID, nc=1),
-                         geometry_toward(name, phases[sats], (0, 0, 0))))
+                         geometry_toward(job_name, phases[sats], (0, 0, 0))))
         await run_cd_jobs(env, c, jobs)
     wall_time(dut, started)
     env.finish()
+
+
+# Context 3 runs a CD job X of one scan slot, and context 1 a CD job Y of two scan slots that
+# scans after it. Context 1 is aborted in every cycle around X's first offer of collective
+# words at cd. X must complete with the model's words, written in the cycle of the reference
+# run, and Y must end aborted with one record and no collective word.
+@needs_cd_build
+@cocotb.test()
+async def other_abort_at_cd_report(dut):
+    await abort_at_report(dut, "other abort at report", BESIDE)
+
+
+# As above with a job W queued behind X in X's other scan state, and context 3 aborted. X
+# ends aborted up to some abort cycle and completes from there on, W always ends aborted,
+# and Y completes with the model's words.
+@needs_cd_build
+@cocotb.test()
+async def own_abort_at_cd_report(dut):
+    await abort_at_report(dut, "own abort at report", REPORTING)

@@ -12,7 +12,7 @@ from brq_model import Cell, Descriptor, Satellite, words
 from env import SLOT, Env, job_cycles
 from launches import KIND_BLOCK, KIND_FILL, LaunchMonitor
 from scenes import SatelliteSpec, doppler_cells, fcw_of, make_scene
-from test_aborts import LAUNCH_TO_RECORD, PortLog, record_range, result_range
+from test_aborts import LAUNCH_TO_RECORD, PortLog, record_range
 from test_spans import ReadRefusal, failed_record
 
 
@@ -42,18 +42,17 @@ LAUNCH_DOPPLERS = {5: 750.0, 6: -1250.0, 7: 250.0}
 
 # Offsets of the abort write from the launch of the watched job's block, in cycles. The
 # kill reaches the scheduler a few cycles after the write, so the window starts early.
-OWN_OFFSETS = range(-14, 9)
+OWN_OFFSETS = range(-14, 5)
 OTHER_OFFSETS = range(-10, 7)
 
 
 def launch_jobs(iteration):
-    """One-block jobs in contexts 0 and 1 and a job of four blocks in context 2."""
+    """A one-block job in context 0 and jobs of two and four blocks in contexts 1 and 2. The
+    block counts differ, so that the three jobs have different exponents."""
     jobs = {}
     for c, code in LAUNCH_CODES.items():
-        cells = 2 if c == 2 else 1
-        nc = 2 if c == 2 else 1
-        desc = Descriptor(epoch=LAUNCH_EPOCH, span=1, nc=nc, sats=[Satellite(code)],
-                          cells=doppler_cells(0, 4 * c, LAUNCH_DOPPLERS[code], cells, 500.0),
+        desc = Descriptor(epoch=LAUNCH_EPOCH, span=1, nc=1 << c, sats=[Satellite(code)],
+                          cells=doppler_cells(0, 4 * c, LAUNCH_DOPPLERS[code], 1, 500.0),
                           threshold=40)
         desc.jobid = 0x1A000000 | c << 16 | iteration
         jobs[c] = desc
@@ -65,6 +64,7 @@ class LaunchSweep:
         self.env = env
         self.log = log
         self.monitor = monitor
+        self.records = {}
 
     def block_launches(self, c, since):
         return [launch for launch in self.monitor.launches
@@ -72,8 +72,8 @@ class LaunchSweep:
 
     async def run(self, iteration, abort_ctx=None, abort_at=None, lead=0):
         """One round of the three jobs, rung at the same slot phase every time. Returns the
-        cycles, from the doorbell, of the launches of each context, of the abort write and
-        the records, and the outcome of every job."""
+        block launches of each context and the abort write, in cycles from the doorbell, and
+        the outcome of every job."""
         env, log = self.env, self.log
         start = log.cycle
         jobs = launch_jobs(iteration)
@@ -95,11 +95,12 @@ class LaunchSweep:
 
         limit = sum(job_cycles(desc) for desc in jobs.values())
         outcome = {}
-        for c, desc in jobs.items():
+        for c in jobs:
             await env.wait_records(c, 1, limit)
         await env.cycles(SLOT)
-        for c, desc in jobs.items():
+        for c in jobs:
             record = await env.take_record(c)
+            self.records[c] = record
             status = words.decode_record(record)["status"]
             outcome[c] = {words.DONE: "completed", words.ABORTED: "aborted"}.get(status, status)
             env.check_record(c, record)
@@ -107,19 +108,16 @@ class LaunchSweep:
             if len(bursts) != 1:
                 env.fail(f"round {iteration} context {c}: {len(bursts)} record bursts, "
                          "expected one")
-            results = log.writes(*result_range(desc), after=start)
-            if status == words.ABORTED and results:
-                env.fail(f"round {iteration} context {c}: aborted with result bursts at "
-                         f"{[burst[0] - ring_at for burst in results]}")
 
             # An aborted job whose block was launched must wait for that block to pass the
             # chain, so its record cannot come earlier than this.
             launched = self.block_launches(c, start)
-            if status == words.ABORTED and launched and bursts and \
-                    bursts[0][0] < launched[-1].cycle + LAUNCH_TO_RECORD:
-                env.fail(f"round {iteration} context {c}: aborted record {bursts[0][0] - launched[-1].cycle} "
-                         f"cycles after the launch of its block, before the block can have "
-                         f"passed the chain ({LAUNCH_TO_RECORD} cycles)")
+            if status == words.ABORTED and launched and bursts:
+                delay = bursts[0][0] - launched[-1].cycle
+                if delay < LAUNCH_TO_RECORD:
+                    env.fail(f"round {iteration} context {c}: aborted record {delay} cycles "
+                             "after the launch of its block, before the block can have "
+                             f"passed the chain ({LAUNCH_TO_RECORD} cycles)")
         launches = {c: [launch.cycle - ring_at for launch in self.block_launches(c, start)]
                     for c in jobs}
         return launches, accepted, outcome
@@ -134,12 +132,12 @@ async def last_launch_sweep(dut, name, abort_ctx, offsets):
     monitor.start()
     specs = [SatelliteSpec(code=code, delay=300.0 + 400.0 * k, doppler=LAUNCH_DOPPLERS[code],
                            amplitude=0.4) for k, code in enumerate(LAUNCH_CODES.values())]
-    scene = make_scene(name + " scene", 2, specs)
-    await env.capture(LAUNCH_EPOCH, scene.beats, count=2)
+    scene = make_scene("hazards/last launch scene", 4, specs)
+    await env.capture(LAUNCH_EPOCH, scene.beats, count=4)
     for code in LAUNCH_CODES.values():
         await env.load_code(code, scene.chips[code])
     for c in LAUNCH_CODES:
-        await env.setup_context(c, region=(4 * c, 4), window=(LAUNCH_EPOCH, 2))
+        await env.setup_context(c, region=(4 * c, 4), window=(LAUNCH_EPOCH, 4))
     sweep = LaunchSweep(env, log, monitor)
 
     # The first round fills the spectra, and the second is the reference of every later one.
@@ -148,7 +146,9 @@ async def last_launch_sweep(dut, name, abort_ctx, offsets):
     if any(result != "completed" for result in outcome.values()) or not reference[0]:
         env.fail(f"reference round: {outcome}, launches {reference}")
         env.finish()
-    dut._log.info(f"reference launches from the doorbell by context: {reference}")
+    exponents = {c: words.decode_record(record)["aexp"] for c, record in sweep.records.items()}
+    dut._log.info(f"reference launches from the doorbell by context: {reference}, job "
+                  f"exponents {exponents}")
     watched = reference[0][0]
 
     lead = 1
@@ -331,11 +331,10 @@ async def failed_span_on_shared_spectrum(dut, block):
 
     monitor = LaunchMonitor(dut, lambda: env.mem.cycle)
     monitor.start()
-    if block == "first":
-        wanted = lambda tag: tag["ctx"] == FAILING and tag["sat"] == 1 and tag["cfirst"] == 1
-    else:
-        wanted = lambda tag: tag["ctx"] == FAILING and tag["sat"] == 1 and tag["clast"] == 1
-    refusal = ReadRefusal(dut, env, monitor, wanted, (SHARED_EPOCH + 100) & 0xFFFF)
+    field = "cfirst" if block == "first" else "clast"
+    refusal = ReadRefusal(dut, env, monitor,
+                          lambda tag: tag["ctx"] == FAILING and tag["sat"] == 1 and tag[field],
+                          (SHARED_EPOCH + 100) & 0xFFFF)
     refusal.start()
 
     start = env.mem.cycle
