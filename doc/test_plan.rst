@@ -1128,6 +1128,102 @@ Corner cases
        enable before the records of the jobs behind are written and posts one more
        job at once.
 
+Job ends beside register stages
+-------------------------------
+
+A register stage between the unit that sees an event and the unit that acts on it opens a
+cycle in which the two disagree. The paths at risk carry a job's end: the launch of its last
+block into the count of blocks not yet done, the launch queue head into the record writer,
+the cursor owner into the release queue, validation into the cause and the CD grid words,
+and cd's lists, tail flags and job queue. The tests below place an abort, a refused span or
+a second validation in the cycles around such an event and compare every record and result
+word with the model. They run in the ``hazards`` build (``test_hazards.py``) and, for CD
+jobs, in the ``cd_hazards`` build (``test_cd_hazards.py``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - fails when
+   * - ``abort_at_last_launch``
+     - a one-block job in context 0 and jobs of two and four blocks in contexts 1 and 2,
+       whose exponents differ (34, 35 and 38), rung at one slot phase. Context 0 is
+       aborted in every cycle from 14 before to 4 after the launch of its block in a
+       reference round, with a round of the same jobs for each offset.
+     - a context has other than one record in a round, the aborted job writes a result
+       or its record comes less than 1,028 cycles after the launch of its block, a
+       record or result word of the other contexts differs from the model, or the
+       aborts do not fall on both sides of the launch (the case did not run)
+   * - ``other_abort_at_last_launch``
+     - as above, with context 1 aborted in every cycle from 10 before to 6 after the
+       launch of context 0's block
+     - as above, or context 0's job does not complete with the model's words
+   * - ``causes_back_to_back``
+     - two contexts with ten descriptors each, accepted one-block jobs between
+       descriptors rejected for CODE, WINDOW, REGION, COUNT, ORDER and CAPTURE, rung
+       together at a host latency of one cycle so that validations of the two contexts
+       follow each other
+     - a record has the cause of another descriptor or differs from the model, or the
+       fetches of the two contexts do not interleave (the case did not run)
+   * - ``failed_span_on_shared_spectrum``
+     - a job rejected for CODE, then a job whose satellite 1 (code 6) has the ring read
+       of its first or last block refused, then a job on code 6 in the same context,
+       beside a job on code 6 in another context. Later jobs reuse both spectra, and
+       code 6 is then reloaded and used once more.
+     - a record or word differs from the model, the other context has no block left
+       after the refusal (the case did not run), the first jobs take other than two fill
+       slots, the later jobs take any, or the job after the reload takes other than one
+   * - ``fine_pass_from_own_coarse_list``
+     - three CD jobs of one context back to back. The first (``K = 4``) and the third
+       (``K = 4`` on another grid) have their truth at the last coarse candidate, and
+       the second (``K = 3``) at an inner one.
+     - a collective word differs from the model, a job reads its geometry other than
+       once as ``K`` beats from its own table, or the model's best coarse candidate of
+       the first or third job is not in the last bearing (the case did not run)
+   * - ``cd_causes_back_to_back``
+     - two contexts, each with four CD descriptors refused for grid words (COUNT), cell
+       order, region or a missing code, each next to a good CD job or an ordinary job.
+       The good CD jobs alternate between two grids.
+     - as ``causes_back_to_back``, or a refused descriptor reads its geometry
+   * - ``other_abort_at_cd_report``
+     - a CD job X of one scan slot in context 3 and a job Y of four blocks and two scan
+       slots in context 1. Context 1 is aborted in every cycle from 10 before to 6 after
+       X's first offer at cd in a reference round.
+     - X does not complete with the model's words or writes its first collective word in
+       another cycle than the reference, Y has other than one record or a collective
+       word, no kill of context 1 reaches cd, or a later CD job of either context in
+       either scan state differs from the model
+   * - ``own_abort_at_cd_report``
+     - as above with a job W of two scan slots queued behind X in context 3's other scan
+       state, and context 3 aborted
+     - as above for X, or X's outcome does not change once from aborted to completed over
+       the sweep, W does not end aborted, or Y differs from the model
+
+All nine cases pass on the RTL of this round with every checker quiet. The ``hazards``
+build took 210 CPU seconds and the ``cd_hazards`` build 286.
+
+* In ``abort_at_last_launch`` the block of context 0 was taken out of the launch queue
+  for abort writes up to 4 cycles before its launch and launched from 3 cycles before.
+  Writes 13 and 14 cycles before it came ahead of the grant decision of the slot, which
+  then went to context 1. Every aborted record came at least 1,028 cycles after a
+  launched block.
+* In ``other_abort_at_last_launch`` context 0's block was launched and its job completed
+  at every offset, while context 1's job ended aborted with none of its blocks launched.
+* ``causes_back_to_back`` fetched the 20 descriptors with 11 changes of context, the
+  closest 15 cycles apart.
+* In ``fine_pass_from_own_coarse_list`` the model's best coarse candidates lie at
+  bearings 960, 128 and 896 (the first and third in the last bearing and at the largest
+  rho), and the RTL gives the model's words for all three jobs.
+* In ``own_abort_at_cd_report`` X ended aborted for abort writes up to cycle 566 of its
+  scan slot (kill at cd in cycle 570) and completed from cycle 567 (kill in 571), with
+  its first collective write in cycle 596 like the reference. W ended aborted and Y
+  completed in every round. In ``other_abort_at_cd_report`` X completed in every round.
+
+On a branch that adds a register stage, the base tests run alone as
+``python dv/run_tests.py dv/top -k test_hazards`` and the CD tests as
+``python dv/run_tests.py dv/top -k test_cd_hazards``.
+
 Cover points
 ------------
 
