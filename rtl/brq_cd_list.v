@@ -41,6 +41,7 @@ module brq_cd_list (
     // LIST
     reg [N-1:0] valid_reg;
     reg [CAND_W-1:0] entry_reg[0:N-1];
+    wire [N*MW-1:0] list_metric;
 
     function [127:0] pack;
         input entry_valid;
@@ -77,7 +78,8 @@ module brq_cd_list (
     genvar rank;
     generate
         for (rank = 0; rank < N; rank = rank + 1) begin : g_pack
-            assign entries[rank*128+:128] = pack(valid_reg[rank], entry_reg[rank]);
+            assign entries[rank*128+:128]   = pack(valid_reg[rank], entry_reg[rank]);
+            assign list_metric[rank*MW+:MW] = entry_reg[rank][CAND_W-1-:MW];
         end
     endgenerate
 
@@ -137,20 +139,14 @@ module brq_cd_list (
     end
 
     // COMPARE HALVES
-    // Both candidates are compared with the list and with the pair ahead of them, whose
-    // insertion is being made in the same cycle.
-    function [2:0] halves;  // {gt_high, eq_high, gt_low}: a ranks ahead of b
+    // Both candidates are compared with every rank of the list and with the pair ahead of
+    // them, whose insertion is being made in the same cycle. A candidate goes ahead of an
+    // empty rank.
+    function ahead;  // a ranks ahead of b
         input [MW-1:0] a;
         input [MW-1:0] b;
         begin
-            halves = {a[MW-1:HW] > b[MW-1:HW], a[MW-1:HW] == b[MW-1:HW], a[HW-1:0] > b[HW-1:0]};
-        end
-    endfunction
-
-    function ahead;
-        input [2:0] flags;
-        begin
-            ahead = flags[2] || flags[1] && flags[0];
+            ahead = a[MW-1:HW] > b[MW-1:HW] || a[MW-1:HW] == b[MW-1:HW] && a[HW-1:0] > b[HW-1:0];
         end
     endfunction
 
@@ -162,13 +158,12 @@ module brq_cd_list (
     reg cmp_x_second_reg;
     reg [CAND_W-1:0] cmp_x_reg;
     reg [CAND_W-1:0] cmp_y_reg;
-    reg [3*N-1:0] x_list_reg;
-    reg [3*N-1:0] y_list_reg;
-    reg [N-1:0] list_valid_reg;
-    reg [2:0] x_prev_x_reg;
-    reg [2:0] x_prev_y_reg;
-    reg [2:0] y_prev_x_reg;
-    reg [2:0] y_prev_y_reg;
+    reg [N-1:0] x_list_reg;  // x goes ahead of rank e
+    reg [N-2:0] y_list_reg;  // ranks 0 to N - 2, as y lands one rank behind
+    reg x_prev_x_reg;
+    reg x_prev_y_reg;
+    reg y_prev_x_reg;
+    reg y_prev_y_reg;
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
@@ -183,106 +178,72 @@ module brq_cd_list (
         cmp_x_second_reg <= sorted_x_second_reg;
         cmp_x_reg        <= x_reg;
         cmp_y_reg        <= y_reg;
-        list_valid_reg   <= valid_reg;
         for (index = 0; index < N; index = index + 1) begin
-            x_list_reg[3*index+:3] <= halves(x_metric, entry_reg[index][CAND_W-1-:MW]);
-            y_list_reg[3*index+:3] <= halves(y_metric, entry_reg[index][CAND_W-1-:MW]);
+            x_list_reg[index] <= !valid_reg[index] || ahead(x_metric, list_metric[index*MW+:MW]);
         end
-        x_prev_x_reg <= halves(x_metric, cmp_x_reg[CAND_W-1-:MW]);
-        x_prev_y_reg <= halves(x_metric, cmp_y_reg[CAND_W-1-:MW]);
-        y_prev_x_reg <= halves(y_metric, cmp_x_reg[CAND_W-1-:MW]);
-        y_prev_y_reg <= halves(y_metric, cmp_y_reg[CAND_W-1-:MW]);
+        for (index = 0; index < N - 1; index = index + 1) begin
+            y_list_reg[index] <= !valid_reg[index] || ahead(y_metric, list_metric[index*MW+:MW]);
+        end
+        x_prev_x_reg <= ahead(x_metric, cmp_x_reg[CAND_W-1-:MW]);
+        x_prev_y_reg <= ahead(x_metric, cmp_y_reg[CAND_W-1-:MW]);
+        y_prev_x_reg <= ahead(y_metric, cmp_x_reg[CAND_W-1-:MW]);
+        y_prev_y_reg <= ahead(y_metric, cmp_y_reg[CAND_W-1-:MW]);
     end
 
     // INSERTION
-    // The compare was made against the list before the previous pair went in, so the
-    // flags are moved to the ranks that the previous pair left.
-    reg prev_valid_reg;
-    reg prev_both_reg;
-    reg [N:0] prev_x_pos_reg;  // one-hot rank, bit N when not entered
-    reg [N:0] prev_y_pos_reg;
+    // The compare was made against the list before the previous pair went in, so each rank
+    // takes the flag of the entry that the previous insertion moved there. The moves are
+    // kept in registers from that insertion, which keeps them off the search for the ranks.
+    reg [N-1:0] from_same_reg;  // rank kept its entry
+    reg [N-1:0] from_x_reg;  // rank took the previous x
+    reg [N-1:0] from_y_reg;
+    reg [N-1:0] from_up1_reg;  // rank took the entry one rank up
+    reg [N-1:0] from_up2_reg;
 
-    reg [N-1:0] x_ahead;
-    reg [N-1:0] y_ahead;
-    reg [N:0] x_pos;
-    reg [N:0] y_pos;
-    reg x_found;
-    reg y_found;
-    reg [N-1:0] x_before;  // ranks behind the previous x
-    reg [N-1:0] y_before;
+    wire [N-1:0] x_list_up1 = {x_list_reg[N-2:0], 1'b1};
+    wire [N-1:0] x_list_up2 = {x_list_reg[N-3:0], 2'b11};
+    wire [N-2:0] y_list_up1 = {y_list_reg[N-3:0], 1'b1};
+    wire [N-2:0] y_list_up2 = {y_list_reg[N-4:0], 2'b11};
 
-    // Flags and entries one and two ranks up, so that rank e can read rank e - 1 and e - 2
-    wire [N-1:0] list_valid_up1 = {list_valid_reg[N-2:0], 1'b0};
-    wire [N-1:0] list_valid_up2 = {list_valid_reg[N-3:0], 2'b00};
-    wire [3*N-1:0] x_list_up1 = {x_list_reg[3*N-4:0], 3'b000};
-    wire [3*N-1:0] x_list_up2 = {x_list_reg[3*N-7:0], 6'b000000};
-    wire [3*N-1:0] y_list_up1 = {y_list_reg[3*N-4:0], 3'b000};
-    wire [3*N-1:0] y_list_up2 = {y_list_reg[3*N-7:0], 6'b000000};
-    wire [N-1:0] prev_y_pos_up1 = {prev_y_pos_reg[N-2:0], 1'b0};
-    wire [N-1:0] valid_up1 = {valid_reg[N-2:0], 1'b0};
-    wire [N-1:0] valid_up2 = {valid_reg[N-3:0], 2'b00};
+    wire [N-1:0] x_ahead = from_same_reg & x_list_reg | from_x_reg & {N{x_prev_x_reg}} |
+        from_y_reg & {N{x_prev_y_reg}} | from_up1_reg & x_list_up1 | from_up2_reg & x_list_up2;
+    wire [N-2:0] y_ahead = from_same_reg[N-2:0] & y_list_reg |
+        from_x_reg[N-2:0] & {(N - 1) {y_prev_x_reg}} | from_y_reg[N-2:0] & {(N - 1) {y_prev_y_reg}} |
+        from_up1_reg[N-2:0] & y_list_up1 | from_up2_reg[N-2:0] & y_list_up2;
 
-    always @(*) begin
-        x_before[0] = 1'b0;
-        y_before[0] = 1'b0;
-        for (index = 1; index < N; index = index + 1) begin
-            x_before[index] = x_before[index-1] || prev_x_pos_reg[index-1];
-            y_before[index] = y_before[index-1] || prev_y_pos_reg[index-1];
-        end
-    end
+    // Candidate goes in at rank e or ahead of it
+    wire [N-1:0] x_through;
+    wire [N-2:0] y_through;
 
-    wire [N-1:0] y_before_up1 = {y_before[N-2:0], 1'b0};
+    generate
+        for (rank = 0; rank < N; rank = rank + 1) begin : g_through_x
+            assign x_through[rank] = cmp_valid_reg && |x_ahead[rank:0];
+        end
+        for (rank = 0; rank < N - 1; rank = rank + 1) begin : g_through_y
+            assign y_through[rank] = cmp_valid_reg && cmp_both_reg && |y_ahead[rank:0];
+        end
+    endgenerate
 
-    always @(*) begin
-        for (index = 0; index < N; index = index + 1) begin
-            if (!prev_valid_reg || !x_before[index] && !prev_x_pos_reg[index]) begin
-                x_ahead[index] = !list_valid_reg[index] || ahead(x_list_reg[3*index+:3]);
-                y_ahead[index] = !list_valid_reg[index] || ahead(y_list_reg[3*index+:3]);
-            end else if (prev_x_pos_reg[index]) begin
-                x_ahead[index] = ahead(x_prev_x_reg);
-                y_ahead[index] = ahead(y_prev_x_reg);
-            end else if (prev_both_reg && prev_y_pos_up1[index]) begin
-                x_ahead[index] = ahead(x_prev_y_reg);
-                y_ahead[index] = ahead(y_prev_y_reg);
-            end else if (!prev_both_reg || !y_before_up1[index] && !prev_y_pos_up1[index]) begin
-                x_ahead[index] = !list_valid_up1[index] || ahead(x_list_up1[3*index+:3]);
-                y_ahead[index] = !list_valid_up1[index] || ahead(y_list_up1[3*index+:3]);
-            end else begin
-                x_ahead[index] = !list_valid_up2[index] || ahead(x_list_up2[3*index+:3]);
-                y_ahead[index] = !list_valid_up2[index] || ahead(y_list_up2[3*index+:3]);
-            end
-        end
-        x_pos   = {(N + 1) {1'b0}};
-        y_pos   = {(N + 1) {1'b0}};
-        x_found = 1'b0;
-        y_found = 1'b0;
-        for (index = 0; index < N; index = index + 1) begin
-            if (x_ahead[index] && !x_found) begin
-                x_pos[index] = 1'b1;
-                x_found = 1'b1;
-            end
-            if (y_ahead[index] && !y_found) begin
-                y_pos[index] = 1'b1;
-                y_found = 1'b1;
-            end
-        end
-        if (!x_found || !cmp_valid_reg) begin
-            x_pos = {1'b1, {N{1'b0}}};
-        end
-        if (!y_found || !cmp_valid_reg || !cmp_both_reg) begin
-            y_pos = {1'b1, {N{1'b0}}};
-        end
-    end
+    wire [N-1:0] x_through_up1 = {x_through[N-2:0], 1'b0};
+    wire [N-1:0] y_through_up1 = {y_through, 1'b0};
+    wire [N-1:0] y_through_up2 = {y_through[N-3:0], 2'b00};
+    wire [N-1:0] x_pos = x_through & ~x_through_up1;
+    wire [N-1:0] y_pos_up1 = y_through_up1 & ~y_through_up2;
 
     // The second candidate of the pair lands one rank behind its position in the list,
     // because the first one went in ahead of it.
-    reg [N-1:0] x_at_or_before;
-    reg [N-1:0] y_at_or_before;
+    wire [N-1:0] to_same = ~x_through;
+    wire [N-1:0] to_x = x_pos;
+    wire [N-1:0] to_y = x_through_up1 & y_pos_up1;
+    wire [N-1:0] to_up1 = x_through_up1 & ~y_through_up1;
+    wire [N-1:0] to_up2 = x_through_up1 & y_through_up2;
+
     reg [N-1:0] next_valid;
     reg [CAND_W-1:0] next_entry[0:N-1];
     reg [CAND_W-1:0] entry_up1[0:N-1];
     reg [CAND_W-1:0] entry_up2[0:N-1];
-    wire [N-1:0] y_pos_up1 = {y_pos[N-2:0], 1'b0};
+    wire [N-1:0] valid_up1 = {valid_reg[N-2:0], 1'b0};
+    wire [N-1:0] valid_up2 = {valid_reg[N-3:0], 2'b00};
 
     always @(*) begin
         entry_up1[0] = {CAND_W{1'b0}};
@@ -294,29 +255,14 @@ module brq_cd_list (
         for (index = 2; index < N; index = index + 1) begin
             entry_up2[index] = entry_reg[index-2];
         end
-        x_at_or_before[0] = x_pos[0];
-        y_at_or_before[0] = 1'b0;
-        for (index = 1; index < N; index = index + 1) begin
-            x_at_or_before[index] = x_at_or_before[index-1] || x_pos[index];
-            y_at_or_before[index] = y_at_or_before[index-1] || y_pos[index-1];
-        end
         for (index = 0; index < N; index = index + 1) begin
-            if (!x_at_or_before[index]) begin
-                next_valid[index] = valid_reg[index];
-                next_entry[index] = entry_reg[index];
-            end else if (x_pos[index]) begin
-                next_valid[index] = 1'b1;
-                next_entry[index] = cmp_x_reg;
-            end else if (!y_at_or_before[index]) begin
-                next_valid[index] = valid_up1[index];
-                next_entry[index] = entry_up1[index];
-            end else if (y_pos_up1[index]) begin
-                next_valid[index] = 1'b1;
-                next_entry[index] = cmp_y_reg;
-            end else begin
-                next_valid[index] = valid_up2[index];
-                next_entry[index] = entry_up2[index];
-            end
+            next_valid[index] = to_same[index] && valid_reg[index] || to_x[index] ||
+                to_y[index] || to_up1[index] && valid_up1[index] ||
+                to_up2[index] && valid_up2[index];
+            next_entry[index] = {CAND_W{to_same[index]}} & entry_reg[index] |
+                {CAND_W{to_x[index]}} & cmp_x_reg | {CAND_W{to_y[index]}} & cmp_y_reg |
+                {CAND_W{to_up1[index]}} & entry_up1[index] |
+                {CAND_W{to_up2[index]}} & entry_up2[index];
             if (index >= ntop) begin
                 next_valid[index] = 1'b0;
             end
@@ -325,15 +271,27 @@ module brq_cd_list (
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
-            valid_reg      <= {N{1'b0}};
-            prev_valid_reg <= 1'b0;
+            valid_reg     <= {N{1'b0}};
+            from_same_reg <= {N{1'b1}};
+            from_x_reg    <= {N{1'b0}};
+            from_y_reg    <= {N{1'b0}};
+            from_up1_reg  <= {N{1'b0}};
+            from_up2_reg  <= {N{1'b0}};
         end else if (load_valid) begin
             valid_reg[2*load_index]   <= load_even[CAND_W];
             valid_reg[2*load_index+1] <= load_odd[CAND_W];
-            prev_valid_reg            <= 1'b0;
+            from_same_reg             <= {N{1'b1}};
+            from_x_reg                <= {N{1'b0}};
+            from_y_reg                <= {N{1'b0}};
+            from_up1_reg              <= {N{1'b0}};
+            from_up2_reg              <= {N{1'b0}};
         end else begin
-            valid_reg      <= next_valid;
-            prev_valid_reg <= cmp_valid_reg;
+            valid_reg     <= next_valid;
+            from_same_reg <= to_same;
+            from_x_reg    <= to_x;
+            from_y_reg    <= to_y;
+            from_up1_reg  <= to_up1;
+            from_up2_reg  <= to_up2;
         end
     end
 
@@ -346,9 +304,6 @@ module brq_cd_list (
                 entry_reg[index] <= next_entry[index];
             end
         end
-        prev_both_reg  <= cmp_both_reg;
-        prev_x_pos_reg <= x_pos;
-        prev_y_pos_reg <= y_pos;
     end
 
     // RANK ZERO
@@ -359,7 +314,7 @@ module brq_cd_list (
         if (!rst_n || clear) begin
             rank0_valid_reg <= 1'b0;
         end else begin
-            rank0_valid_reg <= cmp_valid_reg && x_pos[0];
+            rank0_valid_reg <= x_pos[0];
         end
     end
 
