@@ -365,7 +365,6 @@ module brq_cd (
     endgenerate
 
     // LISTS AND SATELLITE WORDS
-    wire [3:0] tail_state;
     wire finished_valid;
     wire [3:0] finished_state;
     wire tail_mem_busy;
@@ -398,10 +397,9 @@ module brq_cd (
         .load_ntop        (front_grid_reg[`BRQ_G0_NTOP]),
         .load_k           (front_k_reg),
         .load_cell        (front_cell_reg),
-        .kill             (state_killed[tail_state]),
+        .state_killed     (state_killed),
         .clear_states     (clear_states),
         .done_states      (done_states),
-        .tail_state       (tail_state),
         .finished_valid   (finished_valid),
         .finished_state   (finished_state),
         .best_theta       (best_theta),

@@ -30,10 +30,9 @@ module brq_cd_tail (
     input  wire [            3:0] load_ntop,
     input  wire [   `BRQ_SAT_W:0] load_k,
     input  wire [`BRQ_CELL_W-1:0] load_cell,
-    input  wire                   kill,            // the tail's state was killed
+    input  wire [           15:0] state_killed,    // occupant killed in this cycle
     input  wire [           15:0] clear_states,    // states taken by new jobs
     input  wire [           15:0] done_states,
-    output wire [            3:0] tail_state,
     output wire                   finished_valid,
     output wire [            3:0] finished_state,
 
@@ -280,9 +279,10 @@ module brq_cd_tail (
     reg [5:0] drain_reg;
     reg draining_reg;
     reg budget_reg;
-    reg held_reg;  // the tail holds the lists of tail_state
+    reg held_reg;  // the tail holds the lists of state_reg
     reg dropped_reg;  // their job was killed
     reg [3:0] state_reg;
+    reg [15:0] state_hot_reg;  // state_reg decoded
     reg storing_reg;
     reg loading_reg;
     reg load_pending_reg;
@@ -294,6 +294,12 @@ module brq_cd_tail (
 
     wire store_start = draining_reg && drain_reg == STORE_AFTER;
     wire store_last = storing_reg && word_index_reg == WORDS - 1;
+
+    // The flags of the held state are set from its decoded bit and its own kill bit, which
+    // keeps the state's 16:1 select off the kill inputs.
+    wire kill = |(state_killed & state_hot_reg);
+    wire [15:0] store_done = {16{store_last}} & state_hot_reg & ~state_killed;
+
     wire load_go = load_pending_reg && !draining_reg && !storing_reg && !loading_reg;
     wire load_last = loading_reg && word_index_reg == WORDS - 1;
 
@@ -306,6 +312,7 @@ module brq_cd_tail (
             storing_reg      <= 1'b0;
             loading_reg      <= 1'b0;
             load_pending_reg <= 1'b0;
+            state_hot_reg    <= 16'd0;
             stored_reg       <= 16'd0;
             reported_reg     <= 16'd0;
             finished_reg     <= 1'b0;
@@ -313,11 +320,11 @@ module brq_cd_tail (
             list_load_reg    <= 1'b0;
         end else begin
             budget_reg     <= budget;
-            finished_reg   <= 1'b0;
             list_clear_reg <= 1'b0;
             list_load_reg  <= loading_reg;
-            stored_reg     <= stored_reg & ~clear_states;
-            reported_reg   <= reported_reg & ~clear_states;
+            stored_reg     <= stored_reg & ~clear_states | store_done;
+            reported_reg   <= reported_reg & ~clear_states & ~store_done | done_states & store_done;
+            finished_reg   <= |(store_done & done_states & ~reported_reg);
             // A killed job's pairs still leave the pipeline after the kill, so the drain
             // runs its full length and only the store is dropped. Otherwise the next state's
             // lists would be cleared or loaded while those pairs still enter them.
@@ -335,10 +342,7 @@ module brq_cd_tail (
                 storing_reg <= 1'b0;
             end
             if (store_last && !kill) begin
-                held_reg                <= 1'b0;
-                stored_reg[state_reg]   <= 1'b1;
-                reported_reg[state_reg] <= done_states[state_reg];
-                finished_reg            <= done_states[state_reg] && !reported_reg[state_reg];
+                held_reg <= 1'b0;
             end else if (store_start && (kill || dropped_reg) || storing_reg && kill) begin
                 held_reg <= 1'b0;
             end
@@ -348,8 +352,9 @@ module brq_cd_tail (
                 load_pending_reg <= 1'b0;
             end
             if (load_go) begin
-                held_reg    <= 1'b1;
-                dropped_reg <= 1'b0;
+                held_reg      <= 1'b1;
+                dropped_reg   <= 1'b0;
+                state_hot_reg <= 16'd1 << load_state_reg;
                 if (stored_reg[load_state_reg]) begin
                     loading_reg <= 1'b1;
                 end else begin
@@ -451,7 +456,6 @@ module brq_cd_tail (
     assign mem_we         = storing_reg;
     assign mem_addr       = {storing_reg ? state_reg : load_state_reg, word_index_reg};
     assign mem_wdata      = store_word;
-    assign tail_state     = state_reg;
     assign finished_valid = finished_reg;
     assign finished_state = state_reg;
 
