@@ -76,6 +76,7 @@ module brq_cd_out (
 
     // WORDS
     reg [3:0] state_reg;
+    reg [`BRQ_JOB_W-1:0] job_reg;
     reg [3:0] word_reg;
     reg [1:0] sub_reg;
     reg [5:0] left_reg;
@@ -119,8 +120,11 @@ module brq_cd_out (
     end
 
     always @(posedge clk) begin
+        // A state keeps its job until the hand-off ends or the job is killed, so the job can
+        // be taken from the table at the pop.
         if (pop) begin
             state_reg <= head_state;
+            job_reg   <= table_job[head_state*`BRQ_JOB_W+:`BRQ_JOB_W];
             word_reg  <= 4'd0;
             left_reg  <= LIST_WORDS + {1'b0, head_k};
         end
@@ -143,7 +147,7 @@ module brq_cd_out (
     assign m_res_data  = buffer_reg[sub_reg*64+:64];
     assign m_res_last  = last;
     assign m_res_ctx   = state_reg[3:1];
-    assign m_res_job   = table_job[state_reg*`BRQ_JOB_W+:`BRQ_JOB_W];
+    assign m_res_job   = job_reg;
     assign done_valid  = take && last && !cut;
     assign done_state  = state_reg;
 
