@@ -55,6 +55,8 @@ module brq_sched_cd_check (
     reg [3:0] state_reg;
     reg [4:0] step_reg;
     reg [15:0] acc_reg;  // running shift-and-add sum
+    reg [15:0] multiplicand_reg;  // shifted left once per step
+    reg [7:0] multiplier_reg;  // shifted right once per step
     reg [15:0] coarse_reg;  // one bearing of the coarse grid
     reg [15:0] fine_reg;  // one bearing of the fine grid
     reg [23:0] length_reg;  // scan length C
@@ -85,35 +87,9 @@ module brq_sched_cd_check (
         | (nbias == 9'd0) | (nbias > 9'd256) | (fbstep == 6'd0) | (fbstep > 6'd56);
 
     // SHIFT AND ADD
-    // Each step adds the multiplicand shifted by the step number when that multiplier bit is
-    // set. The fields are range checked, so no product of a valid grid passes 16 bits.
-    reg [15:0] multiplicand;
-    reg [7:0] multiplier;
-    always @(*) begin
-        case (state_reg)
-            S_RHO: begin
-                multiplicand = {8'd0, nrho};
-                multiplier   = nbias[8:1];
-            end
-            S_RHO_Q: begin
-                multiplicand = coarse_reg;
-                multiplier   = {5'd0, pair_cycles};
-            end
-            S_FINE: begin
-                multiplicand = {12'd0, frn, 1'b1};
-                multiplier   = {4'd0, 1'b0, fbn} + 8'd1;
-            end
-            S_FINE_Q: begin
-                multiplicand = fine_reg;
-                multiplier   = {5'd0, pair_cycles};
-            end
-            default: begin
-                multiplicand = fine_reg;
-                multiplier   = {4'd0, ftn, 1'b1};
-            end
-        endcase
-    end
-    wire [15:0] addend = multiplier[step_reg[2:0]] ? (multiplicand << step_reg[2:0]) : 16'd0;
+    // Each step adds the multiplicand when the low multiplier bit is set, then shifts both. The
+    // fields are range checked, so no product of a valid grid passes 16 bits.
+    wire [15:0] addend = multiplier_reg[0] ? multiplicand_reg : 16'd0;
     wire [15:0] acc_next = acc_reg + addend;
     wire [2:0] last_step = (state_reg == S_RHO) ? 3'd7
         : ((state_reg == S_RHO_Q) || (state_reg == S_FINE_Q)) ? 3'd2 : 3'd3;
@@ -133,22 +109,24 @@ module brq_sched_cd_check (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            grid_reg       <= {3 * `BRQ_AXI_DW{1'b0}};
-            grid_seen_reg  <= 3'd0;
-            first_cell_reg <= 5'd0;
-            next_cell_reg  <= 6'd0;
-            any_cell_reg   <= 1'b0;
-            order_bad_reg  <= 1'b0;
-            state_reg      <= S_IDLE;
-            step_reg       <= 5'd0;
-            acc_reg        <= 16'd0;
-            coarse_reg     <= 16'd0;
-            fine_reg       <= 16'd0;
-            length_reg     <= 24'd0;
-            carry_reg      <= 1'b0;
-            over_reg       <= 1'b0;
-            rem_reg        <= 10'd0;
-            quot_reg       <= 12'd0;
+            grid_reg         <= {3 * `BRQ_AXI_DW{1'b0}};
+            grid_seen_reg    <= 3'd0;
+            first_cell_reg   <= 5'd0;
+            next_cell_reg    <= 6'd0;
+            any_cell_reg     <= 1'b0;
+            order_bad_reg    <= 1'b0;
+            state_reg        <= S_IDLE;
+            step_reg         <= 5'd0;
+            acc_reg          <= 16'd0;
+            multiplicand_reg <= 16'd0;
+            multiplier_reg   <= 8'd0;
+            coarse_reg       <= 16'd0;
+            fine_reg         <= 16'd0;
+            length_reg       <= 24'd0;
+            carry_reg        <= 1'b0;
+            over_reg         <= 1'b0;
+            rem_reg          <= 10'd0;
+            quot_reg         <= 12'd0;
         end else begin
             if (start) begin
                 grid_seen_reg <= 3'd0;
@@ -179,24 +157,41 @@ module brq_sched_cd_check (
             case (state_reg)
                 S_IDLE: begin
                     if (cd && grid_seen_reg == 3'b111 && !start) begin
-                        acc_reg   <= 16'd0;
-                        step_reg  <= 5'd0;
-                        state_reg <= S_RHO;
+                        acc_reg          <= 16'd0;
+                        multiplicand_reg <= {8'd0, nrho};
+                        multiplier_reg   <= nbias[8:1];
+                        step_reg         <= 5'd0;
+                        state_reg        <= S_RHO;
                     end
                 end
 
                 // NRHO NBIAS / 2, then times Q, at least one bearing minimum
                 S_RHO, S_RHO_Q, S_FINE, S_FINE_Q, S_THETA: begin
-                    acc_reg  <= acc_next;
-                    step_reg <= step_reg + 5'd1;
+                    acc_reg          <= acc_next;
+                    multiplicand_reg <= multiplicand_reg << 1;
+                    multiplier_reg   <= multiplier_reg >> 1;
+                    step_reg         <= step_reg + 5'd1;
                     if (step_end) begin
                         acc_reg  <= 16'd0;
                         step_reg <= 5'd0;
                         case (state_reg)
-                            S_RHO: coarse_reg <= acc_next;
-                            S_RHO_Q: coarse_reg <= acc_floor;
-                            S_FINE: fine_reg <= acc_next;
-                            S_FINE_Q: fine_reg <= acc_floor;
+                            S_RHO: begin
+                                multiplicand_reg <= acc_next;
+                                multiplier_reg   <= {5'd0, pair_cycles};
+                            end
+                            S_RHO_Q: begin
+                                coarse_reg       <= acc_floor;
+                                multiplicand_reg <= {12'd0, frn, 1'b1};
+                                multiplier_reg   <= {4'd0, 1'b0, fbn} + 8'd1;
+                            end
+                            S_FINE: begin
+                                multiplicand_reg <= acc_next;
+                                multiplier_reg   <= {5'd0, pair_cycles};
+                            end
+                            S_FINE_Q: begin
+                                multiplicand_reg <= acc_floor;
+                                multiplier_reg   <= {4'd0, ftn, 1'b1};
+                            end
                             default: fine_reg <= acc_next;
                         endcase
                         state_reg <= state_reg + 4'd1;
