@@ -95,6 +95,8 @@ module brq_sched_check #(
     // RUNNING CHECKS
     reg [`BRQ_NCODE-1:0] codes_reg;
     reg [`BRQ_NCODE-1:0] dropped_reg;
+    reg [`BRQ_NCODE-1:0] kept_reg;  // named and loaded ever since
+    reg code_lost_reg;  // a named code has dropped
     reg [`BRQ_NCELL-1:0] cells_reg;
     reg order_bad_reg;
     reg region_bad_reg;
@@ -189,7 +191,9 @@ module brq_sched_check #(
     wire cd_bad = cd_reg & (CD_BUILD == 0);
     wire order_bad = order_bad_reg | ~any_cell_reg
         | (last_sat_reg != (nsat_reg[`BRQ_SAT_W:0] - 5'd1)) | grid_order_bad;
-    wire code_bad = |(codes_reg & (~code_loaded | dropped_reg));
+    // The decision reads kept_reg rather than codes_reg, because codes_reg fans out to every
+    // job entry and is too slow to reach the cause in the same cycle.
+    wire code_bad = code_lost_reg | (|(kept_reg & ~code_loaded));
 
     reg [3:0] cause;
     always @(*) begin
@@ -240,6 +244,8 @@ module brq_sched_check #(
             rate_bad_reg   <= 1'b0;
             codes_reg      <= {`BRQ_NCODE{1'b0}};
             dropped_reg    <= {`BRQ_NCODE{1'b0}};
+            kept_reg       <= {`BRQ_NCODE{1'b0}};
+            code_lost_reg  <= 1'b0;
             cells_reg      <= {`BRQ_NCELL{1'b0}};
             order_bad_reg  <= 1'b0;
             region_bad_reg <= 1'b0;
@@ -253,7 +259,9 @@ module brq_sched_check #(
             capture_ok_reg <= 1'b0;
             counted_reg    <= 1'b0;
         end else begin
-            dropped_reg <= dropped_reg | ~code_loaded;
+            dropped_reg   <= dropped_reg | ~code_loaded;
+            kept_reg      <= kept_reg & code_loaded;
+            code_lost_reg <= code_lost_reg | (|(kept_reg & ~code_loaded));
 
             // START
             if (alloc_valid) begin
@@ -268,6 +276,8 @@ module brq_sched_check #(
                 rate_bad_reg   <= 1'b0;
                 codes_reg      <= {`BRQ_NCODE{1'b0}};
                 dropped_reg    <= ~code_loaded;
+                kept_reg       <= {`BRQ_NCODE{1'b0}};
+                code_lost_reg  <= 1'b0;
                 cells_reg      <= {`BRQ_NCELL{1'b0}};
                 order_bad_reg  <= 1'b0;
                 region_bad_reg <= 1'b0;
@@ -314,6 +324,11 @@ module brq_sched_check #(
             if (is_sat) begin
                 codes_reg     <= codes_reg | ({{(`BRQ_NCODE - 1) {1'b0}}, 1'b1} << s_code);
                 order_bad_reg <= order_bad_reg | s_dup;
+                if (dropped_reg[s_code] || !code_loaded[s_code]) begin
+                    code_lost_reg <= 1'b1;
+                end else begin
+                    kept_reg[s_code] <= 1'b1;
+                end
             end
 
             // RATE BOUNDS
