@@ -207,7 +207,11 @@ module brq_sched_cd (
                 state_reg[val_jid]  <= next_state_reg[val_ctx];
             end
             if (val_take) begin
-                next_state_reg[val_ctx]    <= ~next_state_reg[val_ctx];
+                next_state_reg[val_ctx] <= ~next_state_reg[val_ctx];
+            end
+            // A rejected CD descriptor writes its slot too, which keeps the cause off the write
+            // enable of these 209 bits per slot. The slot is free from the fetch on.
+            if (val_valid && val_cd) begin
                 grid_reg[val_slot*GW+:GW]  <= val_grid;
                 cell_reg[val_slot*5+:5]    <= val_cell;
                 scans_reg[val_slot*12+:12] <= val_scans;
