@@ -51,6 +51,8 @@ module brq_sched_cd_check (
     reg [5:0] next_cell_reg;
     reg any_cell_reg;
     reg order_bad_reg;
+    reg order_fail_reg;  // order result, a cycle behind the words
+    reg fields_fail_reg;  // field ranges, a cycle behind the words
 
     reg [3:0] state_reg;
     reg [4:0] step_reg;
@@ -115,6 +117,8 @@ module brq_sched_cd_check (
             next_cell_reg    <= 6'd0;
             any_cell_reg     <= 1'b0;
             order_bad_reg    <= 1'b0;
+            order_fail_reg   <= 1'b0;
+            fields_fail_reg  <= 1'b0;
             state_reg        <= S_IDLE;
             step_reg         <= 5'd0;
             acc_reg          <= 16'd0;
@@ -128,6 +132,10 @@ module brq_sched_cd_check (
             rem_reg          <= 10'd0;
             quot_reg         <= 12'd0;
         end else begin
+            // Registered like the order result of the descriptor check
+            order_fail_reg  <= order_bad_reg | (ncell != nsat);
+            fields_fail_reg <= fields_bad;
+
             if (start) begin
                 grid_seen_reg <= 3'd0;
                 over_reg      <= 1'b0;
@@ -244,8 +252,8 @@ module brq_sched_cd_check (
 
     // OUTPUTS
     assign done       = ~cd | (state_reg == S_DONE);
-    assign count_bad  = cd & (fields_bad | over_reg);
-    assign order_bad  = cd & (order_bad_reg | (ncell != nsat));
+    assign count_bad  = cd & (fields_fail_reg | over_reg);
+    assign order_bad  = cd & order_fail_reg;
     assign grid       = grid_reg;
     assign first_cell = first_cell_reg;
     assign scans      = quot_reg;

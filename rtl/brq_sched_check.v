@@ -99,6 +99,7 @@ module brq_sched_check #(
     reg code_lost_reg;  // a named code has dropped
     reg [`BRQ_NCELL-1:0] cells_reg;
     reg order_bad_reg;
+    reg order_fail_reg;  // order result, a cycle behind the words
     reg region_bad_reg;
     reg [`BRQ_SAT_W:0] last_sat_reg;
     reg any_cell_reg;
@@ -189,8 +190,7 @@ module brq_sched_check #(
     wire decide = active_reg & ended_reg & counted_reg & ~decided_reg & chk_idle & sign_idle
         & ~rate_pend_reg & (grid_done | ~count_ok_reg);
     wire cd_bad = cd_reg & (CD_BUILD == 0);
-    wire order_bad = order_bad_reg | ~any_cell_reg
-        | (last_sat_reg != (nsat_reg[`BRQ_SAT_W:0] - 5'd1)) | grid_order_bad;
+    wire order_bad = order_fail_reg | grid_order_bad;
     // The decision reads kept_reg rather than codes_reg, because codes_reg fans out to every
     // job entry and is too slow to reach the cause in the same cycle.
     wire code_bad = code_lost_reg | (|(kept_reg & ~code_loaded));
@@ -248,6 +248,7 @@ module brq_sched_check #(
             code_lost_reg  <= 1'b0;
             cells_reg      <= {`BRQ_NCELL{1'b0}};
             order_bad_reg  <= 1'b0;
+            order_fail_reg <= 1'b0;
             region_bad_reg <= 1'b0;
             last_sat_reg   <= 5'd0;
             any_cell_reg   <= 1'b0;
@@ -348,6 +349,12 @@ module brq_sched_check #(
                 last_sat_reg   <= c_sat_ext;
                 any_cell_reg   <= 1'b1;
             end
+
+            // ORDER RESULT
+            // Taken a cycle ahead of the decision. The fetch ends a cycle after its last word
+            // at the earliest and the decision waits for ended_reg, so the words have settled.
+            order_fail_reg <= order_bad_reg | ~any_cell_reg
+                | (last_sat_reg != (nsat_reg[`BRQ_SAT_W:0] - 5'd1));
 
             // SIGN RESPONSES
             case ({
