@@ -93,10 +93,12 @@ module brq_sched_cd_check (
     // fields are range checked, so no product of a valid grid passes 16 bits.
     wire [15:0] addend = multiplier_reg[0] ? multiplicand_reg : 16'd0;
     wire [15:0] acc_next = acc_reg + addend;
-    wire [2:0] last_step = (state_reg == S_RHO) ? 3'd7
-        : ((state_reg == S_RHO_Q) || (state_reg == S_FINE_Q)) ? 3'd2 : 3'd3;
+    wire [2:0] last_step = (state_reg == S_RHO) ? 3'd7 : 3'd3;
     wire step_end = (step_reg[2:0] == last_step);
-    wire [15:0] acc_floor = (acc_next < BEARING_MIN) ? BEARING_MIN : acc_next;
+
+    // Q has three bits, so the fourth step of a Q state adds nothing and the bearing minimum
+    // is applied to acc_reg rather than behind the adder.
+    wire [15:0] acc_floor = (acc_reg < BEARING_MIN) ? BEARING_MIN : acc_reg;
 
     // Coarse grid cycles: one bearing shifted by THLOG
     wire [23:0] coarse_all = {8'd0, coarse_reg} << thlog;
