@@ -436,6 +436,37 @@ module brq_det_back #(
     wire       div_issue = state_reg == S_DIVIDE && (div_pend ?
         (pend_cand[div_peak] && !pend_dlo) : kept_valid_reg[div_peak]);
 
+    // OPERANDS
+    // The operands of each division are selected in the cycle before its issue, by a count of
+    // their own, to keep the wide selection off the step register. Every input of the
+    // selection is stable from the second test cycle on.
+    wire div_ahead = (state_reg == S_TEST && step_reg == 4'd1) || state_reg == S_DIVIDE;
+    reg [2:0] div_next_reg;
+    reg [ACC_W-1:0] div_low_reg;
+    reg [ACC_W-1:0] div_mid_reg;
+    reg [ACC_W-1:0] div_high_reg;
+    wire next_pend = !div_next_reg[2];
+    wire [1:0] next_peak = div_next_reg[1:0];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            div_next_reg <= 3'd0;
+        end else if (div_ahead) begin
+            div_next_reg <= div_next_reg + 3'd1;
+        end else begin
+            div_next_reg <= 3'd0;
+        end
+    end
+
+    always @(posedge clk) begin
+        div_low_reg  <= next_pend ? pend_low[next_peak*ACC_W+:ACC_W] :
+            kept_below_reg[next_peak*ACC_W+:ACC_W];
+        div_mid_reg  <= next_pend ? pend_value[next_peak*ACC_W+:ACC_W] :
+            kept_value_reg[next_peak*ACC_W+:ACC_W];
+        div_high_reg <= next_pend ? high_reg[next_peak*ACC_W+:ACC_W] :
+            kept_after_reg[next_peak*ACC_W+:ACC_W];
+    end
+
     wire div_valid;
     wire [2:0] div_tag;
     wire [OFFSET_W-1:0] div_frac;
@@ -447,9 +478,9 @@ module brq_det_back #(
         .rst_n(rst_n),
         .s_valid(div_issue),
         .s_tag(step_reg[2:0]),
-        .s_low(div_pend ? pend_low[div_peak*ACC_W+:ACC_W] : kept_below_reg[div_peak*ACC_W+:ACC_W]),
-        .s_mid  (div_pend ? pend_value[div_peak*ACC_W+:ACC_W] : kept_value_reg[div_peak*ACC_W+:ACC_W]),
-        .s_high(div_pend ? high_reg[div_peak*ACC_W+:ACC_W] : kept_after_reg[div_peak*ACC_W+:ACC_W]),
+        .s_low(div_low_reg),
+        .s_mid(div_mid_reg),
+        .s_high(div_high_reg),
         .m_valid(div_valid),
         .m_tag(div_tag),
         .m_frac(div_frac)
@@ -566,6 +597,15 @@ module brq_det_back #(
     // against the pending candidates and then this cell's, and stored back.
     wire busy_area = state_reg == S_LOAD || state_reg == S_STORE;
 
+    // The candidates of a ranking pass come from a register, so that the ranking compares start
+    // at flops. It loads the pending candidates during the list load and this cell's during the
+    // ranking, which puts each set in place by the first step of its pass (0 or 8).
+    reg [4*ENTRY_W-1:0] rank_fresh_reg;
+
+    always @(posedge clk) begin
+        rank_fresh_reg <= state_reg == S_RANK ? fresh[4*ENTRY_W+:4*ENTRY_W] : fresh[0+:4*ENTRY_W];
+    end
+
     brq_det_rank #(
         .AREAS(AREAS)
     ) u_rank (
@@ -576,11 +616,10 @@ module brq_det_back #(
         .store        (state_reg == S_STORE && !killed_reg),
         .busy         (busy_area),
         .slot         (step_reg[1:0]),
-        .rank_cell    (step_reg[3]),
         .rank_take    (state_reg == S_RANK && (step_reg == 4'd2 || step_reg == 4'd10)),
         .area         (area_reg),
         .sat          (sat_index_reg),
-        .fresh        (fresh),
+        .fresh        (rank_fresh_reg),
         .area_rd_valid(area_rd_valid),
         .area_rd_addr (area_rd_addr),
         .area_rd_grant(area_rd_grant),

@@ -13,11 +13,10 @@ module brq_det_rank #(
     input wire store,
     input wire busy,
     input wire [1:0] slot,
-    input wire rank_cell,  // this cell's candidates, else the pending ones
     input wire rank_take,
     input wire [`BRQ_AREA_W-1:0] area,
     input wire [`BRQ_SAT_W-1:0] sat,
-    input wire [2*`BRQ_PEAKS*`BRQ_AREA_DATA_W-1:0] fresh,
+    input wire [`BRQ_PEAKS*`BRQ_AREA_DATA_W-1:0] fresh,  // candidates of this pass
 
     // HAND-OFF READS
     input  wire                        area_rd_valid,
@@ -45,8 +44,7 @@ module brq_det_rank #(
     always @(*) begin
         for (index = 0; index < NPEAK; index = index + 1) begin
             rank_data[index*ENTRY_W+:ENTRY_W] = list_reg[index*ENTRY_W+:ENTRY_W];
-            rank_data[(NPEAK+index)*ENTRY_W+:ENTRY_W] = rank_cell ?
-                fresh[(NPEAK+index)*ENTRY_W+:ENTRY_W] : fresh[index*ENTRY_W+:ENTRY_W];
+            rank_data[(NPEAK+index)*ENTRY_W+:ENTRY_W] = fresh[index*ENTRY_W+:ENTRY_W];
         end
     end
 
