@@ -48,6 +48,7 @@ module brq_fft_pair #(
         if (!INVERSE) begin : g_forward
 
             // SWAPS
+            // The swaps feed the step 1 adders directly, so their selects are copied per nibble.
             wire [4*C-1:0] swapped;
 
             if (LOG2L == 11) begin : g_no_swap
@@ -63,7 +64,8 @@ module brq_fft_pair #(
                 brq_fft_swap #(
                     .DEPTH    (FIRST_DEPTH),
                     .WIDTH    (64),
-                    .SEL_RESET(0)
+                    .SEL_RESET(0),
+                    .GROUP_W  (4)
                 ) u_swap_high (
                     .clk     (clk),
                     .rst_n   (rst_n),
@@ -78,7 +80,8 @@ module brq_fft_pair #(
                 brq_fft_swap #(
                     .DEPTH    (SECOND_DEPTH),
                     .WIDTH    (64),
-                    .SEL_RESET(SECOND_PHASE_RESET[LOG2L-2])
+                    .SEL_RESET(SECOND_PHASE_RESET[LOG2L-2]),
+                    .GROUP_W  (4)
                 ) u_swap_low (
                     .clk     (clk),
                     .rst_n   (rst_n),

@@ -2,7 +2,8 @@
 module brq_fft_swap #(
     parameter DEPTH     = 1,
     parameter WIDTH     = 64,
-    parameter SEL_RESET = 0
+    parameter SEL_RESET = 0,
+    parameter GROUP_W   = 8    // multiplexer bits per select copy
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -13,16 +14,15 @@ module brq_fft_swap #(
     output wire [WIDTH-1:0] out_high
 );
 
-    localparam GROUP_W = 8;
     localparam GROUPS = WIDTH / GROUP_W;
 
     wire [ WIDTH-1:0] high_delayed;
     wire [ WIDTH-1:0] crossed;
 
     // SELECT COPIES
-    // Every byte of both multiplexers takes the select from a register of its own, so that no
-    // register drives more than 16 multiplexer bits. The block is marked keep so that synthesis
-    // does not merge the copies.
+    // Every group of both multiplexers takes the select from a register of its own, so that no
+    // register drives more than 2 GROUP_W multiplexer bits. The block is marked keep so that
+    // synthesis does not merge the copies.
     reg  [GROUPS-1:0] sel_reg;
 
     (* keep *)
