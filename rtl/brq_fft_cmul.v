@@ -4,6 +4,7 @@ module brq_fft_cmul #(
 ) (
     input  wire        clk,
     input  wire [31:0] z,            // {Q, I}
+    input  wire [31:0] z_copy,       // z again, for z_re w_im and z_im w_re
     input  wire [ 8:0] w_re_high,    // signed, w_re[15:8], or 128 for the unit factor
     input  wire [ 7:0] w_re_low,
     input  wire [ 8:0] w_im_high,
@@ -19,14 +20,19 @@ module brq_fft_cmul #(
 
     // STAGE 1: SLICED PRODUCTS
     // The 17-bit factor {high, low} is cut into a signed top nibble of 5 bits and three
-    // unsigned nibbles, and z into an unsigned low byte and a signed high byte, so a stage
-    // holds an 8x5 product at most and no carry runs past 13 bits. The unit factor arrives
-    // as high 128, low 0, which gives z exactly. Each byte of each product takes the factor
-    // from registers of its own, so that no factor bit drives more than one 8x5 product.
+    // unsigned nibbles, and z into an unsigned low byte and a signed high byte, so a product
+    // is 8x5 at most and no carry runs past 14 bits. The unit factor arrives as high 128, low
+    // 0, which gives z exactly. Each byte of each product takes the factor from registers of
+    // its own, so that no factor bit drives more than one 8x5 product, and the imaginary
+    // part takes z from a copy, so that no bit of z drives more than four.
     wire signed [ 8:0] z_re_low = {1'b0, z[7:0]};
     wire signed [ 7:0] z_re_high = z[15:8];
     wire signed [ 8:0] z_im_low = {1'b0, z[23:16]};
     wire signed [ 7:0] z_im_high = z[31:24];
+    wire signed [ 8:0] copy_re_low = {1'b0, z_copy[7:0]};
+    wire signed [ 7:0] copy_re_high = z_copy[15:8];
+    wire signed [ 8:0] copy_im_low = {1'b0, z_copy[23:16]};
+    wire signed [ 7:0] copy_im_high = z_copy[31:24];
     wire        [16:0] w_re = {w_re_high, w_re_low};
     wire        [16:0] w_im = {w_im_high, w_im_low};
 
@@ -43,31 +49,40 @@ module brq_fft_cmul #(
         end
     endfunction
 
-    // product p of slice s and byte b of z is entry 2 s + b, worth p 2^(4 s + 8 b)
-    reg signed [12:0] rr_reg[0:7];  // z_re w_re
-    reg signed [12:0] ii_reg[0:7];  // z_im w_im
-    reg signed [12:0] ri_reg[0:7];  // z_re w_im
-    reg signed [12:0] ir_reg[0:7];  // z_im w_re
-    integer           index;
+    localparam NEG_IM_RE = CONJ ? 0 : 1;  // sign of z_im w_im in the real part
+    localparam NEG_RE_IM = CONJ ? 1 : 0;  // sign of z_re w_im in the imaginary part
 
-    always @(posedge clk) begin
-        for (index = 0; index < 4; index = index + 1) begin
-            rr_reg[2*index]   <= z_re_low * slice(w_re, index);
-            rr_reg[2*index+1] <= z_re_high * slice(w_re_copies[0+:17], index);
-            ii_reg[2*index]   <= z_im_low * slice(w_im, index);
-            ii_reg[2*index+1] <= z_im_high * slice(w_im_copies[0+:17], index);
-            ri_reg[2*index]   <= z_re_low * slice(w_im_copies[17+:17], index);
-            ri_reg[2*index+1] <= z_re_high * slice(w_im_copies[34+:17], index);
-            ir_reg[2*index]   <= z_im_low * slice(w_re_copies[17+:17], index);
-            ir_reg[2*index+1] <= z_im_high * slice(w_re_copies[34+:17], index);
+    // Both products of a part that have the same weight are joined here, which halves the
+    // terms of the next stage. Part 2 s + b joins slice s and byte b of z, worth 2^(4 s + 8 b).
+    reg signed [13:0] re_part_reg[0:7];
+    reg signed [13:0] im_part_reg[0:7];
+
+    genvar part;
+    generate
+        for (part = 0; part < 4; part = part + 1) begin : g_slice
+            wire signed [13:0] rr_low = z_re_low * slice(w_re, part);
+            wire signed [13:0] rr_high = z_re_high * slice(w_re_copies[0+:17], part);
+            wire signed [13:0] ii_low = z_im_low * slice(w_im, part);
+            wire signed [13:0] ii_high = z_im_high * slice(w_im_copies[0+:17], part);
+            wire signed [13:0] ri_low = copy_re_low * slice(w_im_copies[17+:17], part);
+            wire signed [13:0] ri_high = copy_re_high * slice(w_im_copies[34+:17], part);
+            wire signed [13:0] ir_low = copy_im_low * slice(w_re_copies[17+:17], part);
+            wire signed [13:0] ir_high = copy_im_high * slice(w_re_copies[34+:17], part);
+
+            always @(posedge clk) begin
+                re_part_reg[2*part]   <= NEG_IM_RE ? rr_low - ii_low : rr_low + ii_low;
+                re_part_reg[2*part+1] <= NEG_IM_RE ? rr_high - ii_high : rr_high + ii_high;
+                im_part_reg[2*part]   <= NEG_RE_IM ? ir_low - ri_low : ir_low + ri_low;
+                im_part_reg[2*part+1] <= NEG_RE_IM ? ir_high - ri_high : ir_high + ri_high;
+            end
         end
-    end
+    endgenerate
 
     // TERMS
-    // A product p enters as p with its sign bit flipped, which is p + 2^12, and a subtracted
-    // one as ~p with its sign bit flipped, which is 2^12 - 1 - p. The constant takes back the
-    // 2^12 of every term and the +1 of every subtracted one, so no term needs sign bits.
-    localparam TERMS = 16;
+    // A part p enters as p with its sign bit flipped, which is p + 2^13, so no term needs sign
+    // bits, and the constant takes the 2^13 of every term back. Bits past the sum are dropped,
+    // which the sum, taken modulo 2^33, allows.
+    localparam TERMS = 8;
 
     function integer term_shift;
         input integer entry;
@@ -77,49 +92,40 @@ module brq_fft_cmul #(
     endfunction
 
     function [SUM_W-1:0] term;
-        input [12:0] value;
+        input [13:0] value;
         input integer entry;
-        input integer negate;
-        reg [12:0] flipped;
         begin
-            flipped = ((negate != 0) ? ~value : value) ^ 13'h1000;
-            term    = {{(SUM_W - 13) {1'b0}}, flipped} << term_shift(entry);
+            term = {{(SUM_W - 14) {1'b0}}, value ^ 14'h2000} << term_shift(entry);
         end
     endfunction
 
-    // what the eight terms of one product add beyond their value
+    // what the first count terms add beyond their value
     function [SUM_W-1:0] term_offset;
-        input integer negate;
+        input integer count;
         integer entry;
-        reg [SUM_W-1:0] excess;
         begin
             term_offset = {SUM_W{1'b0}};
-            for (entry = 0; entry < 8; entry = entry + 1) begin
-                excess      = (negate != 0) ? 33'h0fff : 33'h1000;
-                term_offset = term_offset + (excess << term_shift(entry));
+            for (entry = 0; entry < count; entry = entry + 1) begin
+                term_offset = term_offset + (33'h2000 << term_shift(entry));
             end
         end
     endfunction
 
-    localparam NEG_IM_RE = CONJ ? 0 : 1;  // sign of z_im w_im in the real part
-    localparam NEG_RE_IM = CONJ ? 1 : 0;  // sign of z_re w_im in the imaginary part
-    localparam [SUM_W-1:0] RE_CONST = ROUND - term_offset(0) - term_offset(NEG_IM_RE);
-    localparam [SUM_W-1:0] IM_CONST = ROUND - term_offset(0) - term_offset(NEG_RE_IM);
+    localparam [SUM_W-1:0] PART_CONST = ROUND - term_offset(TERMS);
 
     reg [TERMS*SUM_W-1:0] re_terms;
     reg [TERMS*SUM_W-1:0] im_terms;
+    integer index;
 
     always @(*) begin
-        for (index = 0; index < 8; index = index + 1) begin
-            re_terms[SUM_W*index+:SUM_W]     = term(rr_reg[index], index, 0);
-            re_terms[SUM_W*(index+8)+:SUM_W] = term(ii_reg[index], index, NEG_IM_RE);
-            im_terms[SUM_W*index+:SUM_W]     = term(ir_reg[index], index, 0);
-            im_terms[SUM_W*(index+8)+:SUM_W] = term(ri_reg[index], index, NEG_RE_IM);
+        for (index = 0; index < TERMS; index = index + 1) begin
+            re_terms[SUM_W*index+:SUM_W] = term(re_part_reg[index], index);
+            im_terms[SUM_W*index+:SUM_W] = term(im_part_reg[index], index);
         end
     end
 
     // STAGE 2: LOW HALF AND HIGH CARRY-SAVE
-    // The low halves of the terms and the constant stay below 11 * 2^16, so four carry bits
+    // The low halves of the terms and the constant stay below 9 * 2^16, so four carry bits
     // hold their sum.
     function [19:0] low_sum;
         input [TERMS*SUM_W-1:0] terms;
@@ -172,8 +178,8 @@ module brq_fft_cmul #(
         end
     endfunction
 
-    wire [        19:0] re_low_sum = low_sum(re_terms, RE_CONST[15:0]);
-    wire [        19:0] im_low_sum = low_sum(im_terms, IM_CONST[15:0]);
+    wire [        19:0] re_low_sum = low_sum(re_terms, PART_CONST[15:0]);
+    wire [        19:0] im_low_sum = low_sum(im_terms, PART_CONST[15:0]);
 
     reg  [         3:0] re_carry_reg;
     reg                 re_bit15_reg;
@@ -185,10 +191,10 @@ module brq_fft_cmul #(
     always @(posedge clk) begin
         re_carry_reg <= re_low_sum[19:16];
         re_bit15_reg <= re_low_sum[15];
-        re_save_reg  <= compress(re_terms, RE_CONST[SUM_W-1:16]);
+        re_save_reg  <= compress(re_terms, PART_CONST[SUM_W-1:16]);
         im_carry_reg <= im_low_sum[19:16];
         im_bit15_reg <= im_low_sum[15];
-        im_save_reg  <= compress(im_terms, IM_CONST[SUM_W-1:16]);
+        im_save_reg  <= compress(im_terms, PART_CONST[SUM_W-1:16]);
     end
 
     // STAGE 3: HIGH HALF

@@ -41,6 +41,7 @@ module brq_fft_pair #(
         ((1 << INDEX_W) - ROM_OFFSET % (1 << INDEX_W)) % (1 << INDEX_W);
 
     wire [4*C-1:0] mul_in;
+    wire [4*C-1:0] mul_copy;  // mul_in again, for the products of the imaginary parts
     wire [4*C-1:0] mul_out;
     wire [INDEX_W-1:0] rom_index_next = phase_next[INDEX_W-1:0] - ROM_AHEAD[INDEX_W-1:0];
 
@@ -121,25 +122,35 @@ module brq_fft_pair #(
             );
 
             // STEP 3 BUTTERFLIES WITH -j ON THE LAST QUARTER
+            wire [2*C-1:0] low_sum;
+            wire [2*C-1:0] low_diff;
+            wire [2*C-1:0] high_sum;
+            wire [2*C-1:0] high_diff;
+
             brq_fft_bf #(
-                .ROT(ROT_NONE)
+                .ROT   (ROT_NONE),
+                .COPIES(2)
             ) u_step3_low (
                 .clk (clk),
                 .a   (step1[0+:C]),
                 .b   (step1[C+:C]),
-                .sum (mul_in[0+:C]),
-                .diff(mul_in[C+:C])
+                .sum (low_sum),
+                .diff(low_diff)
             );
 
             brq_fft_bf #(
-                .ROT(ROT_MINUS_J)
+                .ROT   (ROT_MINUS_J),
+                .COPIES(2)
             ) u_step3_high (
                 .clk (clk),
                 .a   (step1[2*C+:C]),
                 .b   (step1[3*C+:C]),
-                .sum (mul_in[2*C+:C]),
-                .diff(mul_in[3*C+:C])
+                .sum (high_sum),
+                .diff(high_diff)
             );
+
+            assign mul_in = {high_diff[0+:C], high_sum[0+:C], low_diff[0+:C], low_sum[0+:C]};
+            assign mul_copy = {high_diff[C+:C], high_sum[C+:C], low_diff[C+:C], low_sum[C+:C]};
 
             assign dout = mul_out;
 
@@ -199,7 +210,16 @@ module brq_fft_pair #(
                 swapped_reg <= swapped;
             end
 
-            assign mul_in = swapped_reg;
+            // The block is marked keep so that synthesis does not merge the copy.
+            reg [4*C-1:0] swapped_copy_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                swapped_copy_reg <= swapped;
+            end
+
+            assign mul_in   = swapped_reg;
+            assign mul_copy = swapped_copy_reg;
 
             // STEP 3 BUTTERFLIES
             wire [4*C-1:0] step3;
@@ -260,6 +280,9 @@ module brq_fft_pair #(
     end
 
     assign mul_out[0+:C] = lane0_delay_reg[2];
+
+    // Lane 0 is not multiplied, so its copy has no reader and synthesis drops it.
+    wire unused_lane0_copy = ^mul_copy[0+:C];
 
     localparam ROM_COPIES = 4;
 
@@ -348,6 +371,7 @@ module brq_fft_pair #(
         ) u_cmul (
             .clk        (clk),
             .z          (mul_in[C*lane+:C]),
+            .z_copy     (mul_copy[C*lane+:C]),
             .w_re_high  (w_re_high_reg),
             .w_re_low   (w_re_low_reg),
             .w_im_high  (w_im_high_reg),
