@@ -284,7 +284,9 @@ module brq_fft_pair #(
     // Lane 0 is not multiplied, so its copy has no reader and synthesis drops it.
     wire unused_lane0_copy = ^mul_copy[0+:C];
 
-    localparam ROM_COPIES = 4;
+    // The 512-entry tables take a copy per nibble, the smaller ones a copy per byte.
+    localparam ROM_COPIES = LOG2L == 11 ? 8 : 4;
+    localparam COPY_W = 32 / ROM_COPIES;
 
     genvar lane;
     genvar copy;
@@ -294,10 +296,10 @@ module brq_fft_pair #(
         // The table is read into registers of its own a cycle ahead of the twiddle registers,
         // from the index of the phase two cycles ahead, taken as the next phase plus one. That
         // is wrong only in the cycle after a start that breaks the count of the phase, and
-        // there only for data that entered before the start. Each byte of the table output
-        // has its own copy of the index and of the table, so that no index register drives
-        // the decode of all 32 bits. The index block is marked keep so that synthesis does not
-        // merge the copies.
+        // there only for data that entered before the start. Each byte or nibble of the table
+        // output has its own copy of the index and of the table, so that no index register
+        // drives the decode of all 32 bits. The index block is marked keep so that synthesis
+        // does not merge the copies.
         reg  [ROM_COPIES*INDEX_W-1:0] rom_index_reg;
         wire [                  31:0] rom_word;  // {w_im, w_re}
 
@@ -324,9 +326,10 @@ module brq_fft_pair #(
                 .w_im (copy_im)
             );
 
-            assign rom_word[8*copy+:8] = copy_word[8*copy+:8];
+            assign rom_word[COPY_W*copy+:COPY_W] = copy_word[COPY_W*copy+:COPY_W];
 
-            wire unused_word = ^(copy_word & ~(32'hff << (8 * copy)));
+            wire [31:0] own_bits = {{(32 - COPY_W) {1'b0}}, {COPY_W{1'b1}}} << (COPY_W * copy);
+            wire unused_word = ^(copy_word & ~own_bits);
         end
 
         wire [15:0] rom_re = rom_word[15:0];
