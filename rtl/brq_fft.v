@@ -121,7 +121,8 @@ module brq_fft (
     // INPUT AND PHASE
     wire               s_start = s_first & s_valid;
     reg  [PHASE_W-1:0] phase_reg;  // local phase of the input register
-    wire [PHASE_W-1:0] phase_next = s_start ? {PHASE_W{1'b0}} : phase_reg + PHASE_ONE;
+    wire [PHASE_W-1:0] phase_step = phase_reg + PHASE_ONE;
+    wire [PHASE_W-1:0] phase_next = s_start ? {PHASE_W{1'b0}} : phase_step;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -175,17 +176,22 @@ module brq_fft (
     genvar g;
     generate
         for (g = 0; g < NPAIR; g = g + 1) begin : g_fwd
-            wire [PHASE_W-1:0] pair_phase_next = phase_at(phase_next, fwd_offset(g));
+            // Only the first pair sees a new block in the cycle after a start, so the others take
+            // the phase from the count alone, which keeps s_start off their registers. After
+            // the first start the starts keep the count.
+            wire [PHASE_W-1:0] pair_phase_next = g == 0 ? phase_next : phase_at(
+                phase_step, fwd_offset(g)
+            );
 
             brq_fft_pair #(
                 .LOG2L  (11 - 2 * g),
                 .INVERSE(0)
             ) u_pair (
-                .clk(clk),
-                .rst_n(rst_n),
+                .clk       (clk),
+                .rst_n     (rst_n),
                 .phase_next(pair_phase_next),
-                .din(fwd_data[g]),
-                .dout(fwd_data[g+1])
+                .din       (fwd_data[g]),
+                .dout      (fwd_data[g+1])
             );
         end
     endgenerate
@@ -220,33 +226,74 @@ module brq_fft (
     wire [           4:0] sn;
     wire [`BRQ_EXP_W-1:0] nr_exp = rec_nr_tag_reg[`BRQ_TAG_EXP];
 
+    // HAND-ON ENABLES
+    // The phase compares are registered a cycle ahead and s_start is applied last, so that the
+    // input ports reach the enables of the wide tag records through one gate. A start clears
+    // every enable but the input record's, whose offset is the only one at phase 0.
+    localparam HAND_IN = 0;
+    localparam HAND_MID = 1;
+    localparam HAND_Y = 2;
+    localparam HAND_P = 3;
+    localparam HAND_NORM_READ = 4;
+    localparam HAND_X = 5;
+    localparam HAND_INV_MID = 6;
+    localparam HAND_OUT = 7;
+    localparam HANDS = 8;
+
+    function [HANDS-1:0] hand_compare;
+        input [PHASE_W-1:0] phase;
+        begin
+            hand_compare[HAND_IN]        = at_offset(phase, -1);
+            hand_compare[HAND_MID]       = at_offset(phase, OFF_MID - 1);
+            hand_compare[HAND_Y]         = at_offset(phase, OFF_Y - 1);
+            hand_compare[HAND_P]         = at_offset(phase, OFF_P - 1);
+            hand_compare[HAND_NORM_READ] = at_offset(phase, OFF_NORM_READ - 1);
+            hand_compare[HAND_X]         = at_offset(phase, OFF_X - 1);
+            hand_compare[HAND_INV_MID]   = at_offset(phase, OFF_INV_MID - 1);
+            hand_compare[HAND_OUT]       = at_offset(phase, OFF_OUT - 1);
+        end
+    endfunction
+
+    reg [HANDS-1:0] hand_reg;  // hand_compare of the current phase
+    wire [HANDS-1:0] hand = {
+        hand_reg[HANDS-1:1] & {(HANDS - 1) {~s_start}}, hand_reg[HAND_IN] | s_start
+    };
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            hand_reg <= hand_compare({PHASE_W{1'b0}});
+        end else begin
+            hand_reg <= s_start ? hand_compare({PHASE_W{1'b0}}) : hand_compare(phase_step);
+        end
+    end
+
     // A block slot leaves with EXP = sf + sn + 22; every other kind keeps its tag.
     always @(posedge clk) begin
-        if (at_offset(phase_next, 0)) begin
+        if (hand[HAND_IN]) begin
             rec_in_tag_reg <= s_tag;
         end
-        if (at_offset(phase_next, OFF_MID)) begin
+        if (hand[HAND_MID]) begin
             rec_mid_tag_reg <= rec_in_tag_reg;
         end
-        if (at_offset(phase_next, OFF_Y)) begin
+        if (hand[HAND_Y]) begin
             rec_spec_tag_reg <= rec_mid_tag_reg;
         end
-        if (at_offset(phase_next, OFF_P)) begin
+        if (hand[HAND_P]) begin
             rec_nw_tag_reg <= rec_spec_tag_reg;
         end
-        if (at_offset(phase_next, OFF_NORM_READ)) begin
+        if (hand[HAND_NORM_READ]) begin
             rec_nr_tag_reg <= rec_nw_tag_reg;
         end else if (sn_valid && rec_nr_tag_reg[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK) begin
             rec_nr_tag_reg[`BRQ_TAG_EXP] <= nr_exp + {{(`BRQ_EXP_W - 5) {sn[4]}}, sn} +
                 `BRQ_EXP_W'd22;
         end
-        if (at_offset(phase_next, OFF_X)) begin
+        if (hand[HAND_X]) begin
             rec_inv_tag_reg <= rec_nr_tag_reg;
         end
-        if (at_offset(phase_next, OFF_INV_MID)) begin
+        if (hand[HAND_INV_MID]) begin
             rec_imid_tag_reg <= rec_inv_tag_reg;
         end
-        if (at_offset(phase_next, OFF_OUT)) begin
+        if (hand[HAND_OUT]) begin
             m_tag_reg <= rec_imid_tag_reg;
         end
     end
@@ -263,31 +310,31 @@ module brq_fft (
             m_valid_reg        <= 1'b0;
             m_first_reg        <= 1'b0;
         end else begin
-            if (at_offset(phase_next, 0)) begin
+            if (hand[HAND_IN]) begin
                 rec_in_valid_reg <= s_start;
             end
-            if (at_offset(phase_next, OFF_MID)) begin
+            if (hand[HAND_MID]) begin
                 rec_mid_valid_reg <= rec_in_valid_reg;
             end
-            if (at_offset(phase_next, OFF_Y)) begin
+            if (hand[HAND_Y]) begin
                 rec_spec_valid_reg <= rec_mid_valid_reg;
             end
-            if (at_offset(phase_next, OFF_P)) begin
+            if (hand[HAND_P]) begin
                 rec_nw_valid_reg <= rec_spec_valid_reg;
             end
-            if (at_offset(phase_next, OFF_NORM_READ)) begin
+            if (hand[HAND_NORM_READ]) begin
                 rec_nr_valid_reg <= rec_nw_valid_reg;
             end
-            if (at_offset(phase_next, OFF_X)) begin
+            if (hand[HAND_X]) begin
                 rec_inv_valid_reg <= rec_nr_valid_reg;
             end
-            if (at_offset(phase_next, OFF_INV_MID)) begin
+            if (hand[HAND_INV_MID]) begin
                 rec_imid_valid_reg <= rec_inv_valid_reg;
             end
-            if (at_offset(phase_next, OFF_OUT)) begin
+            if (hand[HAND_OUT]) begin
                 m_valid_reg <= rec_imid_valid_reg;
             end
-            m_first_reg <= at_offset(phase_next, OFF_OUT) & rec_imid_valid_reg;
+            m_first_reg <= hand[HAND_OUT] & rec_imid_valid_reg;
         end
     end
 
@@ -345,17 +392,17 @@ module brq_fft (
 
     generate
         for (g = 0; g < NPAIR; g = g + 1) begin : g_inv
-            wire [PHASE_W-1:0] pair_phase_next = phase_at(phase_next, inv_offset(g));
+            wire [PHASE_W-1:0] pair_phase_next = phase_at(phase_step, inv_offset(g));
 
             brq_fft_pair #(
                 .LOG2L  (3 + 2 * g),
                 .INVERSE(1)
             ) u_pair (
-                .clk(clk),
-                .rst_n(rst_n),
+                .clk       (clk),
+                .rst_n     (rst_n),
                 .phase_next(pair_phase_next),
-                .din(inv_data[g]),
-                .dout(inv_data[g+1])
+                .din       (inv_data[g]),
+                .dout      (inv_data[g+1])
             );
         end
     endgenerate

@@ -287,6 +287,21 @@ module brq_fft_pair #(
     // The 512-entry tables take a copy per nibble, the smaller ones a copy per byte.
     localparam ROM_COPIES = LOG2L == 11 ? 8 : 4;
     localparam COPY_W = 32 / ROM_COPIES;
+    localparam LINES_W = 24;
+
+    // one-hot groups of index bits 8:6, 5:3 and 2:0
+    function [LINES_W-1:0] index_lines;
+        input [INDEX_W-1:0] index;
+        reg [8:0] wide;
+        integer position;
+        begin
+            wide = 9'd0;
+            for (position = 0; position < INDEX_W; position = position + 1) begin
+                wide[position] = index[position];
+            end
+            index_lines = {8'd1 << wide[8:6], 8'd1 << wide[5:3], 8'd1 << wide[2:0]};
+        end
+    endfunction
 
     genvar lane;
     genvar copy;
@@ -298,21 +313,47 @@ module brq_fft_pair #(
         // is wrong only in the cycle after a start that breaks the count of the phase, and
         // there only for data that entered before the start. Each byte or nibble of the table
         // output has its own copy of the index and of the table, so that no index register
-        // drives the decode of all 32 bits. The index block is marked keep so that synthesis
+        // drives the decode of all 32 bits. The index blocks are marked keep so that synthesis
         // does not merge the copies.
-        reg  [ROM_COPIES*INDEX_W-1:0] rom_index_reg;
+        wire [ROM_COPIES*LINES_W-1:0] rom_lines;
         wire [                  31:0] rom_word;  // {w_im, w_re}
 
-        (* keep *)
-        always @(posedge clk) begin
-            if (!rst_n) begin
-                rom_index_reg <= {ROM_COPIES{ROM_INDEX_RESET}};
-            end else begin
-                rom_index_reg <= {ROM_COPIES{rom_index_next}};
+        if (LOG2L == 11) begin : g_lines_held
+            // The 512-entry tables are too deep to follow a 9-bit decode in one cycle, so
+            // their index is held as decoded lines.
+            reg [ROM_COPIES*LINES_W-1:0] rom_lines_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    rom_lines_reg <= {ROM_COPIES{index_lines(ROM_INDEX_RESET)}};
+                end else begin
+                    rom_lines_reg <= {ROM_COPIES{index_lines(rom_index_next)}};
+                end
+            end
+
+            assign rom_lines = rom_lines_reg;
+        end else begin : g_index_held
+            reg [ROM_COPIES*INDEX_W-1:0] rom_index_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    rom_index_reg <= {ROM_COPIES{ROM_INDEX_RESET}};
+                end else begin
+                    rom_index_reg <= {ROM_COPIES{rom_index_next}};
+                end
+            end
+
+            for (copy = 0; copy < ROM_COPIES; copy = copy + 1) begin : g_decode
+                assign rom_lines[copy*LINES_W+:LINES_W] = index_lines(
+                    rom_index_reg[copy*INDEX_W+:INDEX_W]
+                );
             end
         end
 
         for (copy = 0; copy < ROM_COPIES; copy = copy + 1) begin : g_rom
+            wire [23:0] lines = rom_lines[copy*LINES_W+:LINES_W];
             wire [15:0] copy_re;
             wire [15:0] copy_im;
             wire [31:0] copy_word = {copy_im, copy_re};
@@ -321,9 +362,11 @@ module brq_fft_pair #(
                 .LOG2L(LOG2L),
                 .MQ   (MQ)
             ) u_rom (
-                .index(rom_index_reg[copy*INDEX_W+:INDEX_W]),
-                .w_re (copy_re),
-                .w_im (copy_im)
+                .low_lines (lines[7:0]),
+                .mid_lines (lines[15:8]),
+                .high_lines(lines[23:16]),
+                .w_re      (copy_re),
+                .w_im      (copy_im)
             );
 
             assign rom_word[COPY_W*copy+:COPY_W] = copy_word[COPY_W*copy+:COPY_W];
@@ -347,7 +390,7 @@ module brq_fft_pair #(
         always @(posedge clk) begin
             rom_re_reg <= rom_re;
             rom_im_reg <= rom_im;
-            unity_reg  <= rom_index_reg[INDEX_W-1:0] == {INDEX_W{1'b0}};
+            unity_reg  <= rom_lines[0] & rom_lines[8] & rom_lines[16];
         end
 
         // m = 0 bypasses the rounding multiply, which a factor of 2^15 reproduces exactly. The

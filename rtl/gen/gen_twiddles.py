@@ -4,6 +4,9 @@
 Table (LOG2L, MQ) holds, for j1 = 0 .. L/4 - 1, the factor of m = j1 MQ at size L:
 wr = round(32767 cos(2 pi m / L)) and wi = -round(32767 sin(2 pi m / L)), rounded
 half away from zero. Entry 0 is never used, because m = 0 bypasses the multiply.
+
+The index arrives as three one-hot groups of lines, for index bits 2:0, 5:3 and 8:6, and a
+table reads only the groups and lines that its index width reaches.
 """
 
 import argparse
@@ -13,6 +16,7 @@ import sys
 PAIR_LOG2 = (11, 9, 7, 5, 3)
 QUARTER_MQ = (1, 2, 3)
 MODULE = "brq_fft_twiddle"
+GROUPS = (("low_lines", 0), ("mid_lines", 3), ("high_lines", 6))
 
 
 def round_away(value):
@@ -28,6 +32,14 @@ def hex16(value):
     return "16'h%04x" % (value & 0xFFFF)
 
 
+def entry_select(j1, index_w):
+    groups = []
+    for name, low_bit in GROUPS:
+        if index_w > low_bit:
+            groups.append("%s[%d]" % (name, (j1 >> low_bit) & 7))
+    return " & ".join(groups)
+
+
 def table_lines(log2l, mq):
     length = 1 << log2l
     index_w = log2l - 2
@@ -36,8 +48,8 @@ def table_lines(log2l, mq):
     for j1 in range(entries):
         wr, wi = factor(j1 * mq, length)
         ending = ";" if j1 == entries - 1 else " |"
-        lines.append("                ({32{index == %d'd%d}} & {%s, %s})%s"
-                     % (index_w, j1, hex16(wr), hex16(wi), ending))
+        lines.append("                ({32{%s}} & {%s, %s})%s"
+                     % (entry_select(j1, index_w), hex16(wr), hex16(wi), ending))
     return lines
 
 
@@ -48,10 +60,15 @@ def module_text(script):
     out.append("    parameter LOG2L = 11,")
     out.append("    parameter MQ    = 1")
     out.append(") (")
-    out.append("    input  wire [LOG2L-3:0] index,")
-    out.append("    output wire [     15:0] w_re,")
-    out.append("    output wire [     15:0] w_im")
+    out.append("    input  wire [ 7:0] low_lines,   // one-hot, index bits 2:0")
+    out.append("    input  wire [ 7:0] mid_lines,   // one-hot, index bits 5:3")
+    out.append("    input  wire [ 7:0] high_lines,  // one-hot, index bits 8:6")
+    out.append("    output wire [15:0] w_re,")
+    out.append("    output wire [15:0] w_im")
     out.append(");")
+    out.append("")
+    out.append("    // The smaller tables leave the upper lines unread.")
+    out.append("    wire unused_lines = ^{low_lines, mid_lines, high_lines};")
     out.append("")
     out.append("    // Each table is an OR of decoded entries, because Yosys infers a ROM from a case")
     out.append("    // statement or a constant part-select, and the open flow refuses a memory over")
