@@ -41,6 +41,7 @@ module brq_fft_pair #(
         ((1 << INDEX_W) - ROM_OFFSET % (1 << INDEX_W)) % (1 << INDEX_W);
 
     wire [4*C-1:0] mul_in;
+    wire [4*C-1:0] mul_copy;  // mul_in again, for the products of the imaginary parts
     wire [4*C-1:0] mul_out;
     wire [INDEX_W-1:0] rom_index_next = phase_next[INDEX_W-1:0] - ROM_AHEAD[INDEX_W-1:0];
 
@@ -48,6 +49,7 @@ module brq_fft_pair #(
         if (!INVERSE) begin : g_forward
 
             // SWAPS
+            // The swaps feed the step 1 adders directly, so their selects are copied per nibble.
             wire [4*C-1:0] swapped;
 
             if (LOG2L == 11) begin : g_no_swap
@@ -63,7 +65,8 @@ module brq_fft_pair #(
                 brq_fft_swap #(
                     .DEPTH    (FIRST_DEPTH),
                     .WIDTH    (64),
-                    .SEL_RESET(0)
+                    .SEL_RESET(0),
+                    .GROUP_W  (4)
                 ) u_swap_high (
                     .clk     (clk),
                     .rst_n   (rst_n),
@@ -78,7 +81,8 @@ module brq_fft_pair #(
                 brq_fft_swap #(
                     .DEPTH    (SECOND_DEPTH),
                     .WIDTH    (64),
-                    .SEL_RESET(SECOND_PHASE_RESET[LOG2L-2])
+                    .SEL_RESET(SECOND_PHASE_RESET[LOG2L-2]),
+                    .GROUP_W  (4)
                 ) u_swap_low (
                     .clk     (clk),
                     .rst_n   (rst_n),
@@ -118,25 +122,35 @@ module brq_fft_pair #(
             );
 
             // STEP 3 BUTTERFLIES WITH -j ON THE LAST QUARTER
+            wire [2*C-1:0] low_sum;
+            wire [2*C-1:0] low_diff;
+            wire [2*C-1:0] high_sum;
+            wire [2*C-1:0] high_diff;
+
             brq_fft_bf #(
-                .ROT(ROT_NONE)
+                .ROT   (ROT_NONE),
+                .COPIES(2)
             ) u_step3_low (
                 .clk (clk),
                 .a   (step1[0+:C]),
                 .b   (step1[C+:C]),
-                .sum (mul_in[0+:C]),
-                .diff(mul_in[C+:C])
+                .sum (low_sum),
+                .diff(low_diff)
             );
 
             brq_fft_bf #(
-                .ROT(ROT_MINUS_J)
+                .ROT   (ROT_MINUS_J),
+                .COPIES(2)
             ) u_step3_high (
                 .clk (clk),
                 .a   (step1[2*C+:C]),
                 .b   (step1[3*C+:C]),
-                .sum (mul_in[2*C+:C]),
-                .diff(mul_in[3*C+:C])
+                .sum (high_sum),
+                .diff(high_diff)
             );
+
+            assign mul_in = {high_diff[0+:C], high_sum[0+:C], low_diff[0+:C], low_sum[0+:C]};
+            assign mul_copy = {high_diff[C+:C], high_sum[C+:C], low_diff[C+:C], low_sum[C+:C]};
 
             assign dout = mul_out;
 
@@ -196,7 +210,16 @@ module brq_fft_pair #(
                 swapped_reg <= swapped;
             end
 
-            assign mul_in = swapped_reg;
+            // The block is marked keep so that synthesis does not merge the copy.
+            reg [4*C-1:0] swapped_copy_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                swapped_copy_reg <= swapped;
+            end
+
+            assign mul_in   = swapped_reg;
+            assign mul_copy = swapped_copy_reg;
 
             // STEP 3 BUTTERFLIES
             wire [4*C-1:0] step3;
@@ -258,7 +281,27 @@ module brq_fft_pair #(
 
     assign mul_out[0+:C] = lane0_delay_reg[2];
 
-    localparam ROM_COPIES = 4;
+    // Lane 0 is not multiplied, so its copy has no reader and synthesis drops it.
+    wire unused_lane0_copy = ^mul_copy[0+:C];
+
+    // The 512-entry tables take a copy per nibble, the smaller ones a copy per byte.
+    localparam ROM_COPIES = LOG2L == 11 ? 8 : 4;
+    localparam COPY_W = 32 / ROM_COPIES;
+    localparam LINES_W = 24;
+
+    // one-hot groups of index bits 8:6, 5:3 and 2:0
+    function [LINES_W-1:0] index_lines;
+        input [INDEX_W-1:0] index;
+        reg [8:0] wide;
+        integer position;
+        begin
+            wide = 9'd0;
+            for (position = 0; position < INDEX_W; position = position + 1) begin
+                wide[position] = index[position];
+            end
+            index_lines = {8'd1 << wide[8:6], 8'd1 << wide[5:3], 8'd1 << wide[2:0]};
+        end
+    endfunction
 
     genvar lane;
     genvar copy;
@@ -268,23 +311,49 @@ module brq_fft_pair #(
         // The table is read into registers of its own a cycle ahead of the twiddle registers,
         // from the index of the phase two cycles ahead, taken as the next phase plus one. That
         // is wrong only in the cycle after a start that breaks the count of the phase, and
-        // there only for data that entered before the start. Each byte of the table output
-        // has its own copy of the index and of the table, so that no index register drives
-        // the decode of all 32 bits. The index block is marked keep so that synthesis does not
-        // merge the copies.
-        reg  [ROM_COPIES*INDEX_W-1:0] rom_index_reg;
+        // there only for data that entered before the start. Each byte or nibble of the table
+        // output has its own copy of the index and of the table, so that no index register
+        // drives the decode of all 32 bits. The index blocks are marked keep so that synthesis
+        // does not merge the copies.
+        wire [ROM_COPIES*LINES_W-1:0] rom_lines;
         wire [                  31:0] rom_word;  // {w_im, w_re}
 
-        (* keep *)
-        always @(posedge clk) begin
-            if (!rst_n) begin
-                rom_index_reg <= {ROM_COPIES{ROM_INDEX_RESET}};
-            end else begin
-                rom_index_reg <= {ROM_COPIES{rom_index_next}};
+        if (LOG2L == 11) begin : g_lines_held
+            // The 512-entry tables are too deep to follow a 9-bit decode in one cycle, so
+            // their index is held as decoded lines.
+            reg [ROM_COPIES*LINES_W-1:0] rom_lines_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    rom_lines_reg <= {ROM_COPIES{index_lines(ROM_INDEX_RESET)}};
+                end else begin
+                    rom_lines_reg <= {ROM_COPIES{index_lines(rom_index_next)}};
+                end
+            end
+
+            assign rom_lines = rom_lines_reg;
+        end else begin : g_index_held
+            reg [ROM_COPIES*INDEX_W-1:0] rom_index_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    rom_index_reg <= {ROM_COPIES{ROM_INDEX_RESET}};
+                end else begin
+                    rom_index_reg <= {ROM_COPIES{rom_index_next}};
+                end
+            end
+
+            for (copy = 0; copy < ROM_COPIES; copy = copy + 1) begin : g_decode
+                assign rom_lines[copy*LINES_W+:LINES_W] = index_lines(
+                    rom_index_reg[copy*INDEX_W+:INDEX_W]
+                );
             end
         end
 
         for (copy = 0; copy < ROM_COPIES; copy = copy + 1) begin : g_rom
+            wire [23:0] lines = rom_lines[copy*LINES_W+:LINES_W];
             wire [15:0] copy_re;
             wire [15:0] copy_im;
             wire [31:0] copy_word = {copy_im, copy_re};
@@ -293,14 +362,17 @@ module brq_fft_pair #(
                 .LOG2L(LOG2L),
                 .MQ   (MQ)
             ) u_rom (
-                .index(rom_index_reg[copy*INDEX_W+:INDEX_W]),
-                .w_re (copy_re),
-                .w_im (copy_im)
+                .low_lines (lines[7:0]),
+                .mid_lines (lines[15:8]),
+                .high_lines(lines[23:16]),
+                .w_re      (copy_re),
+                .w_im      (copy_im)
             );
 
-            assign rom_word[8*copy+:8] = copy_word[8*copy+:8];
+            assign rom_word[COPY_W*copy+:COPY_W] = copy_word[COPY_W*copy+:COPY_W];
 
-            wire unused_word = ^(copy_word & ~(32'hff << (8 * copy)));
+            wire [31:0] own_bits = {{(32 - COPY_W) {1'b0}}, {COPY_W{1'b1}}} << (COPY_W * copy);
+            wire unused_word = ^(copy_word & ~own_bits);
         end
 
         wire [15:0] rom_re = rom_word[15:0];
@@ -318,7 +390,7 @@ module brq_fft_pair #(
         always @(posedge clk) begin
             rom_re_reg <= rom_re;
             rom_im_reg <= rom_im;
-            unity_reg  <= rom_index_reg[INDEX_W-1:0] == {INDEX_W{1'b0}};
+            unity_reg  <= rom_lines[0] & rom_lines[8] & rom_lines[16];
         end
 
         // m = 0 bypasses the rounding multiply, which a factor of 2^15 reproduces exactly. The
@@ -345,6 +417,7 @@ module brq_fft_pair #(
         ) u_cmul (
             .clk        (clk),
             .z          (mul_in[C*lane+:C]),
+            .z_copy     (mul_copy[C*lane+:C]),
             .w_re_high  (w_re_high_reg),
             .w_re_low   (w_re_low_reg),
             .w_im_high  (w_im_high_reg),
