@@ -306,7 +306,23 @@ module brq_cd_jobs (
         end
     end
 
-    wire [3:0] head_state = queue_reg[queue_head_reg[3:0]];
+    // HEAD OF THE QUEUE
+    // The head entry is held in a register, with this cycle's writes passed through, which keeps
+    // the 16:1 read of the queue off the pop and the geometry state updates.
+    reg  [3:0] head_state_reg;
+    wire [3:0] head_slot = queue_head_reg[3:0] + {3'd0, pop};
+
+    always @(posedge clk) begin
+        if (job_valid && new_room && new_slot == head_slot) begin
+            head_state_reg <= new_state;
+        end else if (push_any && queue_tail_reg[3:0] == head_slot) begin
+            head_state_reg <= push_state;
+        end else begin
+            head_state_reg <= queue_reg[head_slot];
+        end
+    end
+
+    wire [3:0] head_state = head_state_reg;
     // The head's kill is decoded on its own so that kill_jobs meets the pop late.
     wire [JW-1:0] head_job = occ_job_now[head_state];
     wire head_hit = kill_valid && kill_ctx == head_state[3:1] && kill_jobs[head_job];
