@@ -127,7 +127,7 @@ module brq_cd_scan (
     // POSITION
     reg [1:0] phase_reg;
     reg fine_reg;  // phase_reg == FINE, for the grid muxes and the issue
-    reg fine_last_reg;  // phase_reg == FINE, for the last-position compares
+    wire fine_next;
     reg [7:0] bearing_reg;
     reg [6:0] row_reg;
     reg [6:0] pair_reg;
@@ -143,12 +143,12 @@ module brq_cd_scan (
     reg [TW-1:0] fine_theta_reg;
     reg [RW-1:0] start_rho_reg;
     reg [BW-1:0] start_bias_reg;
+    reg [7:0] bearing_last_reg;  // last positions of the phase
+    reg [6:0] row_last_reg;
+    reg [6:0] pair_last_reg;
     wire [RW-1:0] rho_now;
 
     wire fine = fine_reg;
-    wire [7:0] bearing_last = fine_last_reg ? fine_count_last : coarse_bearings_last[7:0];
-    wire [6:0] row_last = fine_last_reg ? {3'd0, frn, 1'b0} : nrho[6:0] - 7'd1;
-    wire [6:0] pair_last = fine_last_reg ? {4'd0, fbn} : coarse_pair_last;
     wire [BW-1:0] pair_step = fine ? fine_pair_step : coarse_pair_step;
     wire [BW-1:0] second_step = fine ? fine_second : coarse_second;
     wire [BW-1:0] row_bias = fine ? start_bias_reg : {BW{1'b0}};
@@ -385,9 +385,9 @@ module brq_cd_scan (
     // from scan_first and reaches the whole position and every tau base.
     wire scanning = phase_reg == COARSE || phase_reg == FINE;
     wire last_q = q_reg == q_last;
-    wire last_pair = pair_reg == pair_last;
-    wire last_row = row_reg == row_last;
-    wire last_bearing = bearing_reg == bearing_last;
+    wire last_pair = pair_reg == pair_last_reg;
+    wire last_row = row_reg == row_last_reg;
+    wire last_bearing = bearing_reg == bearing_last_reg;
     wire issue_due = running_reg && scanning && !issue_done_reg;
     wire pair_due = issue_due && last_q;
     wire row_due = pair_due && last_pair;
@@ -406,25 +406,25 @@ module brq_cd_scan (
     wire op_step = budget && step_due;
     wire op_next = budget && next_due;
 
-    // FINE PHASE COPIES
-    // Both registers follow every write of phase_reg, because its decode drove the grid muxes
-    // and the last-position compares on the slowest paths into the step enables. They are
-    // marked keep so that synthesis does not merge them.
-    (* keep *)
+    // FINE PHASE AND LAST POSITIONS
+    // The last positions are registered with the phase, which keeps the phase mux and the grid
+    // field sums off the step enables. They follow the job fields a cycle late, which no compare
+    // sees, because the fields settle in cycle 2 of a slot and the restore comes in cycle 3.
+    assign fine_next = restore ? stored[POS_W-1-:2] == FINE :
+        !(bearing_end && last_bearing) && (gap_end || fine_reg);
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            fine_reg      <= 1'b0;
-            fine_last_reg <= 1'b0;
-        end else if (restore) begin
-            fine_reg      <= stored[POS_W-1-:2] == FINE;
-            fine_last_reg <= stored[POS_W-1-:2] == FINE;
-        end else if (bearing_end && last_bearing) begin
-            fine_reg      <= 1'b0;
-            fine_last_reg <= 1'b0;
-        end else if (gap_end) begin
-            fine_reg      <= 1'b1;
-            fine_last_reg <= 1'b1;
+            fine_reg <= 1'b0;
+        end else begin
+            fine_reg <= fine_next;
         end
+    end
+
+    always @(posedge clk) begin
+        bearing_last_reg <= fine_next ? fine_count_last : coarse_bearings_last[7:0];
+        row_last_reg     <= fine_next ? {3'd0, frn, 1'b0} : nrho[6:0] - 7'd1;
+        pair_last_reg    <= fine_next ? {4'd0, fbn} : coarse_pair_last;
     end
 
     // FINE GRID START
