@@ -244,6 +244,7 @@ module brq_sched_grant (
     reg  [             4:0] l_code_reg;
     reg  [ `BRQ_RATE_W-1:0] l_rate_reg;
     reg                     l_mul_done_reg;
+    reg                     l_has_next_reg;
 
     // HAND-OVER TO THE NEXT JOB
     // A context's cursor and hold change jobs only between decisions and cell loads, so a
@@ -262,7 +263,10 @@ module brq_sched_grant (
         end
     end
 
-    wire g_idle = (g_state_reg == G_IDLE);
+    // The drop reads copies of both idle states, which are kept beside the state registers
+    reg g_idle_reg;  // g_state_reg is G_IDLE
+    reg [NCTX-1:0] l_busy_reg;  // context of the loader while it is not idle
+    wire g_idle = g_idle_reg;
     reg [NCTX-1:0] unloaded;
     reg [CW-1:0] drop_pick;
     reg drop_any;
@@ -270,7 +274,7 @@ module brq_sched_grant (
         drop_pick = {CW{1'b0}};
         drop_any  = 1'b0;
         for (c = NCTX - 1; c >= 0; c = c - 1) begin
-            unloaded[c] = (l_state_reg == L_IDLE) | (l_ctx_reg != c[CW-1:0]);
+            unloaded[c] = ~l_busy_reg[c];
             if (stale_hold_reg[c] && hold_valid_reg[c] && unloaded[c]) begin
                 drop_pick = c[CW-1:0];
                 drop_any  = 1'b1;
@@ -397,6 +401,7 @@ module brq_sched_grant (
     wire kill_go = (g_state_reg == G_IDLE) & (|kill_req) & ~kill_block & release_room
         & ~l_reserving;
     wire w_kill_cursor = (g_state_reg == G_KILL);
+    wire snap_any = |((fill_avail | blk_avail | scan_avail) & quota_members);
 
     // Slide step operands are taken out of the cursor array first to keep the mux off the adder
     reg [AW-1:0] upd_acc_reg;
@@ -421,11 +426,44 @@ module brq_sched_grant (
         end
     end
 
+    // CURSOR JOB OF THE KILL
+    // The cursor's job number, its bit of the mask and its hold are taken in the cycle the kill
+    // is chosen, which keeps the job table off the release queue's input in the kill cycle.
+    // The cursor cannot change jobs in between, because a hand-over waits until the kill
+    // request is gone, and no reservation is answered then. The registers load every cycle and
+    // are read only in G_KILL, to keep kill_go off them.
+    reg [NCTX*JBW-1:0] own_num;
+    reg [NCTX-1:0] own_killed;
+    reg [NCTX-1:0] own_hold_killed;
+    always @(*) begin
+        for (c = 0; c < NCTX; c = c + 1) begin
+            own_num[c*JBW+:JBW] = job_num[{c[CW-1:0], cur_own_reg[c]}*JBW+:JBW];
+            own_killed[c] = kill_mask[{c[CW-1:0], own_num[c*JBW+:JBW]}];
+            own_hold_killed[c] = own_killed[c] & hold_valid_reg[c]
+                & ~(drop_go & (drop_pick == c[CW-1:0]));
+        end
+    end
+
+    reg [JBW-1:0] kill_num_reg;
+    reg kill_cursor_reg;
+    reg kill_hold_reg;
+    reg g_kill_reg;  // g_state_reg is G_KILL, without the fan-out of kill_valid
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            kill_num_reg    <= {JBW{1'b0}};
+            kill_cursor_reg <= 1'b0;
+            kill_hold_reg   <= 1'b0;
+            g_kill_reg      <= 1'b0;
+        end else begin
+            g_kill_reg      <= kill_go;
+            kill_num_reg    <= own_num[kill_pick*JBW+:JBW];
+            kill_cursor_reg <= own_killed[kill_pick];
+            kill_hold_reg   <= own_hold_killed[kill_pick];
+        end
+    end
+
     // KILL GENERATIONS
     // Grants and kills share one state machine, so no tag is built in the cycle of a kill.
-    wire [JBW-1:0] kill_cur_num = job_num[{kill_ctx_reg, cur_own_reg[kill_ctx_reg]}*JBW+:JBW];
-    wire kill_cursor_job = kill_jobs_reg[kill_cur_num];
-
     always @(posedge clk) begin
         if (!rst_n) begin
             gen_reg <= {NCTX * NJOB{1'b0}};
@@ -515,7 +553,7 @@ module brq_sched_grant (
                     live_reg <= (fill_avail | blk_avail | scan_avail) & quota_members;
                     snap_fill_reg <= fill_avail;
                     snap_scan_reg <= scan_avail;
-                    if (|((fill_avail | blk_avail | scan_avail) & quota_members)) begin
+                    if (snap_any) begin
                         arb_start   <= 1'b1;
                         g_state_reg <= G_ARB;
                     end else begin
@@ -613,6 +651,29 @@ module brq_sched_grant (
         end
     end
 
+    // IDLE COPY OF THE GRANT STATE
+    reg g_idle_next;
+    always @(*) begin
+        case (g_state_reg)
+            G_IDLE: g_idle_next = ~kill_go & ~can_decide;
+            G_SNAP: g_idle_next = ~snap_any;
+            G_PICK: begin
+                g_idle_next = ~pick_live
+                    | (~snap_fill_reg[win_reg] & (snap_scan_reg[win_reg] | (w_clast & ~w_jlast)));
+            end
+            G_ARB, G_FSAT, G_FREAD, G_FWAIT, G_UPD_LO: g_idle_next = 1'b0;
+            default: g_idle_next = 1'b1;
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            g_idle_reg <= 1'b1;
+        end else begin
+            g_idle_reg <= g_idle_next;
+        end
+    end
+
     // CURSOR UPDATE
     wire [JW-1:0] l_jid = {l_ctx_reg, cur_own_reg[l_ctx_reg]};
     wire [4:0] l_ord = cur_ord_reg[l_ctx_reg*5+:5];
@@ -684,7 +745,7 @@ module brq_sched_grant (
             end
 
             // KILLED JOB
-            if (w_kill_cursor && kill_cursor_job) begin
+            if (w_kill_cursor && kill_cursor_reg) begin
                 cur_valid_reg[kill_ctx_reg]    <= 1'b0;
                 cur_ord_reg[kill_ctx_reg*5+:5] <= 5'd0;
             end
@@ -698,6 +759,7 @@ module brq_sched_grant (
     wire [11:0] l_sum_hi = l_sd_reg[AW-1:11] + l_addend_reg[AW-1:11] + {11'd0, l_carry_reg};
     wire [ 7:0] l_span_bits = {3'd0, l_span_reg};
     wire        l_abort = w_kill_cursor & (kill_ctx_reg == l_ctx_reg);
+    wire        l_start = load_any & (g_state_reg == G_IDLE) & ~kill_go;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -719,7 +781,7 @@ module brq_sched_grant (
         end else begin
             case (l_state_reg)
                 L_IDLE: begin
-                    if (load_any && g_state_reg == G_IDLE && !kill_go) begin
+                    if (l_start) begin
                         l_ctx_reg   <= load_pick;
                         l_state_reg <= L_CELL;
                     end
@@ -737,7 +799,7 @@ module brq_sched_grant (
                     l_step_reg     <= 3'd0;
                     l_half_reg     <= 1'b0;
                     l_mul_done_reg <= 1'b0;
-                    l_state_reg    <= l_has_next ? L_NEXT : L_SAT;
+                    l_state_reg    <= l_has_next_reg ? L_NEXT : L_SAT;
                 end
                 L_NEXT:      l_state_reg <= L_NEXT_WAIT;
                 L_NEXT_WAIT: l_state_reg <= L_NEXT_DATA;
@@ -804,8 +866,27 @@ module brq_sched_grant (
         end
     end
 
+    // LOADER COPIES
+    // The next-cell compare is taken in L_CELL_WAIT, a cycle before its use, because the
+    // cursor and its job do not change during a load.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            l_busy_reg     <= {NCTX{1'b0}};
+            l_has_next_reg <= 1'b0;
+        end else begin
+            l_has_next_reg <= l_has_next;
+            if (l_abort) begin
+                l_busy_reg <= {NCTX{1'b0}};
+            end else if (l_state_reg == L_IDLE) begin
+                l_busy_reg <= l_start ? ({{(NCTX - 1) {1'b0}}, 1'b1} << load_pick) : {NCTX{1'b0}};
+            end else if (l_state_reg == L_DONE || l_state_reg > L_SAT_WAIT) begin
+                l_busy_reg <= {NCTX{1'b0}};
+            end
+        end
+    end
+
     // HOLD UPDATE
-    wire hold_kill = w_kill_cursor & hold_valid_reg[kill_ctx_reg] & kill_cursor_job;
+    wire hold_kill = g_kill_reg & kill_hold_reg;
     wire hold_pass = pick_block & w_clast & w_dhi;
 
     always @(posedge clk) begin
@@ -887,7 +968,7 @@ module brq_sched_grant (
     assign hold_kill_entry = hold_entry_reg[kill_ctx_reg*EW+:EW];
     assign hold_drop_valid = drop_go;
     assign hold_drop_entry = hold_entry_reg[drop_pick*EW+:EW];
-    assign hold_kill_jid = {kill_ctx_reg, kill_cur_num};
+    assign hold_kill_jid = {kill_ctx_reg, kill_num_reg};
     assign hold_drop_jid = {drop_pick, job_num[{drop_pick, cur_own_reg[drop_pick]}*JBW+:JBW]};
 
     assign fold_cmd_valid = cmd_valid_reg & ~(kill_valid & (cmd_tag_reg[`BRQ_TAG_CTX] == kill_ctx));

@@ -277,4 +277,15 @@ module brq_sched_grant_formal (
     a_loader_cell :
     assert property (@(posedge clk) !rst_n || !loader_has_cell || in_region(l_ctx, dut.l_cell_reg));
 
+    // COPIES OF THE IDLE STATES
+    localparam logic [3:0] G_IDLE = 4'd0;
+    localparam logic [3:0] G_KILL = 4'd9;
+    wire [NCTX-1:0] l_busy_state = (l_state != L_IDLE) ? NCTX'(1) << l_ctx : '0;
+    a_grant_idle_copy :
+    assert property (@(posedge clk) !rst_n || dut.g_idle_reg == (dut.g_state_reg == G_IDLE));
+    a_grant_kill_copy :
+    assert property (@(posedge clk) !rst_n || dut.g_kill_reg == (dut.g_state_reg == G_KILL));
+    a_loader_busy_copy :
+    assert property (@(posedge clk) !rst_n || dut.l_busy_reg == l_busy_state);
+
 endmodule
