@@ -324,10 +324,27 @@ module brq_sched_grant (
         end
     end
 
+    // JOB OF EACH CURSOR
+    // Each context looks up its own job first, so the winner and the kill pick only select
+    // among eight results.
+    reg [NCTX*JBW-1:0] own_num;
+    reg [NCTX-1:0] own_gen;
+    reg [NCTX-1:0] own_killed;
+    reg [NCTX-1:0] own_hold_killed;
+    always @(*) begin
+        for (c = 0; c < NCTX; c = c + 1) begin
+            own_num[c*JBW+:JBW] = job_num[{c[CW-1:0], cur_own_reg[c]}*JBW+:JBW];
+            own_gen[c] = gen_reg[{c[CW-1:0], own_num[c*JBW+:JBW]}];
+            own_killed[c] = kill_mask[{c[CW-1:0], own_num[c*JBW+:JBW]}];
+            own_hold_killed[c] = own_killed[c] & hold_valid_reg[c]
+                & ~(drop_go & (drop_pick == c[CW-1:0]));
+        end
+    end
+
     // WINNER VIEW
     wire [JW-1:0] w_jid = {win_reg, cur_own_reg[win_reg]};
-    wire [JBW-1:0] w_num = job_num[w_jid*JBW+:JBW];
-    wire [CW+JBW-1:0] w_gen_index = {win_reg, w_num};
+    wire [JBW-1:0] w_num = own_num[win_reg*JBW+:JBW];
+    wire w_gen = own_gen[win_reg];
     wire [4:0] w_ord = cur_ord_reg[win_reg*5+:5];
     wire [7:0] w_blk = cur_blk_reg[win_reg*8+:8];
     wire [3:0] w_sat = cur_sat_reg[win_reg*4+:4];
@@ -368,7 +385,7 @@ module brq_sched_grant (
         block_tag[`BRQ_TAG_NCLOG]   = job_nclog[w_jid*4+:4];
         block_tag[`BRQ_TAG_THR]     = job_thr[w_jid*`BRQ_THR_W+:`BRQ_THR_W];
         block_tag[`BRQ_TAG_SATLAST] = ({1'b0, w_sat} == w_nsat - 5'd1);
-        block_tag[`BRQ_TAG_GEN]     = gen_reg[w_gen_index];
+        block_tag[`BRQ_TAG_GEN]     = w_gen;
     end
 
     reg [`BRQ_TAG_W-1:0] scan_tag;
@@ -377,7 +394,7 @@ module brq_sched_grant (
         scan_tag[`BRQ_TAG_KIND]   = `BRQ_KIND_SCAN;
         scan_tag[`BRQ_TAG_CTX]    = win_reg;
         scan_tag[`BRQ_TAG_JOB]    = w_num;
-        scan_tag[`BRQ_TAG_GEN]    = gen_reg[w_gen_index];
+        scan_tag[`BRQ_TAG_GEN]    = w_gen;
         scan_tag[`BRQ_TAG_SFIRST] = scan_bits[3*win_reg];
         scan_tag[`BRQ_TAG_SLAST]  = scan_bits[3*win_reg+1];
         scan_tag[`BRQ_TAG_SSTATE] = scan_bits[3*win_reg+2];
@@ -390,7 +407,7 @@ module brq_sched_grant (
         fill_tag[`BRQ_TAG_CTX]   = win_reg;
         fill_tag[`BRQ_TAG_JOB]   = w_num;
         fill_tag[`BRQ_TAG_ENTRY] = fill_entry_reg;
-        fill_tag[`BRQ_TAG_GEN]   = gen_reg[w_gen_index];
+        fill_tag[`BRQ_TAG_GEN]   = w_gen;
     end
 
     // GRANT SEQUENCE
@@ -432,18 +449,6 @@ module brq_sched_grant (
     // The cursor cannot change jobs in between, because a hand-over waits until the kill
     // request is gone, and no reservation is answered then. The registers load every cycle and
     // are read only in G_KILL, to keep kill_go off them.
-    reg [NCTX*JBW-1:0] own_num;
-    reg [NCTX-1:0] own_killed;
-    reg [NCTX-1:0] own_hold_killed;
-    always @(*) begin
-        for (c = 0; c < NCTX; c = c + 1) begin
-            own_num[c*JBW+:JBW] = job_num[{c[CW-1:0], cur_own_reg[c]}*JBW+:JBW];
-            own_killed[c] = kill_mask[{c[CW-1:0], own_num[c*JBW+:JBW]}];
-            own_hold_killed[c] = own_killed[c] & hold_valid_reg[c]
-                & ~(drop_go & (drop_pick == c[CW-1:0]));
-        end
-    end
-
     reg [JBW-1:0] kill_num_reg;
     reg kill_cursor_reg;
     reg kill_hold_reg;
@@ -969,7 +974,7 @@ module brq_sched_grant (
     assign hold_drop_valid = drop_go;
     assign hold_drop_entry = hold_entry_reg[drop_pick*EW+:EW];
     assign hold_kill_jid = {kill_ctx_reg, kill_num_reg};
-    assign hold_drop_jid = {drop_pick, job_num[{drop_pick, cur_own_reg[drop_pick]}*JBW+:JBW]};
+    assign hold_drop_jid = {drop_pick, own_num[drop_pick*JBW+:JBW]};
 
     assign fold_cmd_valid = cmd_valid_reg & ~(kill_valid & (cmd_tag_reg[`BRQ_TAG_CTX] == kill_ctx));
     assign fold_cmd_tag = cmd_tag_reg;
