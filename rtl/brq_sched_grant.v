@@ -447,8 +447,8 @@ module brq_sched_grant (
     // The cursor's job number, its bit of the mask and its hold are taken in the cycle the kill
     // is chosen, which keeps the job table off the release queue's input in the kill cycle.
     // The cursor cannot change jobs in between, because a hand-over waits until the kill
-    // request is gone, and no reservation is answered then. The registers load every cycle and
-    // are read only in G_KILL, to keep kill_go off them.
+    // request is gone. No reservation is answered in that cycle, and a drop of the hold is
+    // allowed for. These three load every cycle and are read only in G_KILL, off kill_go.
     reg [JBW-1:0] kill_num_reg;
     reg kill_cursor_reg;
     reg kill_hold_reg;
