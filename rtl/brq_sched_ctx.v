@@ -195,7 +195,10 @@ module brq_sched_ctx #(
         for (j = 0; j < NJOB; j = j + 1) begin : g_job
             localparam [JBW-1:0] NUM = j;
 
-            assign bout_zero[j] = (bout_reg[5*j+:5] == 5'd0);
+            // The count takes a launch a cycle after the block has left the launch queue, so
+            // the launch event itself keeps the job from looking finished in that cycle.
+            assign bout_zero[j] = (bout_reg[5*j+:5] == 5'd0)
+                & ~(launch_blk_valid & (launch_blk_jid == {ME, NUM}));
             // The grant unit holds an entry for the job at its cursor, named by slot
             assign hold_job[j] = hold_slots[j%2] & (num_reg[JBW*(j%2)+:JBW] == NUM);
 

@@ -70,18 +70,47 @@ module brq_sched_launch #(
     assign kill_block = decide | (slot_count_reg == SLOT_BEFORE_LAST[SW-1:0]);
 
     // QUEUE
-    reg [DEPTH-1:0] q_valid_reg;
-    reg [DEPTH*EW-1:0] q_data_reg;
+    // An entry stays in its slot from push to pop, and q_head_reg names the slot of the oldest.
+    // A pop or a kill moves only the valid bits and that pointer, which keeps the launch
+    // decision off the entry registers. This relies on the depth of two that the ports fix,
+    // where the entries left after a kill always sit in consecutive slots.
+    localparam PW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    reg [DEPTH-1:0] q_valid_reg;  // by age, oldest first
     reg [QW-1:0] q_count_reg;
+    reg [PW-1:0] q_head_reg;
+    reg [DEPTH*EW-1:0] slot_data_reg;
+    reg [DEPTH*NJOB-1:0] slot_job_reg;  // job of each slot, one-hot
 
-    wire [EW-1:0] head = q_data_reg[0+:EW];
+    function [PW-1:0] slot_of;
+        input [PW-1:0] first;
+        input [QW-1:0] age;
+        reg [QW:0] place;
+        begin
+            place = {{(QW + 1 - PW) {1'b0}}, first} + {1'b0, age};
+            if (place >= DEPTH[QW:0]) begin
+                place = place - DEPTH[QW:0];
+            end
+            slot_of = place[PW-1:0];
+        end
+    endfunction
+
+    // Entries by age
+    reg [DEPTH*EW-1:0] q_data;
+    integer a;
+    always @(*) begin
+        for (a = 0; a < DEPTH; a = a + 1) begin
+            q_data[a*EW+:EW] = slot_data_reg[slot_of(q_head_reg, a[QW-1:0])*EW+:EW];
+        end
+    end
+
+    wire [EW-1:0] head = q_data[0+:EW];
     wire [TW-1:0] head_tag = head[0+:TW];
     wire head_block = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
     wire head_fill = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
     wire head_scan = (CD_BUILD != 0) & q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN);
     wire [`BRQ_JOB_W-1:0] head_num = head_tag[`BRQ_TAG_JOB];
     wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_num};
-    wire head_dead = job_dead[head_jid];
+    wire head_dead = |(job_dead & slot_job_reg[q_head_reg*NJOB+:NJOB]);
     wire head_last = head_tag[`BRQ_TAG_JLAST];
 
     // Fold still shows its old head in the cycle after a launch or a discard
@@ -104,7 +133,7 @@ module brq_sched_launch #(
     integer d;
     always @(*) begin
         for (d = 0; d < DEPTH; d = d + 1) begin
-            drop_tag = q_data_reg[d*EW+:TW];
+            drop_tag = q_data[d*EW+:TW];
             drop_valid[d] = q_valid_reg[d] & kill_valid
                 & (drop_tag[`BRQ_TAG_CTX] == kill_ctx)
                 & (drop_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK)
@@ -120,49 +149,75 @@ module brq_sched_launch #(
     end
 
     // QUEUE UPDATE
-    reg [DEPTH-1:0] next_valid;
-    reg [DEPTH*EW-1:0] next_data;
+    // A push is never offered to a full queue (queue_space)
+    wire push_take = push_valid & (q_count_reg < DEPTH[QW-1:0]);
+    wire [PW-1:0] push_slot = slot_of(q_head_reg, q_count_reg);
     reg [DEPTH-1:0] keep;
+    reg [DEPTH-1:0] next_valid;
+    reg [PW-1:0] next_head;
+    reg [`BRQ_NCTX-1:0] ctx_queued_next;  // contexts with a block in the next queue state
+    reg next_head_found;
     integer fill_at;
     integer i;
     always @(*) begin
         for (i = 0; i < DEPTH; i = i + 1) begin
             keep[i] = q_valid_reg[i] & ~(pop && i == 0) & ~(kill_valid
-                && q_data_reg[i*EW+2+:`BRQ_CTX_W] == kill_ctx
-                && q_data_reg[i*EW+:2] == `BRQ_KIND_BLOCK);
+                && q_data[i*EW+2+:`BRQ_CTX_W] == kill_ctx
+                && q_data[i*EW+:2] == `BRQ_KIND_BLOCK);
         end
-        next_valid = {DEPTH{1'b0}};
-        next_data  = {DEPTH * EW{1'b0}};
-        fill_at    = 0;
+        next_valid      = {DEPTH{1'b0}};
+        next_head       = push_slot;
+        next_head_found = 1'b0;
+        ctx_queued_next = {`BRQ_NCTX{1'b0}};
+        fill_at         = 0;
         for (i = 0; i < DEPTH; i = i + 1) begin
             if (keep[i]) begin
-                next_valid[fill_at]       = 1'b1;
-                next_data[fill_at*EW+:EW] = q_data_reg[i*EW+:EW];
-                fill_at                   = fill_at + 1;
+                next_valid[fill_at] = 1'b1;
+                fill_at             = fill_at + 1;
+                if (!next_head_found) begin
+                    next_head       = slot_of(q_head_reg, i[QW-1:0]);
+                    next_head_found = 1'b1;
+                end
+                if (q_data[i*EW+:2] == `BRQ_KIND_BLOCK) begin
+                    ctx_queued_next[q_data[i*EW+2+:`BRQ_CTX_W]] = 1'b1;
+                end
             end
         end
-        if (push_valid) begin
-            next_valid[fill_at]       = 1'b1;
-            next_data[fill_at*EW+:EW] = {push_rate, push_code, push_tag};
+        if (push_take) begin
+            next_valid[fill_at] = 1'b1;
+            if (push_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK) begin
+                ctx_queued_next[push_tag[`BRQ_TAG_CTX]] = 1'b1;
+            end
         end
     end
+
+    wire [  JW-1:0] push_jid = {push_tag[`BRQ_TAG_CTX], push_tag[`BRQ_TAG_JOB]};
+    wire [NJOB-1:0] push_job = {{(NJOB - 1) {1'b0}}, 1'b1} << push_jid;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             slot_count_reg   <= {SW{1'b0}};
             q_valid_reg      <= {DEPTH{1'b0}};
-            q_data_reg       <= {DEPTH * EW{1'b0}};
             q_count_reg      <= {QW{1'b0}};
+            q_head_reg       <= {PW{1'b0}};
+            slot_data_reg    <= {DEPTH * EW{1'b0}};
+            slot_job_reg     <= {DEPTH * NJOB{1'b0}};
+            ctx_queued       <= {`BRQ_NCTX{1'b0}};
             launch_valid     <= 1'b0;
             launch_tag       <= {TW{1'b0}};
             launch_code      <= {`BRQ_CODE_W{1'b0}};
             launch_rate      <= {`BRQ_RATE_W{1'b0}};
             fold_blk_discard <= 1'b0;
         end else begin
-            slot_count_reg   <= decide ? {SW{1'b0}} : slot_count_reg + 1'b1;
-            q_valid_reg      <= next_valid;
-            q_data_reg       <= next_data;
-            q_count_reg      <= fill_at[QW-1:0] + {{(QW - 1) {1'b0}}, push_valid};
+            slot_count_reg <= decide ? {SW{1'b0}} : slot_count_reg + 1'b1;
+            q_valid_reg    <= next_valid;
+            q_count_reg    <= fill_at[QW-1:0] + {{(QW - 1) {1'b0}}, push_take};
+            q_head_reg     <= next_head;
+            ctx_queued     <= ctx_queued_next;
+            if (push_take) begin
+                slot_data_reg[push_slot*EW+:EW]    <= {push_rate, push_code, push_tag};
+                slot_job_reg[push_slot*NJOB+:NJOB] <= push_job;
+            end
             fold_blk_discard <= discard;
 
             launch_valid     <= decide;
@@ -181,24 +236,21 @@ module brq_sched_launch #(
     integer j;
     always @(*) begin
         job_queued = {NJOB{1'b0}};
-        ctx_queued = {`BRQ_NCTX{1'b0}};
         for (j = 0; j < DEPTH; j = j + 1) begin
-            entry_tag = q_data_reg[j*EW+:TW];
+            entry_tag = q_data[j*EW+:TW];
             entry_num = entry_tag[`BRQ_TAG_JOB];
             entry_jid = {entry_tag[`BRQ_TAG_CTX], entry_num};
             if (q_valid_reg[j]) begin
                 job_queued[entry_jid] = 1'b1;
-                if (q_data_reg[j*EW+:2] == `BRQ_KIND_BLOCK) begin
-                    ctx_queued[entry_jid[JW-1:`BRQ_JOB_W]] = 1'b1;
-                end
             end
         end
     end
 
     // OUTPUTS
     assign queue_space      = (q_count_reg < DEPTH[QW-1:0]) & ~push_valid;
-    assign launch_blk_valid = launch_block;
-    assign launch_blk_jid   = head_jid;
+    // A launched block is reported from the launch registers, a cycle after it leaves the queue
+    assign launch_blk_valid = launch_valid & (launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
+    assign launch_blk_jid   = {launch_tag[`BRQ_TAG_CTX], launch_tag[`BRQ_TAG_JOB]};
     assign fail_valid       = discard & fold_blk_err & ~head_dead;
     assign fail_jid         = head_jid;
 
