@@ -172,6 +172,7 @@ module brq_sched_ctx #(
     reg fetch_job_reg;
     reg [JBW-1:0] gnt_num_reg;  // oldest job that may still have slots to grant
     reg [JBW-1:0] rec_ptr_reg;
+    reg [NJOB-1:0] rec_at_reg;  // rec_ptr_reg one-hot
     reg [15:0] rec_index_reg;
     reg enable_last_reg;
     reg want_reg;
@@ -225,7 +226,9 @@ module brq_sched_ctx #(
 
     // RECORD REQUEST
     wire [JBW-1:0] rp = rec_ptr_reg;
-    assign rec_req   = occ_reg[rp] & fin_reg[rp];
+    // The request is read through the one-hot pointer, which keeps the decode of rec_ptr_reg
+    // off the writer's pick and its acceptance of summaries.
+    assign rec_req   = |(occ_reg & fin_reg & rec_at_reg);
     assign rec_index = rec_index_reg;
 
     wire [`BRQ_AXI_DW-1:0] word0_build;
@@ -281,6 +284,51 @@ module brq_sched_ctx #(
     assign fetch_want = want_reg & enable & ~drain & ~error;
     assign alloc_job  = alloc_slot;
 
+    // LATE RECORD FIELDS
+    // The fields of a refused span and of a summary reach the job table a cycle after the
+    // event, which keeps the launch queue's discard and the writer's acceptance off these
+    // registers. The job is marked failed or committed at once, and nothing reads the fields
+    // before its record. An abort, CD failure or result of the refusal's own cycle still wins.
+    // The commit's clear of the abort mark comes a cycle late as well. No accepted summary has
+    // that mark set, because an abort holds the summary back until the kill has dropped it.
+    wire [NJOB-1:0] span_hit;
+    wire [NJOB-1:0] span_lost;
+    wire [NJOB-1:0] commit_hit;
+    reg [NJOB-1:0] span_late_reg;
+    reg [NJOB-1:0] commit_hit_reg;
+    reg commit_late_reg;
+    reg [JBW-1:0] commit_num_reg;
+    reg [13:0] commit_fields_reg;  // NSAT, A, saturation
+
+    generate
+        for (j = 0; j < NJOB; j = j + 1) begin : g_span
+            localparam [JBW-1:0] NUM = j;
+
+            assign span_hit[j] = fail_valid & (fail_jid == {ME, NUM}) & ~killed[j];
+            assign span_lost[j] = (cd_fail_valid & (cd_fail_jid == {ME, NUM}) & ~killed[j]
+                & ~cmt_reg[j]) | (abort & occ_reg[j] & acc_reg[j] & ~cmt_reg[j] & ~killed[j])
+                | (result_valid & (result_jid == {ME, NUM}));
+            assign commit_hit[j] = (commit_valid & (commit_jid == {ME, NUM}) & ~commit_cd)
+                | (cd_commit_valid & (cd_commit_jid == {ME, NUM}));
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            span_late_reg     <= {NJOB{1'b0}};
+            commit_hit_reg    <= {NJOB{1'b0}};
+            commit_late_reg   <= 1'b0;
+            commit_num_reg    <= {JBW{1'b0}};
+            commit_fields_reg <= 14'd0;
+        end else begin
+            span_late_reg     <= span_hit & ~span_lost;
+            commit_hit_reg    <= commit_hit;
+            commit_late_reg   <= commit_valid & (commit_jid[`BRQ_CTX_W+JBW-1:JBW] == ME);
+            commit_num_reg    <= commit_jid[JBW-1:0];
+            commit_fields_reg <= commit_fields;
+        end
+    end
+
     // VALIDATED JOB
     wire [JBW-1:0] val_num = num_reg[JBW*val_job+:JBW];
 
@@ -321,6 +369,7 @@ module brq_sched_ctx #(
             fetch_job_reg   <= 1'b0;
             gnt_num_reg     <= {JBW{1'b0}};
             rec_ptr_reg     <= {JBW{1'b0}};
+            rec_at_reg      <= {{(NJOB - 1) {1'b0}}, 1'b1};
             rec_index_reg   <= 16'd0;
             enable_last_reg <= 1'b0;
             error           <= 1'b0;
@@ -340,6 +389,25 @@ module brq_sched_ctx #(
 
             if (gp_move) begin
                 gnt_num_reg <= gp_after;
+            end
+
+            // LATE FIELDS
+            // Written ahead of this cycle's events, which all follow the late ones
+            for (k = 0; k < NJOB; k = k + 1) begin
+                if (span_late_reg[k]) begin
+                    status_reg[2*k+:2] <= `BRQ_STATUS_FAILED;
+                    cause_reg[4*k+:4]  <= `BRQ_CAUSE_SPAN;
+                    sat_reg[k]         <= 1'b0;
+                    aexp_reg[8*k+:8]   <= 8'd0;
+                end
+                if (commit_hit_reg[k]) begin
+                    abt_reg[k] <= 1'b0;
+                end
+            end
+            if (commit_late_reg) begin
+                sat_reg[commit_num_reg]        <= commit_fields_reg[0];
+                aexp_reg[8*commit_num_reg+:8]  <= commit_fields_reg[8:1];
+                rnsat_reg[5*commit_num_reg+:5] <= commit_fields_reg[13:9];
             end
 
             // ALLOCATION
@@ -389,19 +457,21 @@ module brq_sched_ctx #(
             end
 
             // VALIDATION RESULT
+            // All but the slot's nclog is loaded whatever the answer, which keeps val_ok off the
+            // write enables. The allocation cleared the flags, and every field of an accepted
+            // job's record is written again before its record.
             if (here_val) begin
+                acc_reg[val_num]                          <= val_ok;
+                rej_reg[val_num]                          <= ~val_ok;
+                gdone_reg[val_num]                        <= ~val_ok;
+                fin_reg[val_num]                          <= ~val_ok;
+                codes_reg[`BRQ_NCODE*val_num+:`BRQ_NCODE] <= val_codes;
+                status_reg[2*val_num+:2]                  <= `BRQ_STATUS_REJECTED;
+                cause_reg[4*val_num+:4]                   <= val_cause;
+                sat_reg[val_num]                          <= 1'b0;
+                aexp_reg[8*val_num+:8]                    <= 8'd0;
                 if (val_ok) begin
-                    acc_reg[val_num]                          <= 1'b1;
-                    codes_reg[`BRQ_NCODE*val_num+:`BRQ_NCODE] <= val_codes;
-                    nclog_reg[4*val_job+:4]                   <= val_nclog;
-                end else begin
-                    rej_reg[val_num]         <= 1'b1;
-                    gdone_reg[val_num]       <= 1'b1;
-                    fin_reg[val_num]         <= 1'b1;
-                    status_reg[2*val_num+:2] <= `BRQ_STATUS_REJECTED;
-                    cause_reg[4*val_num+:4]  <= val_cause;
-                    sat_reg[val_num]         <= 1'b0;
-                    aexp_reg[8*val_num+:8]   <= 8'd0;
+                    nclog_reg[4*val_job+:4] <= val_nclog;
                 end
             end
 
@@ -422,13 +492,9 @@ module brq_sched_ctx #(
                 endcase
 
                 // REFUSED SPAN
-                if (fail_valid && fail_jid == {ME, k[JBW-1:0]} && !killed[k]) begin
-                    ftg_reg[k]         <= 1'b1;
-                    gdone_reg[k]       <= 1'b1;
-                    status_reg[2*k+:2] <= `BRQ_STATUS_FAILED;
-                    cause_reg[4*k+:4]  <= `BRQ_CAUSE_SPAN;
-                    sat_reg[k]         <= 1'b0;
-                    aexp_reg[8*k+:8]   <= 8'd0;
+                if (span_hit[k]) begin
+                    ftg_reg[k]   <= 1'b1;
+                    gdone_reg[k] <= 1'b1;
                 end
 
                 // CD JOB FAILED
@@ -459,18 +525,8 @@ module brq_sched_ctx #(
                 end
 
                 // COMMIT
-                if (commit_valid && commit_jid == {ME, k[JBW-1:0]}) begin
-                    if (!commit_cd) begin
-                        cmt_reg[k] <= 1'b1;
-                        abt_reg[k] <= 1'b0;
-                    end
-                    sat_reg[k]        <= commit_fields[0];
-                    aexp_reg[8*k+:8]  <= commit_fields[8:1];
-                    rnsat_reg[5*k+:5] <= commit_fields[13:9];
-                end
-                if (cd_commit_valid && cd_commit_jid == {ME, k[JBW-1:0]}) begin
+                if (commit_hit[k]) begin
                     cmt_reg[k] <= 1'b1;
-                    abt_reg[k] <= 1'b0;
                 end
 
                 // RESULTS WRITTEN
@@ -496,6 +552,7 @@ module brq_sched_ctx #(
                 acc_reg[rp]                          <= 1'b0;
                 codes_reg[`BRQ_NCODE*rp+:`BRQ_NCODE] <= {`BRQ_NCODE{1'b0}};
                 rec_ptr_reg                          <= rp + ONE;
+                rec_at_reg                           <= {rec_at_reg[NJOB-2:0], rec_at_reg[NJOB-1]};
                 rec_index_reg                        <= rec_index_reg + 16'd1;
             end
             if (here_rec && !record_err) begin
