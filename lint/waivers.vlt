@@ -62,6 +62,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_launch.v" -match "*'head_num'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_launch.v" -match "*'entry_num'*"
 // The low bit of the result's job number picks the job slot.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_write.v" -match "*'res_job'*"
+// A record ring holds at most 256 records, so the writer reads the low byte of each ring head.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_write.v" -match "*'rring_head'*"
 // Queue entries are read whole, and only some tag fields decide drops.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/brq_sched_launch.v" -match "*'drop_tag'*"
 // Queue entries are read whole, and only the context and job decide occupancy.

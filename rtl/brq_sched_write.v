@@ -126,12 +126,21 @@ module brq_sched_write #(
     end
 
     // RECORD ADDRESS
-    // The ring base is 16-byte aligned, so its low four bits are not read
-    wire [27:0] r_base = rring_base[ctx_reg*`BRQ_AXI_AW+4+:28];
-    wire [3:0] r_log2 = rring_log2[ctx_reg*4+:4];
-    wire [7:0] r_head = rring_head[ctx_reg*16+:8];
-    wire [7:0] r_mask = (r_log2 >= 4'd8) ? 8'hFF : ((8'd1 << r_log2) - 8'd1);
-    wire [12:0] r_lo = {1'b0, r_base[11:0]} + {5'd0, r_head & r_mask};
+    // The ring base is 16-byte aligned, so its low four bits are not read. The low sum of
+    // every context is formed ahead of the mux on ctx_reg, which keeps that mux off the adder.
+    wire [13*NCTX-1:0] ring_lo;
+    genvar c;
+    generate
+        for (c = 0; c < NCTX; c = c + 1) begin : g_ring
+            wire [3:0] r_log2 = rring_log2[c*4+:4];
+            wire [7:0] r_head = rring_head[c*16+:8];
+            wire [7:0] r_mask = (r_log2 >= 4'd8) ? 8'hFF : ((8'd1 << r_log2) - 8'd1);
+            assign ring_lo[13*c+:13] = {1'b0, rring_base[c*`BRQ_AXI_AW+4+:12]}
+                + {5'd0, r_head & r_mask};
+        end
+    endgenerate
+    wire [12:0] r_lo = ring_lo[13*ctx_reg+:13];
+    wire [15:0] r_hi = rring_base[ctx_reg*`BRQ_AXI_AW+16+:16];
 
     // SUMMARY ACCEPTANCE
     wire [JW-1:0] res_jid = {res_ctx, res_job};
@@ -152,8 +161,9 @@ module brq_sched_write #(
     wire take_cd = (CD_BUILD != 0) & (state_reg == W_IDLE) & ~pick_go & ~take_summary
         & cres_valid & ~cres_kill_here & ~cres_abort_here & job_peaks[cres_jid];
 
-    // A kill of a CD job stops det's words of its peaks without a last word
-    wire cut_now = peaks_cd_reg & (state_reg != W_IDLE) & kill_valid
+    // A kill of a CD job stops det's words of its peaks without a last word. W_COFF still
+    // holds the flag loaded in W_IDLE, which belongs to no summary.
+    wire cut_now = peaks_cd_reg & (state_reg != W_IDLE) & (state_reg != W_COFF) & kill_valid
         & (kill_ctx == jid_reg[JW-1:`BRQ_JOB_W]) & kill_jobs[jid_reg[`BRQ_JOB_W-1:0]];
 
     // STREAM SOURCE
@@ -175,7 +185,7 @@ module brq_sched_write #(
     wire s_take = (beat_out & ~cut_reg) | (draining & s_valid);
     wire res_take = take_summary | (s_take & ~src_cd_reg);
     wire [16:0] step_lo = {1'b0, addr_lo_reg} + {9'd0, len_reg, 3'd0};
-    wire [16:0] coff_lo = {1'b0, addr_lo_reg} + {6'd0, job_sats[jid_reg*5+:5], 6'd0};
+    wire [16:0] coff_lo = {1'b0, job_resaddr[jid_reg*32+:16]} + {6'd0, job_sats[jid_reg*5+:5], 6'd0};
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -221,40 +231,40 @@ module brq_sched_write #(
 
             case (state_reg)
                 W_IDLE: begin
+                    // A summary's burst state is loaded in every idle cycle, so that only the
+                    // state and the job wait for the acceptance. A record leaves these registers
+                    // unread, and a CD result sets its own in W_COFF.
+                    addr_lo_reg   <= job_resaddr[res_jid*32+:16];
+                    addr_hi_reg   <= job_resaddr[res_jid*32+16+:16];
+                    left_reg      <= {job_sats[res_jid*5+:5], 3'd0};
+                    err_reg       <= 1'b0;
+                    last_seen_reg <= res_last;
+                    peaks_cd_reg  <= (CD_BUILD != 0) & res_cd & ~pick_go;
+                    src_cd_reg    <= 1'b0;
+                    cut_reg       <= 1'b0;
                     if (pick_go) begin
                         ctx_reg      <= pick;
                         last_ctx_reg <= pick;
                         state_reg    <= W_RADDR;
                     end else if (take_summary) begin
-                        jid_reg       <= res_jid;
-                        addr_lo_reg   <= job_resaddr[res_jid*32+:16];
-                        addr_hi_reg   <= job_resaddr[res_jid*32+16+:16];
-                        left_reg      <= {job_sats[res_jid*5+:5], 3'd0};
-                        err_reg       <= 1'b0;
-                        last_seen_reg <= res_last;
-                        peaks_cd_reg  <= (CD_BUILD != 0) & res_cd;
-                        src_cd_reg    <= 1'b0;
-                        cut_reg       <= 1'b0;
-                        state_reg     <= W_BLEN;
+                        jid_reg   <= res_jid;
+                        state_reg <= W_BLEN;
                     end else if (take_cd) begin
-                        jid_reg       <= cres_jid;
-                        addr_lo_reg   <= job_resaddr[cres_jid*32+:16];
-                        addr_hi_reg   <= job_resaddr[cres_jid*32+16+:16];
-                        left_reg      <= {3'd0, job_sats[cres_jid*5+:5]} + 8'd32;
-                        err_reg       <= 1'b0;
-                        last_seen_reg <= 1'b0;
-                        peaks_cd_reg  <= 1'b0;
-                        src_cd_reg    <= 1'b1;
-                        cut_reg       <= 1'b0;
-                        state_reg     <= W_COFF;
+                        jid_reg   <= cres_jid;
+                        state_reg <= W_COFF;
                     end
                 end
 
                 // The collective result follows the peaks at RESADDR + 64 NSAT
                 W_COFF: begin
-                    addr_lo_reg <= coff_lo[15:0];
-                    carry_reg   <= coff_lo[16];
-                    state_reg   <= W_BADD;
+                    addr_lo_reg   <= coff_lo[15:0];
+                    addr_hi_reg   <= job_resaddr[jid_reg*32+16+:16];
+                    carry_reg     <= coff_lo[16];
+                    left_reg      <= {3'd0, job_sats[jid_reg*5+:5]} + 8'd32;
+                    last_seen_reg <= 1'b0;
+                    peaks_cd_reg  <= 1'b0;
+                    src_cd_reg    <= 1'b1;
+                    state_reg     <= W_BADD;
                 end
 
                 // Record address, upper half a cycle later with the carry
@@ -264,7 +274,7 @@ module brq_sched_write #(
                     state_reg   <= W_RADDR_HI;
                 end
                 W_RADDR_HI: begin
-                    addr_hi_reg <= r_base[27:12] + {15'd0, carry_reg};
+                    addr_hi_reg <= r_hi + {15'd0, carry_reg};
                     beat_reg    <= 5'd0;
                     state_reg   <= W_RREQ;
                 end
