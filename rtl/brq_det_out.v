@@ -183,11 +183,17 @@ module brq_det_out #(
     wire [QUEUE_W-1:0] entry_popped = last_one ? incoming : queue_reg[head_after];
     wire [QUEUE_W-1:0] entry_held = head_valid ? head_entry_reg : incoming;
 
+    // The head is formed for either value of the ready as well
+    (* keep *)
+    wire [QUEUE_W-1:0] head_if_ready = pop_if_ready ? entry_popped : entry_held;
+    (* keep *)
+    wire [QUEUE_W-1:0] head_if_idle = drop_ready ? entry_popped : entry_held;
+
     always @(posedge clk) begin
         if (job_valid) begin
             queue_reg[tail_reg] <= incoming;
         end
-        head_entry_reg <= pop ? entry_popped : entry_held;
+        head_entry_reg <= m_res_ready ? head_if_ready : head_if_idle;
     end
 
     // AREA RELEASE
