@@ -147,8 +147,12 @@ module brq_det_out #(
     wire [SPACE_W-1:0] count_up = count_reg + 1'b1;
     wire [SPACE_W-1:0] count_down = count_reg - 1'b1;
 
-    // Both counts are kept as wires, so that synthesis does not fold the ready back into an
-    // add of the count.
+    // Both counts and both head pointers are kept as wires, so that synthesis does not fold
+    // the ready back into their adds.
+    (* keep *)
+    wire [PTR_W-1:0] head_if_ready = pop_if_ready ? head_reg + 1'b1 : head_reg;
+    (* keep *)
+    wire [PTR_W-1:0] head_if_idle = drop_ready ? head_reg + 1'b1 : head_reg;
     (* keep *)
     wire [SPACE_W-1:0] count_if_ready = pop_if_ready == job_valid ? count_reg :
         pop_if_ready ? count_down : count_up;
@@ -168,9 +172,7 @@ module brq_det_out #(
                 live_reg[tail_reg] <= 1'b1;
                 tail_reg           <= tail_reg + 1'b1;
             end
-            if (pop) begin
-                head_reg <= head_reg + 1'b1;
-            end
+            head_reg  <= m_res_ready ? head_if_ready : head_if_idle;
             count_reg <= m_res_ready ? count_if_ready : count_if_idle;
         end
     end
@@ -183,17 +185,17 @@ module brq_det_out #(
     wire [QUEUE_W-1:0] entry_popped = last_one ? incoming : queue_reg[head_after];
     wire [QUEUE_W-1:0] entry_held = head_valid ? head_entry_reg : incoming;
 
-    // The head is formed for either value of the ready as well
+    // The head entry is formed for either value of the ready as well
     (* keep *)
-    wire [QUEUE_W-1:0] head_if_ready = pop_if_ready ? entry_popped : entry_held;
+    wire [QUEUE_W-1:0] head_entry_if_ready = pop_if_ready ? entry_popped : entry_held;
     (* keep *)
-    wire [QUEUE_W-1:0] head_if_idle = drop_ready ? entry_popped : entry_held;
+    wire [QUEUE_W-1:0] head_entry_if_idle = drop_ready ? entry_popped : entry_held;
 
     always @(posedge clk) begin
         if (job_valid) begin
             queue_reg[tail_reg] <= incoming;
         end
-        head_entry_reg <= m_res_ready ? head_if_ready : head_if_idle;
+        head_entry_reg <= m_res_ready ? head_entry_if_ready : head_entry_if_idle;
     end
 
     // AREA RELEASE
