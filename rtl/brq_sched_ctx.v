@@ -457,9 +457,9 @@ module brq_sched_ctx #(
             end
 
             // VALIDATION RESULT
-            // All but the slot's nclog is loaded whatever the answer, which keeps val_ok off the
-            // write enables. The allocation cleared the flags, and every field of an accepted
-            // job's record is written again before its record.
+            // Everything is loaded whatever the answer, which keeps val_ok off the write
+            // enables. The allocation cleared the flags, every record field of an accepted job
+            // is written again before its record, and a rejected job's slot is never granted.
             if (here_val) begin
                 acc_reg[val_num]                          <= val_ok;
                 rej_reg[val_num]                          <= ~val_ok;
@@ -470,9 +470,7 @@ module brq_sched_ctx #(
                 cause_reg[4*val_num+:4]                   <= val_cause;
                 sat_reg[val_num]                          <= 1'b0;
                 aexp_reg[8*val_num+:8]                    <= 8'd0;
-                if (val_ok) begin
-                    nclog_reg[4*val_job+:4] <= val_nclog;
-                end
+                nclog_reg[4*val_job+:4]                   <= val_nclog;
             end
 
             for (k = 0; k < NJOB; k = k + 1) begin
