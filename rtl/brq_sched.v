@@ -278,6 +278,7 @@ module brq_sched #(
     wire [NCTX-1:0] gnt_blocks;
     wire [NCTX-1:0] kill_req;
     wire [NCTX*NJOB-1:0] kill_mask;
+    wire [NCTX-1:0] kill_hold;
     wire [NCTX-1:0] rec_req;
     wire [NCTX*`BRQ_AXI_DW-1:0] rec_word0;
     wire [NCTX*16-1:0] rec_index;
@@ -400,6 +401,7 @@ module brq_sched #(
                 .gnt_active(gnt_active[c]),
                 .kill_req(kill_req[c]),
                 .kill_mask(kill_mask[c*NJOB+:NJOB]),
+                .kill_hold(kill_hold[c]),
                 .rec_req(rec_req[c]),
                 .rec_word0(rec_word0[c*`BRQ_AXI_DW+:`BRQ_AXI_DW]),
                 .rec_index(rec_index[c*16+:16]),
@@ -701,6 +703,7 @@ module brq_sched #(
         .kill_jobs      (kill_jobs),
         .ctx_abort      (ctx_abort),
         .kill_mask      (kill_mask),
+        .kill_hold      (kill_hold),
         .wr_req_valid   (wr_req_valid),
         .wr_req_ready   (wr_req_ready),
         .wr_req_addr    (wr_req_addr),

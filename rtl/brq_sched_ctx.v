@@ -97,6 +97,7 @@ module brq_sched_ctx #(
     output wire                 gnt_active,
     output wire                 kill_req,
     output wire [`BRQ_NJOB-1:0] kill_mask,
+    output reg                  kill_hold,   // a kill may be asked for in this cycle
 
     // RECORD REQUEST
     output wire                   rec_req,
@@ -131,6 +132,8 @@ module brq_sched_ctx #(
     wire here_val = val_valid & (val_ctx == ME);
     wire here_kill = kill_valid & (kill_ctx == ME);
     wire here_rec = record_valid & (record_ctx == ME);
+    wire here_span = fail_valid & (fail_jid[`BRQ_CTX_W+JBW-1:JBW] == ME);
+    wire here_cd_fail = cd_fail_valid & (cd_fail_jid[`BRQ_CTX_W+JBW-1:JBW] == ME);
 
     // JOB TABLE
     // Indexed by job number. A job holds its entry from fetch to record.
@@ -216,6 +219,17 @@ module brq_sched_ctx #(
     wire hard_any = |hard_target;
     assign kill_mask = hard_target | (fail_target & {NJOB{hard_any | ~ctx_queued}});
     assign kill_req  = |kill_mask;
+
+    // KILL HOLD
+    // Set from every cause of a kill request one cycle earlier, so it covers the request of
+    // this cycle without its logic. The writer holds the context's summaries on it.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            kill_hold <= 1'b0;
+        end else begin
+            kill_hold <= kill_req | (|fail_target) | abort | here_span | here_cd_fail;
+        end
+    end
 
     // GRANT POINTER
     wire [JBW-1:0] gp = gnt_num_reg;

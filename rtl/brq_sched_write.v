@@ -44,8 +44,9 @@ module brq_sched_write #(
     input wire [ `BRQ_NJOB-1:0] kill_jobs,
 
     // ABORT
-    input wire [`BRQ_NCTX-1:0] ctx_abort,
+    input wire [          `BRQ_NCTX-1:0] ctx_abort,
     input wire [`BRQ_NCTX*`BRQ_NJOB-1:0] kill_mask,
+    input wire [          `BRQ_NCTX-1:0] kill_hold,
 
     // WRITE CLIENT
     output wire                   wr_req_valid,
@@ -146,18 +147,10 @@ module brq_sched_write #(
     wire [JW-1:0] res_jid = {res_ctx, res_job};
     // An abort wins over a summary offered in its own cycle or while its kill waits, so the
     // commit point always follows the abort. The kill then drops the result in detection.
-    // A summary waits while any job of its context waits for a kill, which covers both the
-    // job's own mask and a kill that starts in this cycle. It keeps the grant unit's kill start
-    // and the mux of the job masks off the acceptance, at the cost of a short wait for the
-    // other jobs of that context.
-    reg [NCTX-1:0] ctx_killing;
-    integer k;
-    always @(*) begin
-        for (k = 0; k < NCTX; k = k + 1) begin
-            ctx_killing[k] = |kill_mask[k*`BRQ_NJOB+:`BRQ_NJOB];
-        end
-    end
-    wire kill_here = ctx_killing[res_ctx] | (kill_valid & (kill_ctx == res_ctx));
+    // A summary waits while its context holds for a kill, a registered cover of every job's
+    // kill mask and of a kill that starts in this cycle. It keeps the kill requests off the
+    // acceptance, at the cost of a short wait for the other jobs of that context.
+    wire kill_here = kill_hold[res_ctx] | (kill_valid & (kill_ctx == res_ctx));
     wire abort_here = ctx_abort[res_ctx];
     // One record at a time waits for its response. A result burst may be issued meanwhile,
     // because responses return in request order and the record's comes first.

@@ -82,6 +82,7 @@ module brq_sched_record_formal #(
     logic [     NCTX*NJOB*5-1:0] job_sats;
     logic [       NCTX*NJOB-1:0] job_dead;
     logic [       NCTX*NJOB-1:0] kill_mask;
+    logic [            NCTX-1:0] kill_hold;
     logic [            NCTX-1:0] ctx_error;
 
     logic                        commit_valid;
@@ -180,6 +181,7 @@ module brq_sched_record_formal #(
             .gnt_active(),
             .kill_req(),
             .kill_mask(kill_mask[c*NJOB+:NJOB]),
+            .kill_hold(kill_hold[c]),
             .rec_req(rec_req[c]),
             .rec_word0(rec_word0[c*`BRQ_AXI_DW+:`BRQ_AXI_DW]),
             .rec_index(rec_index[c*16+:16]),
@@ -232,6 +234,7 @@ module brq_sched_record_formal #(
         .kill_jobs      (kill_jobs),
         .ctx_abort      (abort),
         .kill_mask      (kill_mask),
+        .kill_hold      (kill_hold),
         .wr_req_valid   (wr_req_valid),
         .wr_req_ready   (wr_req_ready),
         .wr_req_addr    (wr_req_addr),

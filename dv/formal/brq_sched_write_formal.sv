@@ -30,6 +30,7 @@ module brq_sched_write_formal #(
     input logic [          `BRQ_NJOB-1:0] kill_jobs,
     input logic [          `BRQ_NCTX-1:0] ctx_abort,
     input logic [`BRQ_NCTX*`BRQ_NJOB-1:0] kill_mask,
+    input logic [            `BRQ_NCTX-1:0] kill_hold,
 
     // WRITE CLIENT
     input logic wr_done_valid
@@ -89,6 +90,7 @@ module brq_sched_write_formal #(
         .kill_jobs      (kill_jobs),
         .ctx_abort      (ctx_abort),
         .kill_mask      (kill_mask),
+        .kill_hold      (kill_hold),
         .wr_req_valid   (wr_req_valid),
         .wr_req_ready   (1'b1),
         .wr_req_addr    (),
