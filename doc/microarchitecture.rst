@@ -828,6 +828,11 @@ sched
   first. A result burst still waits for its own response before the next burst, and
   a job's record is written only after every response of its result block.
   Descriptor fetches are one at a time.
+* A summary is taken only while its context has no kill pending, from an abort,
+  refused span or CD failure of the context until the kill has been issued. A refused
+  span's kill waits for the launch queue to hold no block of the context, and the
+  context's summaries wait with it. The commit point of a job therefore never falls
+  between an abort of it and its kill.
 * The last block of a job is granted only while ``res_space`` exceeds the last
   blocks granted and not yet done (less those dropped from the launch queue), so
   the launch never waits for a result buffer.
