@@ -97,6 +97,7 @@ module brq_sched_ctx #(
     output wire                 gnt_active,
     output wire                 kill_req,
     output wire [`BRQ_NJOB-1:0] kill_mask,
+    output reg                  kill_hold,   // a kill may be asked for in this cycle
 
     // RECORD REQUEST
     output wire                   rec_req,
@@ -131,6 +132,8 @@ module brq_sched_ctx #(
     wire here_val = val_valid & (val_ctx == ME);
     wire here_kill = kill_valid & (kill_ctx == ME);
     wire here_rec = record_valid & (record_ctx == ME);
+    wire here_span = fail_valid & (fail_jid[`BRQ_CTX_W+JBW-1:JBW] == ME);
+    wire here_cd_fail = cd_fail_valid & (cd_fail_jid[`BRQ_CTX_W+JBW-1:JBW] == ME);
 
     // JOB TABLE
     // Indexed by job number. A job holds its entry from fetch to record.
@@ -172,6 +175,7 @@ module brq_sched_ctx #(
     reg fetch_job_reg;
     reg [JBW-1:0] gnt_num_reg;  // oldest job that may still have slots to grant
     reg [JBW-1:0] rec_ptr_reg;
+    reg [NJOB-1:0] rec_at_reg;  // rec_ptr_reg one-hot
     reg [15:0] rec_index_reg;
     reg enable_last_reg;
     reg want_reg;
@@ -195,7 +199,10 @@ module brq_sched_ctx #(
         for (j = 0; j < NJOB; j = j + 1) begin : g_job
             localparam [JBW-1:0] NUM = j;
 
-            assign bout_zero[j] = (bout_reg[5*j+:5] == 5'd0);
+            // The count takes a launch a cycle after the block has left the launch queue, so
+            // the launch event itself keeps the job from looking finished in that cycle.
+            assign bout_zero[j] = (bout_reg[5*j+:5] == 5'd0)
+                & ~(launch_blk_valid & (launch_blk_jid == {ME, NUM}));
             // The grant unit holds an entry for the job at its cursor, named by slot
             assign hold_job[j] = hold_slots[j%2] & (num_reg[JBW*(j%2)+:JBW] == NUM);
 
@@ -213,6 +220,17 @@ module brq_sched_ctx #(
     assign kill_mask = hard_target | (fail_target & {NJOB{hard_any | ~ctx_queued}});
     assign kill_req  = |kill_mask;
 
+    // KILL HOLD
+    // Set from every cause of a kill request one cycle earlier, so it covers the request of
+    // this cycle without its logic. The writer holds the context's summaries on it.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            kill_hold <= 1'b0;
+        end else begin
+            kill_hold <= kill_req | (|fail_target) | abort | here_span | here_cd_fail;
+        end
+    end
+
     // GRANT POINTER
     wire [JBW-1:0] gp = gnt_num_reg;
     wire [JBW-1:0] gp_after = gnt_num_reg + ONE;
@@ -222,7 +240,9 @@ module brq_sched_ctx #(
 
     // RECORD REQUEST
     wire [JBW-1:0] rp = rec_ptr_reg;
-    assign rec_req   = occ_reg[rp] & fin_reg[rp];
+    // The request is read through the one-hot pointer, which keeps the decode of rec_ptr_reg
+    // off the writer's pick and its acceptance of summaries.
+    assign rec_req   = |(occ_reg & fin_reg & rec_at_reg);
     assign rec_index = rec_index_reg;
 
     wire [`BRQ_AXI_DW-1:0] word0_build;
@@ -278,6 +298,51 @@ module brq_sched_ctx #(
     assign fetch_want = want_reg & enable & ~drain & ~error;
     assign alloc_job  = alloc_slot;
 
+    // LATE RECORD FIELDS
+    // The fields of a refused span and of a summary reach the job table a cycle after the
+    // event, which keeps the launch queue's discard and the writer's acceptance off these
+    // registers. The job is marked failed or committed at once, and nothing reads the fields
+    // before its record. An abort, CD failure or result of the refusal's own cycle still wins.
+    // The commit's clear of the abort mark comes a cycle late as well. No accepted summary has
+    // that mark set, because an abort holds the summary back until the kill has dropped it.
+    wire [NJOB-1:0] span_hit;
+    wire [NJOB-1:0] span_lost;
+    wire [NJOB-1:0] commit_hit;
+    reg [NJOB-1:0] span_late_reg;
+    reg [NJOB-1:0] commit_hit_reg;
+    reg commit_late_reg;
+    reg [JBW-1:0] commit_num_reg;
+    reg [13:0] commit_fields_reg;  // NSAT, A, saturation
+
+    generate
+        for (j = 0; j < NJOB; j = j + 1) begin : g_span
+            localparam [JBW-1:0] NUM = j;
+
+            assign span_hit[j] = fail_valid & (fail_jid == {ME, NUM}) & ~killed[j];
+            assign span_lost[j] = (cd_fail_valid & (cd_fail_jid == {ME, NUM}) & ~killed[j]
+                & ~cmt_reg[j]) | (abort & occ_reg[j] & acc_reg[j] & ~cmt_reg[j] & ~killed[j])
+                | (result_valid & (result_jid == {ME, NUM}));
+            assign commit_hit[j] = (commit_valid & (commit_jid == {ME, NUM}) & ~commit_cd)
+                | (cd_commit_valid & (cd_commit_jid == {ME, NUM}));
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            span_late_reg     <= {NJOB{1'b0}};
+            commit_hit_reg    <= {NJOB{1'b0}};
+            commit_late_reg   <= 1'b0;
+            commit_num_reg    <= {JBW{1'b0}};
+            commit_fields_reg <= 14'd0;
+        end else begin
+            span_late_reg     <= span_hit & ~span_lost;
+            commit_hit_reg    <= commit_hit;
+            commit_late_reg   <= commit_valid & (commit_jid[`BRQ_CTX_W+JBW-1:JBW] == ME);
+            commit_num_reg    <= commit_jid[JBW-1:0];
+            commit_fields_reg <= commit_fields;
+        end
+    end
+
     // VALIDATED JOB
     wire [JBW-1:0] val_num = num_reg[JBW*val_job+:JBW];
 
@@ -318,6 +383,7 @@ module brq_sched_ctx #(
             fetch_job_reg   <= 1'b0;
             gnt_num_reg     <= {JBW{1'b0}};
             rec_ptr_reg     <= {JBW{1'b0}};
+            rec_at_reg      <= {{(NJOB - 1) {1'b0}}, 1'b1};
             rec_index_reg   <= 16'd0;
             enable_last_reg <= 1'b0;
             error           <= 1'b0;
@@ -337,6 +403,25 @@ module brq_sched_ctx #(
 
             if (gp_move) begin
                 gnt_num_reg <= gp_after;
+            end
+
+            // LATE FIELDS
+            // Written ahead of this cycle's events, which all follow the late ones
+            for (k = 0; k < NJOB; k = k + 1) begin
+                if (span_late_reg[k]) begin
+                    status_reg[2*k+:2] <= `BRQ_STATUS_FAILED;
+                    cause_reg[4*k+:4]  <= `BRQ_CAUSE_SPAN;
+                    sat_reg[k]         <= 1'b0;
+                    aexp_reg[8*k+:8]   <= 8'd0;
+                end
+                if (commit_hit_reg[k]) begin
+                    abt_reg[k] <= 1'b0;
+                end
+            end
+            if (commit_late_reg) begin
+                sat_reg[commit_num_reg]        <= commit_fields_reg[0];
+                aexp_reg[8*commit_num_reg+:8]  <= commit_fields_reg[8:1];
+                rnsat_reg[5*commit_num_reg+:5] <= commit_fields_reg[13:9];
             end
 
             // ALLOCATION
@@ -386,20 +471,20 @@ module brq_sched_ctx #(
             end
 
             // VALIDATION RESULT
+            // Everything is loaded whatever the answer, which keeps val_ok off the write
+            // enables. The allocation cleared the flags, every record field of an accepted job
+            // is written again before its record, and a rejected job's slot is never granted.
             if (here_val) begin
-                if (val_ok) begin
-                    acc_reg[val_num]                          <= 1'b1;
-                    codes_reg[`BRQ_NCODE*val_num+:`BRQ_NCODE] <= val_codes;
-                    nclog_reg[4*val_job+:4]                   <= val_nclog;
-                end else begin
-                    rej_reg[val_num]         <= 1'b1;
-                    gdone_reg[val_num]       <= 1'b1;
-                    fin_reg[val_num]         <= 1'b1;
-                    status_reg[2*val_num+:2] <= `BRQ_STATUS_REJECTED;
-                    cause_reg[4*val_num+:4]  <= val_cause;
-                    sat_reg[val_num]         <= 1'b0;
-                    aexp_reg[8*val_num+:8]   <= 8'd0;
-                end
+                acc_reg[val_num]                          <= val_ok;
+                rej_reg[val_num]                          <= ~val_ok;
+                gdone_reg[val_num]                        <= ~val_ok;
+                fin_reg[val_num]                          <= ~val_ok;
+                codes_reg[`BRQ_NCODE*val_num+:`BRQ_NCODE] <= val_codes;
+                status_reg[2*val_num+:2]                  <= `BRQ_STATUS_REJECTED;
+                cause_reg[4*val_num+:4]                   <= val_cause;
+                sat_reg[val_num]                          <= 1'b0;
+                aexp_reg[8*val_num+:8]                    <= 8'd0;
+                nclog_reg[4*val_job+:4]                   <= val_nclog;
             end
 
             for (k = 0; k < NJOB; k = k + 1) begin
@@ -419,13 +504,9 @@ module brq_sched_ctx #(
                 endcase
 
                 // REFUSED SPAN
-                if (fail_valid && fail_jid == {ME, k[JBW-1:0]} && !killed[k]) begin
-                    ftg_reg[k]         <= 1'b1;
-                    gdone_reg[k]       <= 1'b1;
-                    status_reg[2*k+:2] <= `BRQ_STATUS_FAILED;
-                    cause_reg[4*k+:4]  <= `BRQ_CAUSE_SPAN;
-                    sat_reg[k]         <= 1'b0;
-                    aexp_reg[8*k+:8]   <= 8'd0;
+                if (span_hit[k]) begin
+                    ftg_reg[k]   <= 1'b1;
+                    gdone_reg[k] <= 1'b1;
                 end
 
                 // CD JOB FAILED
@@ -456,18 +537,8 @@ module brq_sched_ctx #(
                 end
 
                 // COMMIT
-                if (commit_valid && commit_jid == {ME, k[JBW-1:0]}) begin
-                    if (!commit_cd) begin
-                        cmt_reg[k] <= 1'b1;
-                        abt_reg[k] <= 1'b0;
-                    end
-                    sat_reg[k]        <= commit_fields[0];
-                    aexp_reg[8*k+:8]  <= commit_fields[8:1];
-                    rnsat_reg[5*k+:5] <= commit_fields[13:9];
-                end
-                if (cd_commit_valid && cd_commit_jid == {ME, k[JBW-1:0]}) begin
+                if (commit_hit[k]) begin
                     cmt_reg[k] <= 1'b1;
-                    abt_reg[k] <= 1'b0;
                 end
 
                 // RESULTS WRITTEN
@@ -493,6 +564,7 @@ module brq_sched_ctx #(
                 acc_reg[rp]                          <= 1'b0;
                 codes_reg[`BRQ_NCODE*rp+:`BRQ_NCODE] <= {`BRQ_NCODE{1'b0}};
                 rec_ptr_reg                          <= rp + ONE;
+                rec_at_reg                           <= {rec_at_reg[NJOB-2:0], rec_at_reg[NJOB-1]};
                 rec_index_reg                        <= rec_index_reg + 16'd1;
             end
             if (here_rec && !record_err) begin
