@@ -932,8 +932,8 @@ alternated.
 Register stages
 ^^^^^^^^^^^^^^^
 
-Netlist timing at the slow corner, for sched alone and in the base build, found five
-sched paths short of 600 MHz. Each now has a register stage:
+Netlist timing at the slow corner, for sched alone and in both full builds, found the
+sched paths below short of 600 MHz. Each now has a register stage:
 
 .. list-table::
    :header-rows: 1
@@ -959,6 +959,40 @@ sched paths short of 600 MHz. Each now has a register stage:
    * - quota floor sum
      - each floor is added in the cycle after its last quotient bit
      - none
+   * - launch queue pop
+     - entries stay in their slot from push to pop and a head pointer names the oldest,
+       so a pop moves only valid bits and the pointer
+     - none
+   * - launch into the count of launched blocks
+     - the count takes a launch from the launch registers, and the launch pulse keeps the
+       job from counting as finished in that cycle
+     - 1 cycle on the count
+   * - refused span and summary into the job table
+     - the record fields are written from registered events, while failed and committed
+       are still marked at once
+     - 1 cycle on the record fields
+   * - kill requests into summary acceptance
+     - a registered cover of every kill request of the context
+     - see the summary rule above
+   * - record ring address
+     - summed per context ahead of the context select
+     - none
+   * - cursor job into the release queue
+     - a failed cursor's job number, kill bit and held entry are registered in the cycle
+       that chooses the kill, and the grant and kill states have registered copies
+     - none
+   * - code check of validation
+     - taken from the codes named since the load and a lost-code flag instead of the
+       loaded-code vector
+     - none
+   * - order and CD field checks
+     - registered a cycle ahead of the decision, which the end of the fetch always
+       leaves room for
+     - none
+   * - CD scan length product
+     - operands shifted in registers, and the bearing minimum applied to the settled sum
+       after an extra step in each Q state
+     - 2 cycles of CD validation
 
 A cell load takes about 15 cycles with its reservation, most of it the span
 multiply, and runs between grant decisions. Decisions stay one slot ahead of the

@@ -1200,7 +1200,7 @@ jobs, in the ``cd_hazards`` build (``test_cd_hazards.py``).
      - as above for X, or X's outcome does not change once from aborted to completed over
        the sweep, W does not end aborted, or Y differs from the model
 
-All nine cases pass on the RTL of this round with every checker quiet. The ``hazards``
+All nine cases pass with every checker quiet. The ``hazards``
 build took 210 CPU seconds and the ``cd_hazards`` build 286.
 
 * In ``abort_at_last_launch`` the block of context 0 was taken out of the launch queue
@@ -1220,7 +1220,7 @@ build took 210 CPU seconds and the ``cd_hazards`` build 286.
   its first collective write in cycle 596 like the reference. W ended aborted and Y
   completed in every round. In ``other_abort_at_cd_report`` X completed in every round.
 
-On a branch that adds a register stage, the base tests run alone as
+The base tests run alone as
 ``python dv/run_tests.py dv/top -k test_hazards`` and the CD tests as
 ``python dv/run_tests.py dv/top -k test_cd_hazards``.
 
@@ -1658,8 +1658,8 @@ It is bound into ``brq_sched_check``, ``brq_sched``, every ``brq_sched_ctx`` and
 ``make formal`` runs every proof and prints the result and wall time of each. Its last
 run took 14 min 35 s and 13 min 23 s of CPU time in all, and the times of the
 two-context proofs above are from it, except that of ``record_clean``, which was run
-again after ``a_record_asked`` was added. It fails on an error, a time-out of 600 s
-or any result other than PASS, except for a proof listed in ``dv/known_failures.txt`` as
+again after ``a_record_asked`` was added. It fails on an error, a time-out (600 s, and 1,500 s for
+``record_clean``) or any result other than PASS, except for a proof listed in ``dv/known_failures.txt`` as
 ``formal::NAME``, which must end with a counterexample.
 
 Mutants

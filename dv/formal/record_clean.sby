@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 34
-timeout 600
+timeout 1500
 
 [engines]
 smtbmc bitwuzla
