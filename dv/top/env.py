@@ -104,6 +104,7 @@ class Env:
         self.cd_build = False
         self.reset_cycle = 0
         self.launches = None
+        self.ring_offset = 0            # moves every descriptor ring, 512-byte steps
         self._fresh_model()
         dut.rst_n.value = 0
 
@@ -270,7 +271,7 @@ class Env:
     # CONTEXTS
 
     def dring_base(self, c):
-        return DESC_RINGS + 0x2_0000 * c
+        return DESC_RINGS + 0x2_0000 * c + self.ring_offset
 
     def rring_base(self, c):
         return RECORD_RINGS + 0x1000 * c
@@ -470,11 +471,11 @@ class HostRings:
             self.env.post(c, self.jobs(c))
             self.outstanding[c] += 1
 
-    async def start(self):
+    async def start(self, order=None):
         for c in self.contexts:
             self._top_up(c)
         self.doorbell = self.env.mem.cycle
-        for c in self.contexts:
+        for c in order or self.contexts:
             await self.env.ring(c)
 
     async def _take(self, c):

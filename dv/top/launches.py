@@ -81,7 +81,8 @@ class LaunchMonitor:
         return sum(1 for launch in (self.launches if launches is None else launches)
                    if launch.kind == KIND_BLOCK and launch.ctx == ctx)
 
-    def gaps(self):
+    def gaps(self, launches=None):
         """Cycles between consecutive launches other than one slot."""
-        return [(a.cycle, b.cycle - a.cycle) for a, b in zip(self.launches, self.launches[1:])
+        launches = self.launches if launches is None else launches
+        return [(a.cycle, b.cycle - a.cycle) for a, b in zip(launches, launches[1:])
                 if b.cycle - a.cycle != 512]

@@ -234,7 +234,15 @@ async def search_rate_two_contexts_three_to_one(dut):
 # FAIRNESS
 # The failure gives the worst deviation of any counted window, because a listed failure is
 # bounded by that figure.
-START_UP_EXTRA = 96        # windows counted beyond the first from slot 0
+START_UP_EXTRA = 63        # windows from each of the first 64 slots
+
+# One build runs several starts, each after a reset with its own scene, ring addresses,
+# doorbell phase against the slot grid and first doorbell. Every context is rung at once, so
+# all are backlogged before the first decision, and each start begins three contexts further
+# on, so that the heaviest and lightest contexts of eight each have the first read once.
+START_PHASES = (0, 85, 171, 256, 341, 427)
+START_RING_STEP = 0x1200
+START_RING_STRIDE = 3
 
 
 def judge_worst(env, text, launches, weights, since):
@@ -253,7 +261,7 @@ def judge_worst(env, text, launches, weights, since):
         f"{report.off_quota} context counts off the quota, worst deviation "
         f"{report.worst:.2f} slots")
 
-    gaps = env.launches.gaps()
+    gaps = env.launches.gaps(launches)
     if gaps:
         env.fail(f"{text}: launches not one slot apart: {gaps[:4]}")
     if report.counted == 0:
@@ -266,14 +274,20 @@ def judge_worst(env, text, launches, weights, since):
     return report
 
 
-async def windows_run(env, text, weights, jobs, warm_slots=WARM_SLOTS, extra=WINDOW_EXTRA):
+async def windows_run(env, text, weights, jobs, warm_slots=WARM_SLOTS, extra=WINDOW_EXTRA,
+                      first_busy=False, ring_order=None):
     monitor = env.watch_launches()
     host = HostRings(env, list(weights), jobs)
-    await host.start()
+    await host.start(ring_order)
     since = host.doorbell + warm_slots * SLOT
-    await host.serve(since + (256 + extra) * SLOT)
+    await host.serve(since + (256 + extra + (4 if first_busy else 0)) * SLOT)
     await host.sweep()
-    return judge_worst(env, text, monitor.since(host.doorbell), weights, since)
+    launches = monitor.since(host.doorbell)
+    if first_busy:
+        while launches and launches[0].kind == KIND_IDLE:
+            launches.pop(0)
+        launches = launches[:256 + extra]
+    return judge_worst(env, text, launches, weights, since)
 
 
 @cocotb.test()
@@ -338,19 +352,42 @@ async def fairness_windows(dut):
     env.finish()
 
 
-# Descriptors are posted before the doorbell and every window from the first slot is counted,
-# so the windows that begin while a start-up win is repaid are included.
+# Descriptors are posted before the doorbell and the windows are counted from the first busy
+# slot, so the windows that begin while a start-up win is repaid are included.
+async def start_up_runs(env, text, weights):
+    regions = {c: (4 * c, 4) for c in weights}
+    codes = {c: c for c in weights}
+    for start, phase in enumerate(START_PHASES):
+        if start:
+            await env.reset()
+        env.ring_offset = START_RING_STEP * start
+        await prepare(env, f"{env.name} scene {start}", 2, POOL)
+        await setup_contexts(env, regions, weights, 2)
+        await env.to_slot_phase(phase)
+        members = sorted(weights)
+        first = START_RING_STRIDE * start % len(members)
+        order = members[first:] + members[:first]
+        await windows_run(env, f"{text}, start {start}", weights, OneBlockJobs(regions, codes),
+                          warm_slots=0, extra=START_UP_EXTRA, first_busy=True, ring_order=order)
+
+
 @cocotb.test()
 async def fairness_start_up(dut):
     started = time.monotonic()
     env = host_env(dut, "throughput/fairness start-up")
     await env.start()
-    regions = {c: (4 * c, 4) for c in range(rm.NCTX)}
     weights = dict(enumerate([13, 3, 8, 8, 2, 8, 32, 1]))
-    await prepare(env, "throughput/fairness start-up scene", 2, POOL)
-    await setup_contexts(env, regions, weights, 2)
-    await windows_run(env, "one-block jobs from the start, 8 contexts", weights,
-                      OneBlockJobs(regions, {c: c for c in regions}), warm_slots=0,
-                      extra=START_UP_EXTRA)
+    await start_up_runs(env, "one-block jobs from the start, 8 contexts", weights)
+    wall_time(env, started)
+    env.finish()
+
+
+@cocotb.test()
+async def fairness_start_up_five_contexts(dut):
+    started = time.monotonic()
+    env = host_env(dut, "throughput/fairness start-up five")
+    await env.start()
+    weights = dict(zip(range(2, 7), [13, 16, 21, 13, 13]))
+    await start_up_runs(env, "one-block jobs from the start, contexts 2 to 6", weights)
     wall_time(env, started)
     env.finish()
