@@ -848,8 +848,15 @@ are printed but do not fail, and every test prints its worst deviation, its wind
 counted and excluded, and its simulated cycles. Windows are counted over the 272 slots
 after the first 16, so that 17 windows are counted when nothing is excluded. A failure
 names the worst deviation of any counted window, which the known-failure entries bound.
-``fairness_start_up`` counts from the doorbell instead, over 352 slots, so that it
-includes every window that begins during the start-up repayment.
+``fairness_start_up`` and ``fairness_start_up_five_contexts`` count instead the 64
+windows that begin in the first 64 slots from the first busy slot after the doorbell, so
+that they include every window that begins during the start-up repayment. Each runs six
+starts in one build, with a reset between them. Every start has its own scene, its own
+descriptor ring addresses (moved by 0x1200 per start) and its own doorbell phase against
+the slot grid (0, 85, 171, 256, 341 and 427 cycles). Every start rings all contexts at
+once, so that all are backlogged before the first decision, in index order from member
+``3n`` modulo the number of contexts. For eight contexts starts 0 to 5 ring contexts 0,
+3, 6, 1, 4 and 7 first.
 
 The search rate is the block slots over all slots of the measured interval times
 1,171.875, because a block slot of a 1 ms span is one cell-ms and 1 ms holds 1,171.875
@@ -878,9 +885,13 @@ slots. The fill share (fill slots over all slots) and the job mix are printed be
      - as above
    * - ``fairness_start_up``
      - eight contexts of one-block jobs of one satellite at weights 13, 3, 8, 8, 2, 8,
-       32 and 1, descriptors posted before the doorbell, windows from the first slot
-       (build ``throughput_start_up``)
-     - as above
+       32 and 1, descriptors posted before the doorbell, windows from the first busy
+       slot, six starts (build ``throughput_start_up``)
+     - as above, in any start
+   * - ``fairness_start_up_five_contexts``
+     - the same jobs on contexts 2 to 6 at weights 13, 16, 21, 13 and 13 (build
+       ``throughput_start_up_five``)
+     - as above, in any start
    * - ``fairness_many_satellite_jobs`` (``test_contexts.py``)
      - three contexts of ten cells running ten-satellite jobs, each satellite at a new
        rate word so that it takes a new entry and a fill, beside a context of
@@ -982,13 +993,60 @@ A window that starts while such a debt is repaid is not bound to the quota, even
 every context has a slot to grant at every decision inside it. In ``fairness_windows``
 and ``fairness_light_context_first`` such windows hold one slot off the quota, which is
 more than one slot from the share when the quota was rounded the other way, as 52
-against 50.53 for a quota of 51. In ``fairness_start_up``, counted from the first slot,
-the window from slot 3 gives context 0 (quota 45, share 44.37) 43 slots. The fairness
-target therefore cannot hold under this rule for windows that begin within about
-``(256 - q) / q`` decisions of the start-up. The statement of the specification that
-every window holds exactly each quota when every backlogged context has a slot to grant
-needs that condition to have held since the deficits last settled. The three tests stay
-listed in ``dv/known_failures.txt`` until the rule or the bound is changed.
+against 50.53 for a quota of 51.
+
+A context of quota ``q`` that wins ``n`` decisions alone stands at ``n (q - 256)``, and a
+window that begins right after those wins can hold up to ``n`` slots less than its quota.
+``n`` is 2 when the second context's first read completes before the first slot boundary,
+and 3 when the boundary comes first. The model check ``test_start_up_fairness.py`` sweeps
+the start-ups of the two top-level cases through the rule. Every context is backlogged
+from the doorbell. The contexts become grantable in every order, at the decisions that
+first reads 200 to 400 cycles apart reach against any phase of the slot grid, and stay
+grantable once read. The first two decisions are taken at once and the later ones at slot
+boundaries. Windows are counted from the first slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - worst window in the first 64 slots
+     - worst window from slot 64
+   * - eight contexts at weights 13, 3, 8, 8, 2, 8, 32, 1
+     - 3.31: context 2 (quota 27) read first wins decisions 0 to 2 alone and stands at
+       -687, so the window from slot 3 gives it 24 slots against a share of 27.31
+     - 1.63: context 7 (quota 4) read first wins decisions 0 and 1 alone and stands at
+       -504, which takes 126 decisions to repay, so the window from slot 77 gives context
+       0 46 slots against 44.37. Every window from slot 162 holds each share within one
+       slot.
+   * - contexts 2 to 6 at weights 13, 16, 21, 13, 13
+     - 2.79: context 5 (quota 44) read first wins decisions 0 to 2 alone and stands at
+       -636, so the window from slot 3 gives it 41 slots against 43.79
+     - 0.74, every window within one slot
+
+Each start of ``fairness_start_up`` and ``fairness_start_up_five_contexts`` rings every
+context at once with another context first. Each gives a worst window that the sweep
+finds for that context first, with that context winning decisions 0 and 1 alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - worst window of starts 0 to 5
+   * - eight contexts, contexts 0, 3, 6, 1, 4 and 7 first
+     - 1.37, 2.31, 1.63, 2.24, 1.83 and 1.63
+   * - contexts 2 to 6, contexts 2, 5, 3, 6, 4 and 2 first
+     - 1.79, 1.79, 1.21, 1.79, 1.74 and 1.79
+
+The worst cases of the sweep need three early wins of the first context, and therefore
+three of its one-block jobs read before the second context's first, which no top-level
+start has shown.
+
+The fairness target therefore cannot hold under this rule for windows that begin within
+about ``n (256 - q) / q`` decisions of the start-up. The statement of the specification
+that every window holds exactly each quota when every backlogged context has a slot to
+grant needs that condition to have held since the deficits last settled. The start-up
+tests and the model check stay listed in ``dv/known_failures.txt`` until the rule or the
+bound is changed.
 
 The bound of ``disable_with_second_job_accepted`` is derived from slot counts. With
 both contexts backlogged at weight 1 the deficit rule grants the ``n`` blocks left at
@@ -1927,8 +1985,9 @@ Known issues
 
 The model test of the implementation loss passes since the accumulation shift rounds
 to nearest. ``dv/known_failures.txt`` lists ``fairness_windows``,
-``fairness_light_context_first`` and ``fairness_start_up`` (see `Start-up debt`_), and
-``test_implementation_loss_many_blocks`` and ``implementation_loss_many_blocks``, whose
+``fairness_light_context_first``, ``fairness_start_up``,
+``fairness_start_up_five_contexts`` and three cases of ``test_start_up_fairness.py``
+(see `Start-up debt`_), and ``test_implementation_loss_many_blocks`` and ``implementation_loss_many_blocks``, whose
 reported noise mean is too coarse for 0.5 dB once 5 to 10 blocks leave it at 4 to 8. The
 four grids of ``test_rate_grids`` are listed because their CD scan rate is below 3.
 

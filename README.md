@@ -87,7 +87,8 @@ in `tools/README.rst`.
 | search rate, 8 contexts backlogged, 1 ms spans, mixed searches, host memory at 200 cycles | 1,142.6 cell-ms per ms (97.5 % block slots, fill share 2.5 %) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_ms`) |
 | search rate, one-block jobs of one satellite, host memory at 200 cycles | 1,171.9 cell-ms per ms (every slot a block) | at least 1,000 cell-ms per ms | `make test` (`search_rate_one_block_jobs`) |
 | grants per 256-slot window, sched unit, random weights and one-block jobs at 3:1 and 32:1 | every window holds exactly each quota | within one slot of the weighted share | `make test` (`dv/unit/sched`, `test_fairness`, `test_one_block_jobs_weighted`) |
-| 256-slot windows at the launch port, host memory at 200 cycles | one-block jobs at 3:1: worst 0, at 32:1: worst 0.76; three 10-satellite contexts beside a one-satellite context: worst 0; a disabled and a draining context finishing their jobs: 88 windows, worst 0.60; a CD context beside one-block jobs at 1:1 and 3:1: 17 windows each, worst 0; eight contexts at random weights with mixed jobs: worst 1.47 in the windows that start during the start-up repayment (fails); weights 1 and 10 with the light context first: worst 1.27 (fails); eight contexts at weights 13, 3, 8, 8, 2, 8, 32 and 1 counted from the first slot: worst 1.37, context 0 with 43 slots against a share of 44.37 and a quota of 45 (fails) | within one slot of the weighted share | `make test` (`fairness_two_contexts_three_to_one`, `fairness_two_contexts_thirty_two_to_one`, `fairness_many_satellite_jobs`, `fairness_disable_and_drain`, `cd_fairness_one_to_one`, `cd_fairness_three_to_one`, `fairness_windows`, `fairness_light_context_first`, `fairness_start_up`) |
+| 256-slot windows at the launch port, host memory at 200 cycles | one-block jobs at 3:1: worst 0, at 32:1: worst 0.76; three 10-satellite contexts beside a one-satellite context: worst 0; a disabled and a draining context finishing their jobs: 88 windows, worst 0.60; a CD context beside one-block jobs at 1:1 and 3:1: 17 windows each, worst 0; eight contexts at random weights with mixed jobs: worst 1.47 in the windows that start during the start-up repayment (fails); weights 1 and 10 with the light context first: worst 1.27 (fails); eight contexts at weights 13, 3, 8, 8, 2, 8, 32 and 1 counted from the first busy slot, six starts: worst 2.31 with context 3 rung first (25 slots against a share of 27.31 from slot 2), 1.63 with context 6 or 7 first (context 0 with 46 slots against 44.37) (fails); contexts 2 to 6 at weights 13, 16, 21, 13 and 13, six starts: worst 1.79 with context 2, 5 or 6 rung first (42 slots against 43.79 from slot 2) (fails) | within one slot of the weighted share | `make test` (`fairness_two_contexts_three_to_one`, `fairness_two_contexts_thirty_two_to_one`, `fairness_many_satellite_jobs`, `fairness_disable_and_drain`, `cd_fairness_one_to_one`, `cd_fairness_three_to_one`, `fairness_windows`, `fairness_light_context_first`, `fairness_start_up`, `fairness_start_up_five_contexts`) |
+| 256-slot windows in the first 64 slots under the deficit rule, every order of the first descriptor reads at 200 to 400 cycles apart | eight contexts at weights 13, 3, 8, 8, 2, 8, 32 and 1: worst 3.31, context 2 read first with 24 slots against 27.31 from slot 3, and windows up to slot 161 still 1.63 off; contexts 2 to 6 at weights 13, 16, 21, 13 and 13: worst 2.79, context 5 read first with 41 slots against 43.79 from slot 3 (both fail) | within one slot of the weighted share | `make test-model` (`test_start_up_fairness.py`) |
 | records of two contexts of one-block jobs at weights 3:1 | 22:8 (2.75) | weights show | `make test` (`weights_one_block_jobs`) |
 | last slot of an aborted job after the abort | 0 cycles (sched unit, also with eight jobs held); at the top the last slot starts before the abort | at most 1,024 cycles | `make test` (`test_abort`, `test_abort_eight_jobs`, `abort_in_long_fold`) |
 | other contexts' grids after an abort | bit-identical, also beside a 20 ms fold and beside CD scans | bit-identical | `make test` (`abort_beside_running_context`, `long_and_short_contexts`, `abort_during_scan`) |
@@ -119,12 +120,18 @@ in `tools/README.rst`.
   disable-and-drain and CD cases, but not in windows that begin while a start-up debt is
   repaid. Contexts become grantable one at a time at start-up, and a context that wins
   while the others wait for their first descriptors pays the whole quota sum for one
-  slot. The windows that begin during the repayment are not bound to the quota. They lie
-  1.47 slots from the share in `fairness_windows`, 1.27 in `fairness_light_context_first`
-  and 1.37 in `fairness_start_up`, where the window from slot 3 gives context 0 43 slots
-  against a quota of 45 (all three listed in `dv/known_failures.txt`). The test plan
-  (Start-up debt) gives the arithmetic. A rule that gives such slots away without a debt
-  breaks the windows that contain them instead.
+  slot. The windows that begin during the repayment are not bound to the quota. Under the
+  deficit rule the worst such window lies 3.31 slots from the share for eight contexts at
+  weights 13, 3, 8, 8, 2, 8, 32 and 1 (context 2 read first and granted the first three
+  decisions alone, 24 slots against 27.31 from slot 3), and 2.79 for contexts 2 to 6 at
+  weights 13, 16, 21, 13 and 13 (context 5 read first, 41 against 43.79). Windows up to
+  slot 161 can still be 1.63 off when context 7 is read first. These figures come from
+  the model sweep of `make test-model` (`test_start_up_fairness.py`). At the ports
+  `make test` measures 2.31 in `fairness_start_up` with context 3 rung first (25 slots
+  against 27.31 from slot 2), 1.79 in `fairness_start_up_five_contexts`, 1.47 in
+  `fairness_windows` and 1.27 in `fairness_light_context_first`. The test plan (Start-up
+  debt) gives the arithmetic, and every case is listed in `dv/known_failures.txt`. A rule
+  that gives such slots away without a debt breaks the windows that contain them instead.
 - Implementation loss misses 0.5 dB in 9 of 64 jobs of 5 or 10 noncoherent blocks
   (`test_implementation_loss_many_blocks`, 85.9 %, and 1 of 6 at the top). With such block
   counts the job exponent leaves the noise floor in the lowest bits of the accumulator,
