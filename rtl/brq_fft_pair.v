@@ -311,44 +311,27 @@ module brq_fft_pair #(
         // The table is read into registers of its own a cycle ahead of the twiddle registers,
         // from the index of the phase two cycles ahead, taken as the next phase plus one. That
         // is wrong only in the cycle after a start that breaks the count of the phase, and
-        // there only for data that entered before the start. Each byte or nibble of the table
-        // output has its own copy of the index and of the table, so that no index register
-        // drives the decode of all 32 bits. The index blocks are marked keep so that synthesis
-        // does not merge the copies.
-        wire [ROM_COPIES*LINES_W-1:0] rom_lines;
+        // there only for data that entered before the start. The index is held as decoded
+        // lines, because a table does not follow an index decode in one cycle with margin.
+        // Each byte or nibble of the table output has its own copy of the lines and of the
+        // table, so that no line register drives all 32 bits. The line block is marked keep
+        // so that synthesis does not merge the copies.
+        reg  [ROM_COPIES*LINES_W-1:0] rom_lines_reg;
+        wire [ROM_COPIES*LINES_W-1:0] rom_lines = rom_lines_reg;
         wire [                  31:0] rom_word;  // {w_im, w_re}
 
-        if (LOG2L == 11) begin : g_lines_held
-            // The 512-entry tables are too deep to follow a 9-bit decode in one cycle, so
-            // their index is held as decoded lines.
-            reg [ROM_COPIES*LINES_W-1:0] rom_lines_reg;
+        // The decoded lines are kept as a net so that the reset gates them last. Otherwise
+        // synthesis can fold the reset into the index arithmetic, which puts the late rst_n
+        // input at the head of the decode.
+        (* keep *)
+        wire [           LINES_W-1:0] lines_next = index_lines(rom_index_next);
 
-            (* keep *)
-            always @(posedge clk) begin
-                if (!rst_n) begin
-                    rom_lines_reg <= {ROM_COPIES{index_lines(ROM_INDEX_RESET)}};
-                end else begin
-                    rom_lines_reg <= {ROM_COPIES{index_lines(rom_index_next)}};
-                end
-            end
-
-            assign rom_lines = rom_lines_reg;
-        end else begin : g_index_held
-            reg [ROM_COPIES*INDEX_W-1:0] rom_index_reg;
-
-            (* keep *)
-            always @(posedge clk) begin
-                if (!rst_n) begin
-                    rom_index_reg <= {ROM_COPIES{ROM_INDEX_RESET}};
-                end else begin
-                    rom_index_reg <= {ROM_COPIES{rom_index_next}};
-                end
-            end
-
-            for (copy = 0; copy < ROM_COPIES; copy = copy + 1) begin : g_decode
-                assign rom_lines[copy*LINES_W+:LINES_W] = index_lines(
-                    rom_index_reg[copy*INDEX_W+:INDEX_W]
-                );
+        (* keep *)
+        always @(posedge clk) begin
+            if (!rst_n) begin
+                rom_lines_reg <= {ROM_COPIES{index_lines(ROM_INDEX_RESET)}};
+            end else begin
+                rom_lines_reg <= {ROM_COPIES{lines_next}};
             end
         end
 
@@ -398,6 +381,10 @@ module brq_fft_pair #(
         wire [16:0] w_re = unity_reg ? 17'h08000 : {rom_re_reg[15], rom_re_reg};
         wire [16:0] w_im = {rom_im_reg[15], rom_im_reg};
 
+        // A small table has few distinct values, and synthesis would otherwise merge the equal
+        // bits of a factor into one register with a fan-out of 30 into the low products. The
+        // block is marked keep to avoid that.
+        (* keep *)
         always @(posedge clk) begin
             {w_re_high_reg, w_re_low_reg} <= w_re;
             {w_im_high_reg, w_im_low_reg} <= w_im;
