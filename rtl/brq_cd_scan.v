@@ -655,8 +655,23 @@ module brq_cd_scan (
         .out_base  (proj_base)
     );
 
-    wire proj_current = proj_valid && proj_tag == {epoch_reg, 1'b0};
-    wire proj_upcoming = proj_valid && proj_tag == {epoch_reg, 1'b1};
+    // Each satellite's base compares the projection's epoch with a copy of its own, so that the
+    // epoch does not fan out into every base register through one shared compare. The copies
+    // are marked keep so that synthesis does not merge them.
+    reg [NSAT-1:0] epoch_copies_reg;
+
+    (* keep *)
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            epoch_copies_reg <= {NSAT{1'b0}};
+        end else if (start) begin
+            epoch_copies_reg <= {NSAT{!epoch_reg}};
+        end
+    end
+
+    wire [NSAT-1:0] proj_epoch_match = ~(epoch_copies_reg ^{NSAT{proj_tag[1]}});
+    wire [NSAT-1:0] proj_current = {NSAT{proj_valid & ~proj_tag[0]}} & proj_epoch_match;
+    wire [NSAT-1:0] proj_upcoming = {NSAT{proj_valid & proj_tag[0]}} & proj_epoch_match;
 
     // TAU BASES
     wire [NSAT*TAU_W-1:0] lane_base_by_sat;
