@@ -100,22 +100,23 @@ in `tools/README.rst`.
 | collective detection rate, cd unit bench, bias step 7 | 3.11, 3.98, 4.82 and 6.45 evaluations per slot cycle at K = 2, 5, 9 and 16 | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate`) |
 | collective detection rate, cd unit bench, grids of a few thousand candidates | 2.54 (K = 2, 8 x 16 x 24, 5 scan slots), 1.41 (K = 2, 64 x 8 x 4, 6 slots), 0.61 (K = 2, 256 x 1 x 2, 25 slots) and 2.07 (K = 9, 256 x 1 x 2, 33 slots) evaluations per slot cycle (fails) | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate_grids`) |
 | collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan; at the top the engine's best candidate equals the float best | agreement rule | `make test-model` (`test_cd.py`), `make test` (`cd_job_against_model_and_float`) |
-| synthesis of the base build, ASAP7 slow corner | 513,255 cells, worst slack +9.7 ps by the layout estimate, -145.7 ps in netlist timing before buffering (148 endpoints: 146 in the scheduler from fold's tail register into a context's job table, 2 in fft at -49.4 ps) | 600 MHz | `make synth` |
-| synthesis of the CD build, ASAP7 slow corner | 653,673 cells, +4.5 ps by the layout estimate, -270.2 ps in netlist timing (1,536 endpoints: 1,212 in the scheduler from the grant unit's cursor owner into the release queue, 31 in det at -100.4 ps, 4 in fft at -11.2 ps) | 600 MHz | `make synth-cd` |
-| netlist timing of units alone | brq_sched +66.2, brq_sched_check +247.1, brq_cd -6.8 (1 endpoint, the tail's state into its held flag), brq_code +77.3, brq_snap +114.9, brq_fft +53.4, brq_regs +34.6, brq_axim +262.2, brq_ncacc +27.0, brq_fold +86.1, brq_det +107.1 ps (brq_sched, brq_sched_check and brq_cd on this RTL, the others before this round's changes) | 600 MHz | `make synth-unit UNIT=...` |
+| synthesis of the base build, ASAP7 slow corner | 501,258 cells, worst slack +17.9 ps by the layout estimate, +8.9 ps in netlist timing before buffering (no failing endpoint; the closest path is a twiddle product of an inverse transform pair) | 600 MHz | `make synth` |
+| synthesis of the CD build, ASAP7 slow corner | 650,686 cells, +0.5 ps by the layout estimate, -77.9 ps in netlist timing before buffering (55 endpoints: 28 in brq_cd at -77.9 ps, from the scan's weight operand into its weight sums and from the projection's satellite number into the bases; 24 in the scheduler at -40.0 ps, from a context's job table into the release queue, the CD check's grid into its length, and the code loader into a context's job table; 3 in det at -5.0 ps, from the record writer into det's result hand-off) | 600 MHz | `make synth-cd` |
+| netlist timing of units alone | brq_sched -81.1 (3 endpoints, the result port's job number into the writer's address), brq_sched_check +50.7, brq_cd -48.1 (12 endpoints, the kill port into the job queue's and the hand-off's live bits), brq_code +31.7, brq_snap +176.8, brq_fft +136.3, brq_regs +198.9, brq_axim +262.2, brq_ncacc +36.8, brq_fold +86.1, brq_det +20.3 ps | 600 MHz | `make synth-unit UNIT=...` |
 | mutants, 36 drawn one-line faults (30, then 6 in brq_cd) | 30 killed by their tests, 6 proved equivalent (M01, M22, M25, M27, M29, M40), none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
 | formal proofs | twelve proofs pass: spectrum cache ownership at 4 and 8 entries, least-recently-released choice at 8 entries, the arbiter's 256-decision quota for any two contexts, and for two contexts validation keeping every accepted cell in its region and the grant unit tagging blocks only with cells of their context's region (unbounded); cache answers (24 cycles), release queue with held releases (18 cycles, reduced widths), span checks of accepted descriptors in their own window (45 cycles), one record per job in ring order (24 and 34 cycles) and the record writer's 59-cycle wait (90 cycles) (bounded) | every proof passes | `make formal` |
 
 ## Known issues
 
-- Netlist timing before layout buffering misses 600 MHz in both full builds, and the
-  repairs of this round made it worse. The base build is at -145.7 ps (146 scheduler
-  endpoints from fold's tail register into a context's job table, 2 in fft), where it was
-  -3.9 ps before them. The CD build is at -270.2 ps (1,212 scheduler endpoints from the
-  grant unit's cursor owner into the release queue, 31 in det, 4 in fft). brq_sched meets
-  the clock alone (+66.2 ps) and brq_cd misses it by 6.8 ps at one endpoint, so the
-  failing scheduler paths are those that cross into it from other units. The layout
-  estimate meets the clock in both builds. Place and route has not been run.
+- Netlist timing before layout buffering meets 600 MHz in the base build (+8.9 ps) but
+  misses it in the CD build by 77.9 ps at 55 endpoints, 28 of them in brq_cd's scan
+  (weight sums and satellite bases), 24 in the scheduler and 3 in det. Alone, brq_sched
+  misses it by 81.1 ps and brq_cd by 48.1 ps, on paths from input ports that carry the
+  constraints' 500 ps input delay (the result port's job number into the writer's
+  address, the kill port into live bits). The top is synthesized flat, and a change in
+  one unit moves the netlist timing of others by up to about 150 ps, so the figures of
+  both builds hold for this RTL only. The layout estimate meets the clock in both builds
+  (+17.9 and +0.5 ps). Place and route has not been run.
 - The fairness target holds in every counted window of the two-context, many-satellite,
   disable-and-drain and CD cases, but not in windows that begin while a start-up debt is
   repaid. Contexts become grantable one at a time at start-up, and a context that wins
