@@ -152,6 +152,17 @@ module brq_sched_launch #(
     // A push is never offered to a full queue (queue_space)
     wire push_take = push_valid & (q_count_reg < DEPTH[QW-1:0]);
     wire [PW-1:0] push_slot = slot_of(q_head_reg, q_count_reg);
+
+    // Slot of each age, formed outside the compaction loop below
+    wire [DEPTH*PW-1:0] age_slot;
+
+    genvar older;
+    generate
+        for (older = 0; older < DEPTH; older = older + 1) begin : g_age_slot
+            assign age_slot[older*PW+:PW] = slot_of(q_head_reg, older[QW-1:0]);
+        end
+    endgenerate
+
     reg [DEPTH-1:0] keep;
     reg [DEPTH-1:0] next_valid;
     reg [PW-1:0] next_head;
@@ -175,7 +186,7 @@ module brq_sched_launch #(
                 next_valid[fill_at] = 1'b1;
                 fill_at             = fill_at + 1;
                 if (!next_head_found) begin
-                    next_head       = slot_of(q_head_reg, i[QW-1:0]);
+                    next_head       = age_slot[i*PW+:PW];
                     next_head_found = 1'b1;
                 end
                 if (q_data[i*EW+:2] == `BRQ_KIND_BLOCK) begin
