@@ -159,11 +159,12 @@ in `tools/README.rst`.
   quota computation has no proof.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
-- `.ci/run` does not meet the 60-minute aim on two cores. Two runs on clean clones with
-  eight cores, shared with other work, took 26 and 39 minutes of wall time. In the
-  longer run the test builds took 6,355 CPU seconds, the formal proofs 1,130 seconds in one
-  worker (`record_clean` 498 and `check_window` 279) and M22's proof 361, so two cores
-  would need well over an hour. A run on a two-core machine has not been made.
+- `.ci/run` does not meet the 60-minute aim on two cores. A run on a clean clone with
+  eight cores, shared with other work, took 36 minutes of wall time. The test builds took
+  7,791 CPU seconds (the two six-start fairness builds about 1,170 each), the formal
+  proofs 1,058 seconds in one worker (`record_clean` 572 and `check_window` 180) and
+  M22's proof 212, so two cores would need about an hour and a half. A run on a two-core
+  machine has not been made.
 - Two margins rest on timing that no test or checker isolates. cd writes the means of a
   job that waits for a scan state into that state's weight rows while the running job
   still holds it, which is safe only because the scheduler grants the next job's blocks
@@ -171,4 +172,11 @@ in `tools/README.rst`.
   N and S at a new allocation, which is safe only because a fetch leaves at least five
   cycles after word 0 and after its end. The replay of a pair cut by a budget end has no
   checker assertion of its own.
+- Two timing repairs rest on an argument that no test or proof reaches. The transform
+  pairs after the first take their phase from the slot count alone, which differs from
+  the exact phase only in the cycle after a start that breaks the 512-cycle grid, and
+  starts keep that grid after the first. The grant unit kills with the cursor's job
+  number of the cycle that chooses the kill, which differs from the next cycle's only if
+  the job slot is allocated again in that cycle, where the cursor is stale and is
+  overwritten at the hand-over before any use.
 - Line and branch coverage and place and route are not run yet.
