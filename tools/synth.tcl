@@ -110,6 +110,8 @@ report_results > $out/results.rpt
 report_checks -path_count 1 > $out/timing.rpt
 report_checks -path_count 20 -format end > $out/endpoints.rpt
 report_checks -path_count 1000000 -slack_max 0 -format end > $out/failing.rpt
+# Paths from the unit's inputs, which carry the port delay of the constraints
+report_checks -from [all_inputs] -path_count 40 -format end > $out/inputs.rpt
 report_estimate > $out/estimate.rpt
 report_cell_usage -flat > $out/cells.rpt
 report_memories > $out/memories.rpt
