@@ -1282,6 +1282,74 @@ The base tests run alone as
 ``python dv/run_tests.py dv/top -k test_hazards`` and the CD tests as
 ``python dv/run_tests.py dv/top -k test_cd_hazards``.
 
+Result blocks and records
+-------------------------
+
+The scheduler's writer takes a job's summary from detection, writes the result block to
+``RESADDR`` in bursts that stop at every 4 KB boundary, waits for their responses and
+then writes the record. These tests place the blocks of neighbouring jobs in different
+64 KB regions, at different offsets and lengths, so that a block written with another
+job's address, length or upper address half, or split at a boundary taken from another
+job, is seen. Every write burst of the master is judged as it was taken: it must fall
+inside one job's result block or one record slot, each result word must equal the model
+and be written exactly once, and a job without a result must write none. Every record is
+compared with the model, and a record burst must follow the responses of every result
+burst of its job. The tests run in the ``summaries`` build (``test_summaries.py``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - fails when
+   * - ``result_blocks_back_to_back``
+     - four contexts of five jobs each, rung together, with 1, 2, 3 or 5 satellites of
+       one cell each so that neighbouring blocks differ in length. Every ``RESADDR`` has
+       its own upper half. Eleven blocks cross a 4 KB boundary, three of them a 64 KB
+       boundary, and three end exactly at a boundary, one at the top of the address
+       space. Each record ring starts 32 bytes below a 4 KB boundary in a region of its
+       own, with two, four or eight slots, and three of the rings wrap. Run with the
+       ordinary host and at 200 cycles with 30 % stalls.
+     - a write falls outside the blocks and record slots or runs past a block, a word
+       differs from the model or is written other than once, a record comes before the
+       responses of its block or out of ring order, no two jobs of different contexts end
+       in neighbouring slots, or on the slow host no summary waited for the writer (the
+       case did not run)
+   * - ``abort_around_other_result``
+     - host at 300 cycles with no stalls. A job of two satellites in context 1, whose
+       block takes two bursts across a 4 KB boundary, and a one-block job in context 4
+       that ends in the next slot, so its summary waits about 100 cycles for the writer.
+       Context 4 is aborted in every cycle from 6 before to 4 after context 1's first
+       result burst in a reference round, with a round of both jobs for each offset.
+     - context 4's job completes, context 1's job differs from the model or its result
+       bursts start in another cycle than in the reference, or either context has other
+       than one record burst in a round
+   * - ``abort_around_own_summary``
+     - as above, with context 4 aborted in every cycle from 10 before to 2 after its own
+       first result burst
+     - as above for context 1, context 4's outcome does not change once from aborted to
+       completed over the sweep, or it ends aborted after its result bursts started
+   * - ``result_error_at_split``
+     - the same two jobs, with a bus error on the part of context 1's block above its
+       4 KB boundary while context 4's summary waits, then on the part of context 4's
+       block above its 64 KB boundary
+     - the failing job's record is other than failed with cause RESULT (saturation bit
+       not compared), a word it wrote differs from the model or is written twice, the
+       other job differs from the model, or the error was not given (the case did not run)
+
+All five cases pass on the present RTL with every checker quiet, and the build took
+236 CPU seconds.
+
+* In ``result_blocks_back_to_back`` seven (ordinary host) and nine (slow host) pairs of
+  last blocks of different contexts were launched in neighbouring slots, and on the slow
+  host three summaries waited for the writer.
+* In ``abort_around_own_summary`` context 4's job ended aborted for abort writes up to
+  5 cycles before its first result burst and completed from 4 cycles before. In
+  ``abort_around_other_result`` it ended aborted at every offset, and context 1's
+  result bursts started in the reference cycle in every round.
+
+The cases run alone as ``python dv/run_tests.py dv/top -k test_summaries``.
+
 Cover points
 ------------
 
