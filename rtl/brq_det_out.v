@@ -134,14 +134,22 @@ module brq_det_out #(
         end
     end
 
+    // The drop is taken from the live bits alone, which keeps the kill inputs and the generation
+    // lookup off the queue registers. A kill strikes the live bits in the next cycle, so a killed
+    // head job is dropped a cycle after its kill, and a job that finished in the cycle of its
+    // kill a cycle later still, once its generation has struck it.
+    wire drop_ready = head_valid && !committed_reg && !live_reg[head_reg];
+
+    // Until then its offer is held off. A kill ends the offer in its own cycle, with valid low
+    // from the next, unless the summary is taken in that cycle.
     wire head_stale = hits(head_ctx, head_job, kill) || head_gen != pair_gen[{head_ctx, head_job}];
-    wire head_live = live_reg[head_reg] && !head_stale;
-    wire drop_ready = head_valid && !committed_reg && !head_live;
+    wire summary_taken = m_res_ready && state_reg == O_SUMMARY && !head_cd;
+    wire offer_cut = head_valid && !committed_reg && head_stale && !summary_taken;
 
     // POP
     // The ready comes late from the scheduler, so the pop is formed for either value of it
     // and the queue updates are chosen by it last. The peaks of a CD job are not its commit
-    // point, so a kill stops them even between words, with valid low from the next cycle.
+    // point, so a dead CD job is dropped even between words.
     wire pop_if_ready = (m_res_valid && word_last) || (drop_ready && (!m_res_valid || head_cd));
     wire pop = m_res_ready ? pop_if_ready : drop_ready;
     wire [SPACE_W-1:0] count_up = count_reg + 1'b1;
@@ -273,7 +281,7 @@ module brq_det_out #(
             entry_reg     <= {ENTRY_AW{1'b0}};
             committed_reg <= 1'b0;
         end else begin
-            state_reg     <= m_res_ready ? state_if_ready : state_if_idle;
+            state_reg     <= offer_cut ? O_IDLE : m_res_ready ? state_if_ready : state_if_idle;
             entry_reg     <= m_res_ready ? entry_if_ready : entry_if_idle;
             committed_reg <= m_res_ready ? committed_if_ready : committed_if_idle;
         end
