@@ -238,6 +238,33 @@ module brq_det_back #(
     // A kill in the same cycle as an event start of the same job wins.
     wire start_keep = start && !start_lost;
 
+    // Each context compares its own job with the kill, so the kill inputs meet only registered
+    // job and area numbers and do not select a context first.
+    wire [NCTX-1:0] pend_killed;
+    wire [NCTX-1:0] area_killed;
+    reg [AREAS-1:0] kill_free;
+
+    genvar c;
+    generate
+        for (c = 0; c < NCTX; c = c + 1) begin : g_kill
+            localparam [`BRQ_CTX_W-1:0] CTX = c;
+            assign pend_killed[c] = pend_valid_reg[c] && hits(
+                CTX, pend_job_reg[c*JOB_W+:JOB_W], kill
+            );
+            assign area_killed[c] = area_valid_reg[c] && hits(
+                CTX, area_job_reg[c*JOB_W+:JOB_W], kill
+            );
+        end
+    endgenerate
+
+    always @(*) begin
+        kill_free = {AREAS{1'b0}};
+        for (index = 0; index < NCTX; index = index + 1) begin
+            kill_free = kill_free |
+                ({{(AREAS - 1) {1'b0}}, area_killed[index]} << area_id_reg[index*AREA_W+:AREA_W]);
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             pend_valid_reg <= {NCTX{1'b0}};
@@ -272,13 +299,17 @@ module brq_det_back #(
                 free_reg[free_area] <= 1'b1;
             end
 
-            if (kill_valid) begin
-                if (pend_valid_reg[kill_ctx] && kill_jobs[pend_job_reg[kill_ctx*JOB_W+:JOB_W]]) begin
-                    pend_valid_reg[kill_ctx] <= 1'b0;
+            for (index = 0; index < NCTX; index = index + 1) begin
+                if (pend_killed[index]) begin
+                    pend_valid_reg[index] <= 1'b0;
                 end
-                if (area_valid_reg[kill_ctx] && kill_jobs[area_job_reg[kill_ctx*JOB_W+:JOB_W]]) begin
-                    area_valid_reg[kill_ctx] <= 1'b0;
-                    free_reg[area_id_reg[kill_ctx*AREA_W+:AREA_W]] <= 1'b1;
+                if (area_killed[index]) begin
+                    area_valid_reg[index] <= 1'b0;
+                end
+            end
+            for (index = 0; index < AREAS; index = index + 1) begin
+                if (kill_free[index]) begin
+                    free_reg[index] <= 1'b1;
                 end
             end
         end
