@@ -143,8 +143,7 @@ module brq_det_out #(
     // Until then its offer is held off. A kill ends the offer in its own cycle, with valid low
     // from the next, unless the summary is taken in that cycle.
     wire head_stale = hits(head_ctx, head_job, kill) || head_gen != pair_gen[{head_ctx, head_job}];
-    wire summary_taken = m_res_ready && state_reg == O_SUMMARY && !head_cd;
-    wire offer_cut = head_valid && !committed_reg && head_stale && !summary_taken;
+    wire offer_cut = head_valid && !committed_reg && head_stale;
 
     // POP
     // The ready comes late from the scheduler, so the pop is formed for either value of it
@@ -273,6 +272,14 @@ module brq_det_out #(
             entry_if_ready     = entry_reg;
             committed_if_ready = 1'b0;
         end
+
+        // Offer ended by a kill, unless the summary is taken
+        if (offer_cut) begin
+            state_if_idle = O_IDLE;
+            if (!(state_reg == O_SUMMARY && !head_cd)) begin
+                state_if_ready = O_IDLE;
+            end
+        end
     end
 
     always @(posedge clk) begin
@@ -281,7 +288,7 @@ module brq_det_out #(
             entry_reg     <= {ENTRY_AW{1'b0}};
             committed_reg <= 1'b0;
         end else begin
-            state_reg     <= offer_cut ? O_IDLE : m_res_ready ? state_if_ready : state_if_idle;
+            state_reg     <= m_res_ready ? state_if_ready : state_if_idle;
             entry_reg     <= m_res_ready ? entry_if_ready : entry_if_idle;
             committed_reg <= m_res_ready ? committed_if_ready : committed_if_idle;
         end
