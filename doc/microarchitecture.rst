@@ -346,7 +346,10 @@ det
   the next job starts on that cell in the following slot.
 * ``kill`` drops the job's state and any result not yet handed off. A finished job
   of the pair stays in the result queue, marked dead, until it reaches the head,
-  where it is dropped unless its summary has already been accepted.
+  where it is dropped unless its summary has already been accepted. A head job
+  killed before its commit point is dropped in the cycle after the kill, with
+  ``m_res_valid`` already low in that cycle. A job that finished in the cycle of its
+  kill is marked by its generation and dropped one cycle later than that.
 * CD jobs. Sched sets the tag bit ``CD`` (68) on every block slot of a CD job. For
   the final pass of such a block det sends the cell mean to cd on ``mean_valid`` with
   the context, job number and ``ORD`` (the satellite ``k``), eight cycles after the
@@ -933,7 +936,8 @@ Register stages
 ^^^^^^^^^^^^^^^
 
 Netlist timing at the slow corner, for sched alone and in both full builds, found the
-sched paths below short of 600 MHz. Each now has a register stage:
+sched paths below short of 600 MHz. Each now has a register stage. The last row is
+det's, whose kill input had little margin left into the result queue:
 
 .. list-table::
    :header-rows: 1
@@ -993,6 +997,10 @@ sched paths below short of 600 MHz. Each now has a register stage:
      - operands shifted in registers, and the bearing minimum applied to the settled sum
        after an extra step in each Q state
      - 2 cycles of CD validation
+   * - kill into det's result queue
+     - the drop at the head is taken from the live bits, which the kill strikes in the
+       next cycle, and the kill itself only ends the offer
+     - 1 cycle on the drop and the buffer's release
 
 A cell load takes about 15 cycles with its reservation, most of it the span
 multiply, and runs between grant decisions. Decisions stay one slot ahead of the
