@@ -100,9 +100,9 @@ in `tools/README.rst`.
 | collective detection rate, cd unit bench, bias step 7 | 3.11, 3.98, 4.82 and 6.45 evaluations per slot cycle at K = 2, 5, 9 and 16 | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate`) |
 | collective detection rate, cd unit bench, grids of a few thousand candidates | 2.54 (K = 2, 8 x 16 x 24, 5 scan slots), 1.41 (K = 2, 64 x 8 x 4, 6 slots), 0.61 (K = 2, 256 x 1 x 2, 25 slots) and 2.07 (K = 9, 256 x 1 x 2, 33 slots) evaluations per slot cycle (fails) | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate_grids`) |
 | collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan; at the top the engine's best candidate equals the float best | agreement rule | `make test-model` (`test_cd.py`), `make test` (`cd_job_against_model_and_float`) |
-| synthesis of the base build, ASAP7 slow corner | 501,258 cells, worst slack +17.9 ps by the layout estimate, +8.9 ps in netlist timing before buffering (no failing endpoint; the closest path is a twiddle product of an inverse transform pair) | 600 MHz | `make synth` |
-| synthesis of the CD build, ASAP7 slow corner | 650,686 cells, +0.5 ps by the layout estimate, -77.9 ps in netlist timing before buffering (55 endpoints: 28 in brq_cd at -77.9 ps, from the scan's weight operand into its weight sums and from the projection's satellite number into the bases; 24 in the scheduler at -40.0 ps, from a context's job table into the release queue, the CD check's grid into its length, and the code loader into a context's job table; 3 in det at -5.0 ps, from the record writer into det's result hand-off) | 600 MHz | `make synth-cd` |
-| netlist timing of units alone | brq_sched -81.1 (3 endpoints, the result port's job number into the writer's address), brq_sched_check +50.7, brq_cd -48.1 (12 endpoints, the kill port into the job queue's and the hand-off's live bits), brq_code +31.7, brq_snap +176.8, brq_fft +136.3, brq_regs +198.9, brq_axim +262.2, brq_ncacc +36.8, brq_fold +86.1, brq_det +20.3 ps | 600 MHz | `make synth-unit UNIT=...` |
+| synthesis of the base build, ASAP7 slow corner | 500,492 cells, worst slack +7.7 ps by the layout estimate, +12.3 ps in netlist timing before buffering (no failing endpoint; the closest path is the record writer's job number into its address) | 600 MHz | `make synth` |
+| synthesis of the CD build, ASAP7 slow corner | 650,776 cells, +14.7 ps by the layout estimate, -68.4 ps in netlist timing before buffering (108 endpoints: 42 in brq_cd at -68.4 ps, from the projection's satellite number into the scan's bases; 66 in the scheduler at -50.5 ps, the worst from the code loader into the CD flow's registers) | 600 MHz | `make synth-cd` |
+| netlist timing of units alone | brq_sched -81.1 (3 endpoints, the result port's job number into the writer's address), brq_sched_check +50.7, brq_cd -48.1 (12 endpoints, the kill port into the job queue's and the hand-off's live bits), brq_code +31.7, brq_snap +176.8, brq_fft +136.3, brq_regs +198.9, brq_axim +262.2, brq_ncacc +36.8, brq_fold +86.1, brq_det +119.1 ps | 600 MHz | `make synth-unit UNIT=...` |
 | mutants, 36 drawn one-line faults (30, then 6 in brq_cd) | 30 killed by their tests, 6 proved equivalent (M01, M22, M25, M27, M29, M40), none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
 | formal proofs | twelve proofs pass: spectrum cache ownership at 4 and 8 entries, least-recently-released choice at 8 entries, the arbiter's 256-decision quota for any two contexts, and for two contexts validation keeping every accepted cell in its region and the grant unit tagging blocks only with cells of their context's region (unbounded); cache answers (24 cycles), release queue with held releases (18 cycles, reduced widths), span checks of accepted descriptors in their own window (45 cycles), one record per job in ring order (24 and 34 cycles) and the record writer's 59-cycle wait (90 cycles) (bounded) | every proof passes | `make formal` |
 
