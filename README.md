@@ -108,15 +108,15 @@ in `tools/README.rst`.
 
 ## Known issues
 
-- Netlist timing before layout buffering meets 600 MHz in the base build (+8.9 ps) but
-  misses it in the CD build by 77.9 ps at 55 endpoints, 28 of them in brq_cd's scan
-  (weight sums and satellite bases), 24 in the scheduler and 3 in det. Alone, brq_sched
-  misses it by 81.1 ps and brq_cd by 48.1 ps, on paths from input ports that carry the
-  constraints' 500 ps input delay (the result port's job number into the writer's
-  address, the kill port into live bits). The top is synthesized flat, and a change in
-  one unit moves the netlist timing of others by up to about 150 ps, so the figures of
-  both builds hold for this RTL only. The layout estimate meets the clock in both builds
-  (+17.9 and +0.5 ps). Place and route has not been run.
+- Netlist timing before layout buffering meets 600 MHz in the base build (+12.3 ps) but
+  misses it in the CD build by 68.4 ps at 108 endpoints, 42 of them in brq_cd's scan
+  (satellite bases) and 66 in the scheduler. Alone, brq_sched misses it by 81.1 ps and
+  brq_cd by 48.1 ps, on paths from input ports that carry the constraints' 500 ps input
+  delay (the result port's job number into the writer's address, the kill port into
+  live bits). The top is synthesized flat, and a change in one unit moves the netlist
+  timing of others by up to about 150 ps, so the figures of both builds hold for this
+  RTL only. The layout estimate meets the clock in both builds (+7.7 and +14.7 ps).
+  Place and route has not been run.
 - The fairness target holds in every counted window of the two-context, many-satellite,
   disable-and-drain and CD cases, but not in windows that begin while a start-up debt is
   repaid. Contexts become grantable one at a time at start-up, and a context that wins
