@@ -113,18 +113,16 @@ module brq_sched_write #(
 
     // RECORD PICK
     reg     [CW-1:0] pick;
-    reg              pick_any;
     integer          i;
     always @(*) begin
-        pick     = last_ctx_reg;
-        pick_any = 1'b0;
+        pick = last_ctx_reg;
         for (i = NCTX; i >= 1; i = i - 1) begin
             if (rec_req[(last_ctx_reg+i[CW-1:0])%NCTX]) begin
-                pick     = last_ctx_reg + i[CW-1:0];
-                pick_any = 1'b1;
+                pick = last_ctx_reg + i[CW-1:0];
             end
         end
     end
+    wire pick_any = |rec_req;
 
     // RECORD ADDRESS
     // The ring base is 16-byte aligned, so its low four bits are not read. The low sum of
