@@ -974,6 +974,11 @@ sched paths below short of 600 MHz. Each now has a register stage:
    * - kill requests into summary acceptance
      - a registered cover of every kill request of the context
      - see the summary rule above
+   * - result port's job into the result address and length
+     - the first burst of a summary is set up in the cycle after the acceptance from
+       the job table, read with the registered job number, in place of the length step
+       that a later burst takes
+     - none
    * - record ring address
      - summed per context ahead of the context select
      - none

@@ -86,6 +86,7 @@ module brq_sched_write #(
     localparam [3:0] W_RADDR_HI = 4'd2;
     localparam [3:0] W_RREQ = 4'd3;
     localparam [3:0] W_RDATA = 4'd4;
+    localparam [3:0] W_BLOAD = 4'd5;
     localparam [3:0] W_BLEN = 4'd6;
     localparam [3:0] W_BREQ = 4'd7;
     localparam [3:0] W_BDATA = 4'd8;
@@ -178,6 +179,14 @@ module brq_sched_write #(
     wire [7:0] len_a = (left_reg > 8'd16) ? 8'd16 : left_reg;
     wire [4:0] len_b = (to_page < {2'b00, len_a}) ? to_page[4:0] : len_a[4:0];
 
+    // FIRST BURST OF A SUMMARY
+    wire [31:0] job_addr = job_resaddr[jid_reg*32+:32];
+    wire [4:0] job_nsat = job_sats[jid_reg*5+:5];
+    wire [9:0] first_to_page = 10'd512 - {1'b0, job_addr[11:3]};
+    wire [7:0] first_left = {job_nsat, 3'd0};
+    wire [7:0] first_a = (first_left > 8'd16) ? 8'd16 : first_left;
+    wire [4:0] first_len = (first_to_page < {2'b00, first_a}) ? first_to_page[4:0] : first_a[4:0];
+
     // RESULT STREAM
     wire in_burst = (state_reg == W_BDATA);
     // The drain takes words only until the job's last one, so the next job's summary is left
@@ -233,12 +242,9 @@ module brq_sched_write #(
 
             case (state_reg)
                 W_IDLE: begin
-                    // A summary's burst state is loaded in every idle cycle, so that only the
-                    // state and the job wait for the acceptance. A record leaves these registers
+                    // A summary's flags are loaded in every idle cycle, so that only the state
+                    // and the job wait for the acceptance. A record leaves these registers
                     // unread, and a CD result sets its own in W_COFF.
-                    addr_lo_reg   <= job_resaddr[res_jid*32+:16];
-                    addr_hi_reg   <= job_resaddr[res_jid*32+16+:16];
-                    left_reg      <= {job_sats[res_jid*5+:5], 3'd0};
                     err_reg       <= 1'b0;
                     last_seen_reg <= res_last;
                     peaks_cd_reg  <= (CD_BUILD != 0) & res_cd & ~pick_go;
@@ -250,11 +256,23 @@ module brq_sched_write #(
                         state_reg    <= W_RADDR;
                     end else if (take_summary) begin
                         jid_reg   <= res_jid;
-                        state_reg <= W_BLEN;
+                        state_reg <= W_BLOAD;
                     end else if (take_cd) begin
                         jid_reg   <= cres_jid;
                         state_reg <= W_COFF;
                     end
+                end
+
+                // A summary's first burst is set up from the job table with jid_reg, in place of
+                // W_BLEN. Reading the table with the result port's job number would put that
+                // select between the port and these registers.
+                W_BLOAD: begin
+                    addr_lo_reg <= job_addr[15:0];
+                    addr_hi_reg <= job_addr[31:16];
+                    left_reg    <= first_left;
+                    len_reg     <= first_len;
+                    beat_reg    <= 5'd0;
+                    state_reg   <= (job_nsat == 5'd0) ? W_DRAIN : W_BREQ;
                 end
 
                 // The collective result follows the peaks at RESADDR + 64 NSAT
