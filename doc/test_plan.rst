@@ -1282,6 +1282,87 @@ The base tests run alone as
 ``python dv/run_tests.py dv/top -k test_hazards`` and the CD tests as
 ``python dv/run_tests.py dv/top -k test_cd_hazards``.
 
+Kills at cd's queues
+--------------------
+
+Two queues in cd hold an entry for a job that may be killed while it waits. The hand-off
+queue holds a state whose lists have been stored until its words are offered, and the
+geometry read queue holds a job that has a free state until its read is requested. A kill
+strikes every entry of its jobs, also one that is popped in the kill's cycle, so that a
+killed job is never handed off or read and a job behind it gets its turn. The tests below
+put an abort next to the events of these queues, with other jobs queued or waiting behind,
+and compare every record, peak and collective word with the model. They run in the
+``cd_kills`` build (``test_cd_kills.py``) with the host at 200 cycles of latency and no
+stalls, so that a round repeats the cycles of the one before.
+
+Each test first runs a round that fills the spectra and then a reference round with no
+abort. The rounds are timed from cd's ports: scan slots, kills with their job masks, job
+entries, geometry requests and last beats, the first offer of each job's words, sched's
+first take of them (the commit point) and the last word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - fails when
+   * - ``abort_of_chain_over_hand_off``
+     - context 3 holds X0 (``K = 8``, two scan slots), X1 and X2 (``K = 2``, one scan
+       slot each), and X2 is granted before X0's last scan slot reaches cd, so it waits
+       for X0's scan state. Context 1 runs Y (``K = 2``, two scan slots) beside them.
+       Context 3 is aborted with its kill reaching cd at the start of X0's last scan slot,
+       two cycles before X0's first offer, and two cycles before and in the cycle of
+       sched's first take of X0's words in the reference round.
+     - a record or word differs from the model, X1 or X2 does not end aborted, Y does not
+       complete, X0 completes with its first collective write in another cycle than the
+       reference, X0 completes although the kill reached cd before or in the cycle of its
+       first take, a completed job reads its geometry other than once, a later job of
+       either scan state differs, or X2 does not wait for X0's state, X0's last scan slot
+       comes in another cycle than foreseen or the sweep does not cross the commit point
+       (the case did not run)
+   * - ``abort_beside_queued_hand_off``
+     - X (``K = 10``, one scan slot) and W behind it in context 1, and Z of the same shape
+       in context 3, rung together. X's 80 peak words hold its first take back until Z's
+       lists are stored, so Z waits in the hand-off queue behind X. Context 1's kill
+       reaches cd three and one cycles before sched's first take of X's words, and in the
+       cycle of Z's first offer, which pops Z's entry.
+     - Z does not complete with the model's words, W does not end aborted, X completes
+       although the kill reached cd before or in the cycle of its first take, a completed
+       job reads its geometry other than once, or Z did not wait behind X in the
+       reference round (the case did not run)
+   * - ``abort_with_geometry_read_queued``
+     - context 5 holds X0, X1 and X2 as above, so X2's geometry is read when X0's hand-off
+       ends. Context 6 rings V (``K = 2``) whole slots later than in the reference round,
+       so that V enters cd while X2's read is outstanding. Context 6 is aborted while V
+       waits in the read queue, and two CD jobs of context 6 are posted at once and take
+       its two scan states.
+     - V's table is read, V does not end aborted, a job of context 5 or a new job of
+       context 6 differs from the model or reads its geometry other than once, or V's
+       entry does not fall within X2's read (the case did not run)
+
+``abort_with_geometry_read_queued`` passes with every checker quiet. The two other cases
+fail on the defect listed under `Known issues`_. The ``cd_kills`` build took 306 CPU
+seconds. Cycles below are counted from ``scan_first`` of the last scan slot of X0 or X.
+
+* In ``abort_of_chain_over_hand_off`` X2 entered cd 572 cycles before X0's last scan
+  slot. In the reference round X0's words were first offered in cycle 568 and first taken
+  in cycle 573, and its first collective write came in cycle 596. Kills in cycles 0, 567
+  and 571 ended X0 aborted. The abort written in cycle 568 reached cd in cycle 573 with
+  X1 and X2 only, and X0 completed with the model's words. X1 and X2 ended aborted and Y
+  completed in every round.
+* In ``abort_beside_queued_hand_off`` X's words were taken from cycle 1,630 to 2,053, and
+  Z, whose scan slot came next, was offered in cycle 2,057. A kill in cycle 1,627 struck
+  X's hand-off, and Z was offered in cycle 1,631. The abort written in cycle 1,624 reached
+  cd in cycle 1,629 with W only, and X completed. The kill in cycle 2,057 named W only.
+  Z completed with the model's words and W ended aborted in every round.
+* In ``abort_with_geometry_read_queued`` X2's read was requested in cycle 996, four
+  cycles after X0's last word, and its last beat came in cycle 1,199. V entered cd in
+  cycle 1,013 and the kill of context 6 reached it in cycle 1,023. V's table was never
+  read, and the two new jobs were read in cycles 1,529 and 2,502 and completed with the
+  model's words.
+
+The tests run alone as ``python dv/run_tests.py dv/top -k test_cd_kills``.
+
 Cover points
 ------------
 
@@ -2089,6 +2170,11 @@ four grids of ``test_rate_grids`` are listed because their CD scan rate is below
 
 Weaknesses of the RTL:
 
+* An abort whose kill reaches cd one or two cycles before sched's first take of a CD
+  job's collective words, or in the cycle of that take, leaves the job out of the kill,
+  and the job completes. The abort has reached the scheduler before the job's commit
+  point by then, so the job should end aborted (``abort_of_chain_over_hand_off`` and
+  ``abort_beside_queued_hand_off``).
 * A failed job's other folded blocks are dropped by a kill of that job, which the fold
   checker allows. ``span_refused_behind_folded_block`` reaches this path at the top
   only by moving one read out of the window, because no port sequence refuses the
