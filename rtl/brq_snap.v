@@ -365,6 +365,26 @@ module brq_snap (
     // keeps the 28 selects off begin_ms.
     localparam PIN_COPIES = 4;
 
+    // The pin takes the beat from a copy of its own, and the millisecond start and end as
+    // they would be with a beat, so the beat selects late among values formed ahead. The
+    // copy is marked keep so that synthesis does not merge it with the input delay.
+    reg pin_beat_reg;
+
+    (* keep *)
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pin_beat_reg <= 1'b0;
+        end else begin
+            pin_beat_reg <= pipe_valid_reg[DELAY-2];
+        end
+    end
+
+    wire beat_early = running && beat_user && !ms_full;
+    wire beat_last = running && !ms_full && !beat_user && count_last_reg;
+    wire beat_count_done = (beat_early || beat_last) && mode_reg && left_last_reg;
+    wire beat_start_ms = (armed && beat_user && pin_fresh)
+        || (running && (ms_full || (beat_early && !beat_count_done)));
+
     wire [DELAY-2:0] start_queue_next = {pipe_start_reg[DELAY-3:0], cap_start};
     wire [RING_W-1:0] start_slot_next = cap_start ? cap_epoch[RING_W-1:0]
                                                   : pend_epoch_reg[RING_W-1:0];
@@ -417,13 +437,13 @@ module brq_snap (
         .rst_n        (rst_n),
         .read_slots   (pin_slot_reg),
         .read_copies  (pin_copy_reg),
-        .start        (start_ms),
-        .shift        (begin_ms),
+        .beat         (pin_beat_reg),
+        .beat_start   (beat_start_ms),
+        .beat_end     (beat_last),
         .jump         (start_jump),
         .start_queue  (pipe_start_reg[DELAY-2:0]),
-        .write_valid  (begin_ms || last_beat),
-        .write_slot   (begin_ms ? start_slot : cur_slot),
-        .write_written(!begin_ms),
+        .start_slot   (start_slot),
+        .end_slot     (cur_slot),
         .ctx_active   (ctx_enable | ctx_busy),
         .win_start    (ctx_win_start),
         .win_end      (win_end_reg),

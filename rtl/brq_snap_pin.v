@@ -10,15 +10,15 @@ module brq_snap_pin #(
     // STAMP READ SLOT AND STAGE TURNOVER
     input wire [4*`BRQ_RING_MS_W-1:0] read_slots,  // entry k: first read slot plus k
     input wire [4*COPIES*`BRQ_RING_MS_W-1:0] read_copies,  // COPIES of each, for the epoch bits
-    input wire start,  // a millisecond starts at this edge unless pinned is set
-    input wire shift,  // the next epoch steps by one at this edge
+    input wire beat,  // a beat reaches the capture in this cycle
+    input wire beat_start,  // with a beat, a millisecond starts at this edge unless pinned
+    input wire beat_end,  // with a beat, the last beat of a millisecond stamps it
     input wire jump,  // the stages no longer match the next epoch after this edge
     input wire [2:0] start_queue,  // bit k: the start reaches the capture in 3 - k cycles
 
-    // STAMP WRITE OF THE CAPTURE
-    input wire                      write_valid,
-    input wire [`BRQ_RING_MS_W-1:0] write_slot,
-    input wire                      write_written,
+    // STAMP WRITES OF THE CAPTURE
+    input wire [`BRQ_RING_MS_W-1:0] start_slot,  // cleared when a millisecond starts
+    input wire [`BRQ_RING_MS_W-1:0] end_slot,  // written by the last beat
 
     // CONTEXTS, WINDOWS AND STAMPS
     input wire [                `BRQ_NCTX-1:0] ctx_active,
@@ -70,22 +70,31 @@ module brq_snap_pin #(
     reg [PINNED_COPIES-1:0] pinned_copies_reg;
     wire read_start = |start_queue;
     wire window_start = |start_queue[2:1];
-    wire shift_slot = start && !pinned_copies_reg[WINDOW_COPY-1] && !read_start;
-    wire shift_window = start && !pinned_copies_reg[WINDOW_COPY] && !window_start;
-    wire shift_window_slot = start && !pinned_copies_reg[WINDOW_COPY+1] && !window_start;
-    wire shift_pinned = shift && !start_queue[2];
+    wire begin_beat = beat_start && !pinned_reg;
+    wire shift_slot = beat_start && !pinned_copies_reg[WINDOW_COPY-1] && !read_start;
+    wire shift_window = beat_start && !pinned_copies_reg[WINDOW_COPY] && !window_start;
+    wire shift_window_slot = beat_start && !pinned_copies_reg[WINDOW_COPY+1] && !window_start;
+    wire shift_pinned = begin_beat && !start_queue[2];
+
+    // Each stage forms its next value both for a cycle with a beat and for one without, and
+    // the beat picks one at the register. The slot compares of the stamp writes are made
+    // apart from the beat and the start, which keeps the beat a single select ahead of the
+    // registers.
 
     // STAMP READS
     // A stamp that the capture writes at this edge is taken from the write, here and in the
     // later stages, because a capture that is still running may write a start slot.
-    wire [(AHEAD+1)*STAMP_W-1:0] stamp_read;
+    wire [    AHEAD*STAMP_W-1:0] stamp_idle;
+    wire [(AHEAD+1)*STAMP_W-1:0] stamp_beat;
 
     genvar ahead_index;
     genvar copy_index;
     generate
         for (ahead_index = 0; ahead_index <= AHEAD; ahead_index = ahead_index + 1) begin : g_read
             wire [ RING_W-1:0] slot = read_slots[ahead_index*RING_W+:RING_W];
-            wire               rewrite = write_valid && write_slot == slot;
+            wire               stored = stamp_written[slot];
+            wire               written = begin_beat ? stored && start_slot != slot
+                                                    : stored || (beat_end && end_slot == slot);
             wire [EPOCH_W-1:0] epoch;
 
             for (copy_index = 0; copy_index < COPIES; copy_index = copy_index + 1) begin : g_copy
@@ -97,9 +106,10 @@ module brq_snap_pin #(
                 assign epoch[COPY_LSB+:COPY_W] = stamp_epoch[copy_slot*EPOCH_W+COPY_LSB+:COPY_W];
             end
 
-            assign stamp_read[ahead_index*STAMP_W+:STAMP_W] = {
-                rewrite ? write_written : stamp_written[slot], epoch
-            };
+            if (ahead_index < AHEAD) begin : g_idle
+                assign stamp_idle[ahead_index*STAMP_W+:STAMP_W] = {stored, epoch};
+            end
+            assign stamp_beat[ahead_index*STAMP_W+:STAMP_W] = {written, epoch};
         end
     endgenerate
 
@@ -107,19 +117,21 @@ module brq_snap_pin #(
 
     generate
         for (ahead_index = 0; ahead_index < AHEAD; ahead_index = ahead_index + 1) begin : g_shift
-            wire shift_entry = start && !pinned_copies_reg[STAMP_COPY+ahead_index] && !read_start;
-            assign stamp_next[ahead_index*STAMP_W+:STAMP_W] = shift_entry
-                ? stamp_read[(ahead_index+1)*STAMP_W+:STAMP_W]
-                : stamp_read[ahead_index*STAMP_W+:STAMP_W];
+            wire shift_entry =
+                beat_start && !pinned_copies_reg[STAMP_COPY+ahead_index] && !read_start;
+            assign stamp_next[ahead_index*STAMP_W+:STAMP_W] = !beat
+                ? stamp_idle[ahead_index*STAMP_W+:STAMP_W]
+                : (shift_entry ? stamp_beat[(ahead_index+1)*STAMP_W+:STAMP_W]
+                               : stamp_beat[ahead_index*STAMP_W+:STAMP_W]);
         end
     endgenerate
 
-    wire [RING_W-1:0] stamp_slot_next = shift_slot ? read_slots[RING_W+:RING_W]
-                                                   : read_slots[0+:RING_W];
+    wire [RING_W-1:0] stamp_slot_next = beat && shift_slot ? read_slots[RING_W+:RING_W]
+                                                           : read_slots[0+:RING_W];
 
     // WINDOW COMPARES
     wire [AHEAD*NCTX-1:0] in_window;
-    wire [AHEAD-1:0] written;
+    wire [AHEAD-1:0] written_beat;
 
     genvar entry_index;
     genvar ctx_index;
@@ -127,9 +139,10 @@ module brq_snap_pin #(
         for (entry_index = 0; entry_index < AHEAD; entry_index = entry_index + 1) begin : g_entry
             wire [STAMP_W-1:0] stamp = stamp_stage_reg[entry_index*STAMP_W+:STAMP_W];
             wire [ RING_W-1:0] slot = stamp_slot_reg + entry_index[RING_W-1:0];
-            wire               rewrite = write_valid && write_slot == slot;
             wire [EPOCH_W-1:0] epoch = stamp[EPOCH_W-1:0];
-            assign written[entry_index] = rewrite ? write_written : stamp[EPOCH_W];
+            assign written_beat[entry_index] = begin_beat
+                ? stamp[EPOCH_W] && start_slot != slot
+                : stamp[EPOCH_W] || (beat_end && end_slot == slot);
             for (ctx_index = 0; ctx_index < NCTX; ctx_index = ctx_index + 1) begin : g_ctx
                 wire above_start = epoch >= win_start[ctx_index*EPOCH_W+:EPOCH_W];
                 wire below_end = epoch < win_end[ctx_index*EPOCH_W+:EPOCH_W];
@@ -139,19 +152,30 @@ module brq_snap_pin #(
         end
     endgenerate
 
-    wire [2*NCTX-1:0] window_next = shift_window ? in_window[NCTX+:2*NCTX] : in_window[0+:2*NCTX];
-    wire [1:0] written_next = shift_window_slot ? written[2:1] : written[1:0];
-    wire [RING_W-1:0] window_slot_next = shift_window_slot ? stamp_slot_reg + ONE_SLOT
-                                                           : stamp_slot_reg;
+    wire [2*NCTX-1:0] window_next = beat && shift_window ? in_window[NCTX+:2*NCTX]
+                                                         : in_window[0+:2*NCTX];
+    wire [1:0] written_idle = {stamp_stage_reg[2*STAMP_W-1], stamp_stage_reg[STAMP_W-1]};
+    wire [1:0] written_next = !beat ? written_idle
+        : (shift_window_slot ? written_beat[2:1] : written_beat[1:0]);
+    wire [RING_W-1:0] window_slot_next = beat && shift_window_slot ? stamp_slot_reg + ONE_SLOT
+                                                                   : stamp_slot_reg;
 
     // HEAD ENTRY
-    wire [RING_W-1:0] head_slot = shift_pinned ? window_slot_reg + ONE_SLOT : window_slot_reg;
-    wire head_rewrite = write_valid && write_slot == head_slot;
-    wire head_written = head_rewrite ? write_written : written_stage_reg[shift_pinned];
-    wire [  NCTX-1:0] head_window = shift_pinned ? window_stage_reg[NCTX+:NCTX]
-                                                 : window_stage_reg[0+:NCTX];
+    // Both head slots are checked against the writes, and the step picks one.
+    wire [RING_W-1:0] head_step_slot = window_slot_reg + ONE_SLOT;
+    wire head_stay_written = begin_beat
+        ? written_stage_reg[0] && start_slot != window_slot_reg
+        : written_stage_reg[0] || (beat_end && end_slot == window_slot_reg);
+    wire head_step_written = begin_beat
+        ? written_stage_reg[1] && start_slot != head_step_slot
+        : written_stage_reg[1] || (beat_end && end_slot == head_step_slot);
     wire [NCTX-1:0] active_then = active_delay_reg[(ACTIVE_DELAY-1)*NCTX+:NCTX];
-    wire pinned_next = head_written && |(head_window & active_then);
+    wire stay_in_window = |(window_stage_reg[0+:NCTX] & active_then);
+    wire step_in_window = |(window_stage_reg[NCTX+:NCTX] & active_then);
+    wire pinned_idle = written_stage_reg[0] && stay_in_window;
+    wire pinned_beat = shift_pinned ? head_step_written && step_in_window
+                                    : head_stay_written && stay_in_window;
+    wire pinned_next = beat ? pinned_beat : pinned_idle;
 
     always @(posedge clk) begin
         stamp_stage_reg   <= stamp_next;
