@@ -362,7 +362,7 @@ module brq_ncacc (
                 .la_cell  (slot_cell_reg),
                 .la_offset(ctl_offset_reg[0][SLOT_W-1:0]),
                 .x1_valid (ctl_valid_reg[ACC_STAGE]),
-                .x1_first (ctl_cfirst_reg[ACC_STAGE]),
+                .x0_first (ctl_cfirst_reg[ACC_STAGE-1]),
                 .x1_value (quarter_value_reg),
                 .x1_round (quarter_round_reg),
                 .x1_over  (quarter_over_reg),

@@ -16,7 +16,7 @@ module brq_ncacc_rows #(
 
     // ACCUMULATE
     input  wire                       x1_valid,
-    input  wire                       x1_first,
+    input  wire                       x0_first,  // first of its span, a cycle ahead of x1
     input  wire [`BRQ_LANE_ACC_W-1:0] x1_value,
     input  wire [     `BRQ_LANES-1:0] x1_round,   // carry into the sum, for rounding
     input  wire [     `BRQ_LANES-1:0] x1_over,
@@ -142,7 +142,8 @@ module brq_ncacc_rows #(
 
     // SELECT COPIES
     // Every lane reads and writes its entries through its own copies of the way and entry, which
-    // cuts the load on each select bit. The block is kept so that synthesis does not merge them.
+    // cuts the load on each select bit. The first and forward selects of the low half are copied
+    // the same way, a cycle ahead. The block is kept so that synthesis does not merge them.
     reg [1:0] low_way_reg[0:LANES-1];  // with the sample in the first accumulate stage
     reg [2:0] low_entry_reg[0:LANES-1];
     reg [1:0] row_way_reg[0:LANES-1];
@@ -151,6 +152,9 @@ module brq_ncacc_rows #(
     reg [2:0] write_entry_reg[0:LANES-1];
     reg [LANES-1:0] low_forward_reg;  // the sample ahead writes the entry of this one
     reg [LANES-1:0] high_forward_reg;
+    reg [LANES-1:0] first_reg;  // the sample in the first accumulate stage starts from zero
+    reg [LANES-1:0] low_stored_reg;  // its low half is read from the line
+    reg [LANES-1:0] low_ahead_reg;  // its low half is the sum of the sample ahead
 
     // The forward match is taken a stage early, between the decisions of the two samples.
     wire x1_op = x1_valid && d_valid;
@@ -166,7 +170,10 @@ module brq_ncacc_rows #(
             write_way_reg[index]    <= d_way;
             write_entry_reg[index]  <= d_entry;
             low_forward_reg[index]  <= forward_next;
-            high_forward_reg[index] <= low_forward_reg[index] && !x1_first;
+            high_forward_reg[index] <= low_forward_reg[index] && !first_reg[index];
+            first_reg[index]        <= x0_first;
+            low_stored_reg[index]   <= !x0_first && !forward_next;
+            low_ahead_reg[index]    <= !x0_first && forward_next;
         end
     end
 
@@ -203,12 +210,13 @@ module brq_ncacc_rows #(
             // The high half is taken here, ahead of the high sum. When the sample ahead writes the
             // same entry in this cycle, the next stage takes its result instead.
             always @(posedge clk) begin
-                high_old_reg[lane] <= x1_first ? {HALF_W{1'b0}} :
+                high_old_reg[lane] <= first_reg[lane] ? {HALF_W{1'b0}} :
                     line_pad[way_row*LINE_W+lane*ROW_W+entry_row*ACC_W+HALF_W+:HALF_W];
             end
 
-            assign low_old[lane*HALF_W+:HALF_W] = x1_first ? {HALF_W{1'b0}} :
-                low_forward_reg[lane] ? s_sum_low_reg[lane*HALF_W+:HALF_W] : stored;
+            assign low_old[lane*HALF_W+:HALF_W] =
+                ({HALF_W{low_ahead_reg[lane]}} & s_sum_low_reg[lane*HALF_W+:HALF_W])
+                | ({HALF_W{low_stored_reg[lane]}} & stored);
             assign low_sum[lane*(HALF_W+1)+:HALF_W+1] =
                 {1'b0, low_old[lane*HALF_W+:HALF_W]} +
                 {1'b0, x1_value[lane*ACC_W+:HALF_W]} + {{HALF_W{1'b0}}, x1_round[lane]};
