@@ -518,6 +518,7 @@ module brq_fold (
     wire             unused_rd_last = rd_data_last;
 
     // ACCUMULATION
+    wire [BUF_W-1:0] acc_rdata;
     wire             acc_en_next;
     wire             acc_we_next;
     wire [ROW_W-1:0] acc_addr_next;
@@ -546,7 +547,7 @@ module brq_fold (
         .ram_we_next    (acc_we_next),
         .ram_addr_next  (acc_addr_next),
         .ram_wdata      (acc_wdata),
-        .ram_rdata      (fold_buf_reg ? rdata1 : rdata0),
+        .ram_rdata      (acc_rdata),
         .done_valid     (acc_done),
         .done_sf        (acc_sf)
     );
@@ -595,6 +596,9 @@ module brq_fold (
     // and the half of the read data is tracked apart to keep it off their load.
     wire fold_buf_next = rst_n && ((fold_start && !fold_kill && !acc_done) ? start_buf : fold_buf_reg);
     wire pre_buf_next = rst_n && (pre_start ? ent_buf_reg[head] : pre_buf_reg);
+
+    wire [4*BUF_W-1:0] half_rdata_all;  // buffer 2b + h, half h
+    wire [        3:0] acc_pick_next;
 
     genvar buf_id;
     genvar half;
@@ -646,19 +650,51 @@ module brq_fold (
                 read_top_reg <= addr_next[ROW_W-1];
             end
 
+            wire rdata_top_next = read_en_reg && !read_we_reg ? read_top_reg : rdata_top_reg;
+
             always @(posedge clk) begin
-                if (read_en_reg && !read_we_reg) begin
-                    rdata_top_reg <= read_top_reg;
-                end
+                rdata_top_reg <= rdata_top_next;
             end
 
             assign rdata = rdata_top_reg ? half_rdata[1] : half_rdata[0];
+            assign half_rdata_all[2*buf_id*BUF_W+:2*BUF_W] = {half_rdata[1], half_rdata[0]};
+            assign acc_pick_next[2*buf_id]   = fold_buf_next == buf_id && !rdata_top_next;
+            assign acc_pick_next[2*buf_id+1] = fold_buf_next == buf_id && rdata_top_next;
 
             if (buf_id == 0) begin : g_rdata0
                 assign rdata0 = rdata;
             end else begin : g_rdata1
                 assign rdata1 = rdata;
             end
+        end
+    endgenerate
+
+    // ACCUMULATOR READ DATA
+    // The accumulator takes its read data through a one-hot pick of the four halves, with a
+    // copy of the pick for each lane of each half row. This keeps the buffer and half selects
+    // off the wide mux ahead of the sums. The copies are marked keep so that synthesis does
+    // not merge them.
+    localparam PICK_W = BUF_W / (2 * `BRQ_WIPE_LANES);  // one lane of a half row
+    localparam PICKS = BUF_W / PICK_W;
+
+    reg [4*PICKS-1:0] acc_pick_reg;
+
+    (* keep *)
+    always @(posedge clk) begin
+        acc_pick_reg <= {PICKS{acc_pick_next}};
+    end
+
+    genvar pick;
+    generate
+        for (pick = 0; pick < PICKS; pick = pick + 1) begin : g_pick
+            wire [3:0] select = acc_pick_reg[4*pick+:4];
+            wire [PICK_W-1:0] half_data[0:3];
+            for (half = 0; half < 4; half = half + 1) begin : g_half
+                assign half_data[half] = {PICK_W{select[half]}}
+                    & half_rdata_all[half*BUF_W+pick*PICK_W+:PICK_W];
+            end
+            assign acc_rdata[pick*PICK_W+:PICK_W] =
+                half_data[0] | half_data[1] | half_data[2] | half_data[3];
         end
     endgenerate
 
