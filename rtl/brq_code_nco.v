@@ -157,19 +157,23 @@ module brq_code_nco (
 
             // Each lane takes its start read select and its chip start from registers of its
             // own, a cycle ahead of start1_reg to start3_reg, so that no register drives the
-            // word registers of more than one lane. The block is marked keep so that
-            // synthesis does not merge the copies.
+            // word registers of more than one lane. The next word takes a further copy of
+            // the chip start. The block is marked keep so that synthesis does not merge the
+            // copies.
             reg start_read_reg;  // start read data arrives in this cycle
             reg start_chip_reg;  // start2_reg
+            reg start_next_reg;  // start2_reg
 
             (* keep *)
             always @(posedge clk) begin
                 if (!rst_n) begin
                     start_read_reg <= 1'b0;
                     start_chip_reg <= 1'b0;
+                    start_next_reg <= 1'b0;
                 end else begin
                     start_read_reg <= fill_launch | start1_reg | start2_reg;
                     start_chip_reg <= start1_reg;
+                    start_next_reg <= start1_reg;
                 end
             end
 
@@ -189,6 +193,7 @@ module brq_code_nco (
                 .init_high_valid   (start1_reg),
                 .init_high         (init_high[HALF_W*lane+:HALF_W]),
                 .init_chip_valid   (start_chip_reg),
+                .init_next_valid   (start_next_reg),
                 .init_chip         (init_chip[CHIP_W*lane+:CHIP_W]),
                 .start_valid       (start3_reg),
                 .rate_low          (rate_reg[HALF_W-1:0]),
