@@ -188,6 +188,23 @@ module brq_cd_jobs (
         end
     end
 
+    // KILL MATCH
+    // The job numbers are decoded from registers, so that kill_jobs meets each state's job in
+    // an AND-OR rather than passing through a select by the job number.
+    reg [`BRQ_NJOB-1:0] occ_job_hot [0:15];
+    reg [`BRQ_NJOB-1:0] pend_job_hot[0:15];
+    reg [`BRQ_NCTX-1:0] kill_here;
+
+    always @(*) begin
+        for (index = 0; index < 16; index = index + 1) begin
+            occ_job_hot[index]  = {{(`BRQ_NJOB - 1) {1'b0}}, 1'b1} << occ_job_now[index];
+            pend_job_hot[index] = {{(`BRQ_NJOB - 1) {1'b0}}, 1'b1} << pend_job_now[index];
+        end
+        for (index = 0; index < `BRQ_NCTX; index = index + 1) begin
+            kill_here[index] = kill_valid && kill_ctx == index[`BRQ_CTX_W-1:0];
+        end
+    end
+
     reg [15:0] occ_hit;
     reg [15:0] pend_hit;
     reg [15:0] freed;
@@ -208,10 +225,10 @@ module brq_cd_jobs (
 
     always @(*) begin
         for (index = 0; index < 16; index = index + 1) begin
-            occ_hit[index] = kill_valid && kill_ctx == index[3:1] && occ_valid_reg[index] &&
-                occ_alive_reg[index] && kill_jobs[occ_job_now[index]];
-            pend_hit[index] = kill_valid && kill_ctx == index[3:1] && pend_valid_reg[index] &&
-                kill_jobs[pend_job_now[index]];
+            occ_hit[index] = kill_here[index[3:1]] && occ_valid_reg[index] && occ_alive_reg[index] &&
+                |(kill_jobs & occ_job_hot[index]);
+            pend_hit[index] = kill_here[index[3:1]] && pend_valid_reg[index] &&
+                |(kill_jobs & pend_job_hot[index]);
             freed[index] = occ_valid_reg[index] && (
                 handoff_done && handoff_state == index[3:0] ||
                 occ_hit[index] && occ_geo_reg[index] != READING ||
@@ -224,6 +241,13 @@ module brq_cd_jobs (
     // A promoted job waits in a flag until the queue takes it, at most one per cycle, because
     // a kill and a hand-off can free several states at once. An entry is struck off when its
     // job is killed, so that a job that takes the freed state is read in its own turn.
+    // The strike is made a cycle after the kill from killed_reg, which keeps kill_jobs off the
+    // 16 entry selects, and until then the head test masks the head with the same strike. An
+    // entry pushed in the cycle of the kill is struck with the others in the next cycle. The
+    // slot of a new job stays live whatever that kill named, as it did when struck at once.
+    reg [15:0] killed_reg;  // states whose job was killed in the cycle before
+    reg [15:0] fresh_reg;  // slot written by a new job in the cycle before
+    reg [15:0] struck;
     reg [3:0] queue_reg[0:15];
     reg [15:0] queue_live_reg;
     reg [4:0] queue_head_reg;
@@ -278,22 +302,28 @@ module brq_cd_jobs (
     wire [3:0] new_slot = queue_tail_reg[3:0] + {3'd0, push_any};
     wire new_room = queue_count[4] == 1'b0 && !(push_any && queue_count[3:0] == 4'd15);
 
+    always @(*) begin
+        for (index = 0; index < 16; index = index + 1) begin
+            struck[index] = killed_reg[queue_reg[index]] && !fresh_reg[index];
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             queue_head_reg <= 5'd0;
             queue_tail_reg <= 5'd0;
             queue_live_reg <= 16'd0;
             push_reg       <= 16'd0;
+            killed_reg     <= 16'd0;
+            fresh_reg      <= 16'd0;
         end else begin
+            killed_reg <= occ_hit;
+            fresh_reg <= job_valid && new_room ? 16'd1 << new_slot : 16'd0;
             push_reg <= (push_reg & ~(push_any ? 16'd1 << push_state : 16'd0) & ~occ_hit) | promote;
-            for (index = 0; index < 16; index = index + 1) begin
-                if (occ_hit[queue_reg[index]]) begin
-                    queue_live_reg[index] <= 1'b0;
-                end
-            end
+            queue_live_reg <= queue_live_reg & ~struck;
             if (push_any) begin
                 queue_reg[queue_tail_reg[3:0]] <= push_state;
-                queue_live_reg[queue_tail_reg[3:0]] <= !occ_hit[push_state];
+                queue_live_reg[queue_tail_reg[3:0]] <= 1'b1;
             end
             if (job_valid && new_room) begin
                 queue_reg[new_slot] <= new_state;
@@ -323,11 +353,12 @@ module brq_cd_jobs (
     end
 
     wire [3:0] head_state = head_state_reg;
+
     // The head's kill is decoded on its own so that kill_jobs meets the pop late.
-    wire [JW-1:0] head_job = occ_job_now[head_state];
-    wire head_hit = kill_valid && kill_ctx == head_state[3:1] && kill_jobs[head_job];
-    wire head_queued = queue_live_reg[queue_head_reg[3:0]] && occ_valid_reg[head_state] &&
-        occ_alive_reg[head_state] && occ_geo_reg[head_state] == QUEUED;
+    wire [`BRQ_NJOB-1:0] head_job_hot = occ_job_hot[head_state];
+    wire head_hit = kill_here[head_state[3:1]] && |(kill_jobs & head_job_hot);
+    wire head_queued = queue_live_reg[queue_head_reg[3:0]] && !struck[queue_head_reg[3:0]] &&
+        occ_valid_reg[head_state] && occ_alive_reg[head_state] && occ_geo_reg[head_state] == QUEUED;
     wire head_live = head_queued && !head_hit;
 
     // The geometry state is read only while its state holds a job, so it is written without
@@ -484,10 +515,12 @@ module brq_cd_jobs (
                 owe_err_next[index] = 1'b0;
             end
         end
-        if (read_end) begin
-            owe_run_next[rd_state_reg] = 1'b1;
-            owe_err_next[rd_state_reg] = occ_alive_reg[rd_state_reg] && !occ_hit[rd_state_reg] &&
-                (rd_err_reg || geo_rd_err);
+        for (index = 0; index < 16; index = index + 1) begin
+            if (read_end && rd_state_reg == index[3:0]) begin
+                owe_run_next[index] = 1'b1;
+                owe_err_next[index] = occ_alive_reg[index] && !occ_hit[index] &&
+                    (rd_err_reg || geo_rd_err);
+            end
         end
         send_valid = 1'b0;
         send_wait  = 1'b0;
