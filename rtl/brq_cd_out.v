@@ -41,32 +41,39 @@ module brq_cd_out (
 
     // QUEUE
     // An entry is struck off when its job is killed, because by its turn the state can hold a
-    // job that was waiting for it.
+    // job that was waiting for it. The strike is made a cycle after the kill from killed_reg,
+    // which keeps state_killed off the 16 entry selects, and until then the head test masks
+    // the head with killed_reg. An entry written in the cycle of the kill is struck with the
+    // others in the next cycle.
     reg [3:0] queue_reg[0:15];
     reg [15:0] live_reg;
+    reg [15:0] killed_reg;  // state_killed of the cycle before
     reg [4:0] head_reg;
     reg [4:0] tail_reg;
     reg [1:0] phase_reg;
 
     wire pop = phase_reg == IDLE && head_reg != tail_reg;
     wire [3:0] head_state = queue_reg[head_reg[3:0]];
-    wire head_live = live_reg[head_reg[3:0]] && !state_killed[head_state];
+    wire [15:0] head_hot = 16'd1 << head_state;
+    wire head_live = live_reg[head_reg[3:0]] && !(|((state_killed | killed_reg) & head_hot));
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            live_reg <= 16'd0;
-            head_reg <= 5'd0;
-            tail_reg <= 5'd0;
+            live_reg   <= 16'd0;
+            killed_reg <= 16'd0;
+            head_reg   <= 5'd0;
+            tail_reg   <= 5'd0;
         end else begin
+            killed_reg <= state_killed;
             for (index = 0; index < 16; index = index + 1) begin
-                if (state_killed[queue_reg[index]]) begin
+                if (killed_reg[queue_reg[index]]) begin
                     live_reg[index] <= 1'b0;
                 end
             end
             if (finished_valid) begin
                 queue_reg[tail_reg[3:0]] <= finished_state;
-                live_reg[tail_reg[3:0]] <= !state_killed[finished_state];
-                tail_reg <= tail_reg + 5'd1;
+                live_reg[tail_reg[3:0]]  <= 1'b1;
+                tail_reg                 <= tail_reg + 5'd1;
             end
             if (pop) begin
                 head_reg <= head_reg + 5'd1;
@@ -83,7 +90,8 @@ module brq_cd_out (
     reg [255:0] buffer_reg;
 
     wire [KW-1:0] head_k = table_k[head_state*KW+:KW];
-    wire cut = state_killed[state_reg];
+    wire [15:0] state_hot = 16'd1 << state_reg;
+    wire cut = |(state_killed & state_hot);
     wire take = phase_reg == SEND && m_res_ready;
     wire last = left_reg == 6'd1;
 
