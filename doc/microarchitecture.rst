@@ -752,6 +752,13 @@ after a kill cd reads no flag of that state on the killed job's behalf:
 * Each entry of the geometry read queue is struck off by a kill of its job, so that
   a job that takes the freed state is read in its own turn.
 
+Both queues keep the states killed in a cycle in a register and clear the entries of
+those states in the next cycle, which keeps the kill inputs off the 16 entry selects.
+In that cycle the head test masks the head with the same register, and the strike
+takes effect from the kill's own cycle. A read queue slot written for a new job in the
+cycle of the kill is not struck. Elsewhere in cd the kill bits meet decoded job and
+state numbers in AND-OR terms rather than a select by the number.
+
 Sched for CD jobs:
 
 * At acceptance it computes the scan length ``C`` and the scan-slot count by an
