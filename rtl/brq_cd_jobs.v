@@ -242,9 +242,11 @@ module brq_cd_jobs (
     // a kill and a hand-off can free several states at once. An entry is struck off when its
     // job is killed, so that a job that takes the freed state is read in its own turn.
     // The strike is made a cycle after the kill from killed_reg, which keeps kill_jobs off the
-    // 16 entry selects, and until then the head test masks the head with the same strike. An
-    // entry pushed in the cycle of the kill is struck with the others in the next cycle. The
-    // slot of a new job stays live whatever that kill named, as it did when struck at once.
+    // 16 entry selects. An entry pushed in the cycle of the kill is struck with the others.
+    // The head test masks the head with the pending strike, and a slot written for a new job
+    // in the kill's cycle is spared. Neither changes what the queue does, since a killed state
+    // is not alive in the next cycle and a spared slot is beyond the tail or holds a free
+    // state. They keep each live bit, less its pending strike, equal to an immediate strike's.
     reg [15:0] killed_reg;  // states whose job was killed in the cycle before
     reg [15:0] fresh_reg;  // slot written by a new job in the cycle before
     reg [15:0] struck;
