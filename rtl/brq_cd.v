@@ -150,17 +150,13 @@ module brq_cd (
     // SCAN SLOTS
     // The sequencer runs two cycles ahead of the bank ports, in cycles 94 to 509 of an accepted
     // scan slot while its job lives, so that the reads leave in cycles 96 to 511.
-    // The kill bits meet decoded state numbers in an AND-OR here and below, which keeps the
-    // kill inputs off a select by the state number.
-    wire [15:0] scan_hot = 16'd1 << scan_state;
-    wire start = scan_first && scan_ok && !(|(state_killed & scan_hot));
+    wire start = scan_first && scan_ok && !state_killed[scan_state];
     reg scan_slot_reg;
     reg [3:0] front_state_reg;
 
     // A kill of the slot's job ends the slot. Its state can be taken by a waiting job before
     // the slot ends, so the state's own flags are not read after the start.
-    wire [15:0] front_hot = 16'd1 << front_state_reg;
-    wire front_killed = |(state_killed & front_hot);
+    wire front_killed = state_killed[front_state_reg];
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -289,7 +285,6 @@ module brq_cd (
     wire [16*`BRQ_CD_W_W-1:0] lane_weight;
     wire [16*`BRQ_CD_MEXP_W-1:0] lane_shift;
     wire restored;
-    wire [15:0] active_hot = 16'd1 << active_state;
 
     brq_cd_scan u_scan (
         .clk              (clk),
@@ -299,7 +294,7 @@ module brq_cd (
         .slot_cycle       (slot_cycle),
         .slot_count       (cycle_reg),
         .budget           (budget),
-        .halt             (|(state_killed & active_hot)),
+        .halt             (state_killed[active_state]),
         .halt_load        (front_killed),
         .clear_states     (clear_states),
         .active_state     (active_state),
