@@ -756,8 +756,8 @@ Both queues keep the states killed in a cycle in a register and clear the entrie
 those states in the next cycle, which keeps the kill inputs off the 16 entry selects.
 In that cycle the head test masks the head with the same register, and the strike
 takes effect from the kill's own cycle. A read queue slot written for a new job in the
-cycle of the kill is not struck. Elsewhere in cd the kill bits meet decoded job and
-state numbers in AND-OR terms rather than a select by the number.
+cycle of the kill is not struck. The kill mask meets each state's job, and the kill bits
+meet the hand-off queue's head and hand-off state, as decoded words in AND-OR terms.
 
 Sched for CD jobs:
 
