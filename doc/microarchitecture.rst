@@ -755,6 +755,13 @@ after a kill cd reads no flag of that state on the killed job's behalf:
 * Each entry of the geometry read queue is struck off by a kill of its job, so that
   a job that takes the freed state is read in its own turn.
 
+Both queues keep the states killed in a cycle in a register and clear the entries of
+those states in the next cycle, which keeps the kill inputs off the 16 entry selects.
+In that cycle the head test masks the head with the same register, and the strike
+takes effect from the kill's own cycle. A read queue slot written for a new job in the
+cycle of the kill is not struck. The kill mask meets each state's job, and the kill bits
+meet the hand-off queue's head and hand-off state, as decoded words in AND-OR terms.
+
 Sched for CD jobs:
 
 * At acceptance it computes the scan length ``C`` and the scan-slot count by an
