@@ -52,6 +52,12 @@ module brq_sched_quota (
     wire    [        9:0] rem_sub = rem_shift - {1'b0, total_reg};
     wire                  rem_take = ~rem_sub[9];
 
+    // The last step shifts in dividend bit 0, which is always zero. Its own subtraction keeps
+    // the weight lookup off the floor and remainder registers.
+    wire    [        9:0] last_shift = {rem_reg, 1'b0};
+    wire    [        9:0] last_sub = last_shift - {1'b0, total_reg};
+    wire                  last_take = ~last_sub[9];
+
     // RANK AGAINST THE OTHER MEMBERS
     wire    [        8:0] my_remain = remain_reg[index_reg*9+:9];
     reg     [   NCTX-1:0] beats_me;
@@ -140,9 +146,9 @@ module brq_sched_quota (
                             quo_reg <= {quo_reg[6:0], rem_take};
                             bit_reg <= bit_reg - 4'd1;
                             if (bit_reg == 4'd0) begin
-                                floor_reg[index_reg*9+:9] <= {quo_reg[7:0], rem_take};
-                                remain_reg[index_reg*9+:9] <= rem_take ? rem_sub[8:0] : rem_shift[8:0];
-                                floor_last_reg <= {quo_reg[7:0], rem_take};
+                                floor_reg[index_reg*9+:9] <= {quo_reg[7:0], last_take};
+                                remain_reg[index_reg*9+:9] <= last_take ? last_sub[8:0] : last_shift[8:0];
+                                floor_last_reg <= {quo_reg[7:0], last_take};
                                 floor_add_reg <= 1'b1;
                                 rem_reg <= 9'd0;
                                 quo_reg <= 8'd0;
