@@ -341,14 +341,39 @@ module brq_sched_grant (
         end
     end
 
+    // TAG FIELDS OF EACH CURSOR
+    reg [NCTX-1:0] own_sat_last;
+    reg [NCTX*4-1:0] own_nclog;
+    reg [NCTX*`BRQ_THR_W-1:0] own_thr;
+    reg [JW-1:0] tag_jid;
+    always @(*) begin
+        for (c = 0; c < NCTX; c = c + 1) begin
+            tag_jid = {c[CW-1:0], cur_own_reg[c]};
+            own_sat_last[c] = ({1'b0, cur_sat_reg[c*4+:4]} == job_nsat[tag_jid*5+:5] - 5'd1);
+            own_nclog[c*4+:4] = job_nclog[tag_jid*4+:4];
+            own_thr[c*`BRQ_THR_W+:`BRQ_THR_W] = job_thr[tag_jid*`BRQ_THR_W+:`BRQ_THR_W];
+        end
+    end
+
     // WINNER VIEW
+    // Fields that need the job table, and the kind of slot, are taken from the arbiter's
+    // answer a cycle ahead of the pick. Cursors, generations and jobs hold still during a
+    // decision and its fill. These registers have no reset because they are read only in the
+    // pick and the fill that follow a load.
+    reg [JBW-1:0] w_num_reg;
+    reg w_gen_reg;
+    reg w_jfirst_reg;
+    reg w_sat_last_reg;
+    reg [3:0] w_nclog_reg;
+    reg [`BRQ_THR_W-1:0] w_thr_reg;
+    reg pick_fill_reg;  // snap_fill_reg of the winner
+    reg pick_scan_reg;  // snap_scan_reg of the winner
     wire [JW-1:0] w_jid = {win_reg, cur_own_reg[win_reg]};
-    wire [JBW-1:0] w_num = own_num[win_reg*JBW+:JBW];
-    wire w_gen = own_gen[win_reg];
+    wire [JBW-1:0] w_num = w_num_reg;
+    wire w_gen = w_gen_reg;
     wire [4:0] w_ord = cur_ord_reg[win_reg*5+:5];
     wire [7:0] w_blk = cur_blk_reg[win_reg*8+:8];
     wire [3:0] w_sat = cur_sat_reg[win_reg*4+:4];
-    wire [4:0] w_nsat = job_nsat[w_jid*5+:5];
     wire [`BRQ_SPAN_W-1:0] w_span = job_span[w_jid*`BRQ_SPAN_W+:`BRQ_SPAN_W];
     wire [AW-1:0] w_acc = cur_acc_reg[win_reg*AW+:AW];
     wire [AW-1:0] w_sd = cur_sd_reg[win_reg*AW+:AW];
@@ -364,6 +389,19 @@ module brq_sched_grant (
     wire arb_jlast = arb_clast & ({1'b0, cur_ord_reg[arb_winner*5+:5]} == job_ncell[arb_jid*6+:6] - 6'd1);
     wire w_dhi = cur_dhi_reg[win_reg];
 
+    always @(posedge clk) begin
+        if (g_state_reg == G_ARB && arb_done) begin
+            w_jfirst_reg   <= (arb_blk == 8'd0) & (cur_ord_reg[arb_winner*5+:5] == 5'd0);
+            w_num_reg      <= own_num[arb_winner*JBW+:JBW];
+            w_gen_reg      <= own_gen[arb_winner];
+            w_sat_last_reg <= own_sat_last[arb_winner];
+            w_nclog_reg    <= own_nclog[arb_winner*4+:4];
+            w_thr_reg      <= own_thr[arb_winner*`BRQ_THR_W+:`BRQ_THR_W];
+            pick_fill_reg  <= snap_fill_reg[arb_winner];
+            pick_scan_reg  <= snap_scan_reg[arb_winner];
+        end
+    end
+
     // BLOCK TAG
     reg [`BRQ_TAG_W-1:0] block_tag;
     always @(*) begin
@@ -376,15 +414,15 @@ module brq_sched_grant (
         block_tag[`BRQ_TAG_SAT]     = w_sat;
         block_tag[`BRQ_TAG_CFIRST]  = w_cfirst;
         block_tag[`BRQ_TAG_CLAST]   = w_clast;
-        block_tag[`BRQ_TAG_JFIRST]  = w_cfirst & (w_ord == 5'd0);
+        block_tag[`BRQ_TAG_JFIRST]  = w_jfirst_reg;
         block_tag[`BRQ_TAG_JLAST]   = w_jlast;
         block_tag[`BRQ_TAG_DLO]     = cur_dlo_reg[win_reg];
         block_tag[`BRQ_TAG_DHI]     = cur_dhi_reg[win_reg];
         block_tag[`BRQ_TAG_ENTRY]   = cur_entry_reg[win_reg*EW+:EW];
         block_tag[`BRQ_TAG_SLIDE]   = w_acc[AW-1:12];
-        block_tag[`BRQ_TAG_NCLOG]   = job_nclog[w_jid*4+:4];
-        block_tag[`BRQ_TAG_THR]     = job_thr[w_jid*`BRQ_THR_W+:`BRQ_THR_W];
-        block_tag[`BRQ_TAG_SATLAST] = ({1'b0, w_sat} == w_nsat - 5'd1);
+        block_tag[`BRQ_TAG_NCLOG]   = w_nclog_reg;
+        block_tag[`BRQ_TAG_THR]     = w_thr_reg;
+        block_tag[`BRQ_TAG_SATLAST] = w_sat_last_reg;
         block_tag[`BRQ_TAG_GEN]     = w_gen;
     end
 
@@ -429,8 +467,7 @@ module brq_sched_grant (
     wire [11:0] upd_hi = upd_acc_reg[AW-1:11] + upd_sd_reg[AW-1:11] + {11'd0, upd_carry_reg};
 
     wire pick_live = own_live_reg[win_reg];
-    wire pick_block = (g_state_reg == G_PICK) & pick_live & ~snap_fill_reg[win_reg]
-        & ~snap_scan_reg[win_reg];
+    wire pick_block = (g_state_reg == G_PICK) & pick_live & ~pick_fill_reg & ~pick_scan_reg;
     wire grant_last = pick_block & w_jlast;
     wire [1:0] drop_count = {1'b0, drop_last[0]} + {1'b0, drop_last[1]} + {1'b0, drop_last[2]};
     wire [4:0] last_less = {3'd0, drop_count} + {4'd0, done_last};
@@ -580,10 +617,10 @@ module brq_sched_grant (
                 G_PICK: begin
                     if (!pick_live) begin
                         g_state_reg <= G_IDLE;
-                    end else if (snap_fill_reg[win_reg]) begin
+                    end else if (pick_fill_reg) begin
                         fill_entry_reg <= cur_entry_reg[win_reg*EW+:EW];
                         g_state_reg    <= G_FSAT;
-                    end else if (snap_scan_reg[win_reg]) begin
+                    end else if (pick_scan_reg) begin
                         push_valid     <= 1'b1;
                         push_tag       <= scan_tag;
                         push_code      <= {`BRQ_CODE_W{1'b0}};
@@ -663,8 +700,7 @@ module brq_sched_grant (
             G_IDLE: g_idle_next = ~kill_go & ~can_decide;
             G_SNAP: g_idle_next = ~snap_any;
             G_PICK: begin
-                g_idle_next = ~pick_live
-                    | (~snap_fill_reg[win_reg] & (snap_scan_reg[win_reg] | (w_clast & ~w_jlast)));
+                g_idle_next = ~pick_live | (~pick_fill_reg & (pick_scan_reg | (w_clast & ~w_jlast)));
             end
             G_ARB, G_FSAT, G_FREAD, G_FWAIT, G_UPD_LO: g_idle_next = 1'b0;
             default: g_idle_next = 1'b1;
@@ -683,9 +719,28 @@ module brq_sched_grant (
     wire [JW-1:0] l_jid = {l_ctx_reg, cur_own_reg[l_ctx_reg]};
     wire [4:0] l_ord = cur_ord_reg[l_ctx_reg*5+:5];
     wire [5:0] l_ncell = job_ncell[l_jid*6+:6];
-    wire [4:0] l_nsat = job_nsat[l_jid*5+:5];
-    wire [5:0] l_cell_word = {1'b0, l_nsat} + {1'b0, l_ord};
     wire l_has_next = ({1'b0, l_ord} + 6'd1 < l_ncell);
+
+    // CELL WORD OF EACH CURSOR
+    // The words load every cycle, without reset, and the loader reads them a cycle later. A load
+    // starts only in a cycle in which its cursor cannot change, and the cursor and its job
+    // hold still for the rest of the load.
+    reg [NCTX*6-1:0] own_cell_word;
+    reg [JW-1:0] word_jid;
+    always @(*) begin
+        for (c = 0; c < NCTX; c = c + 1) begin
+            word_jid = {c[CW-1:0], cur_own_reg[c]};
+            own_cell_word[c*6+:6] = {1'b0, job_nsat[word_jid*5+:5]} + {1'b0, cur_ord_reg[c*5+:5]};
+        end
+    end
+
+    reg [NCTX*6-1:0] cell_word_reg;
+    reg [5:0] next_word_reg;  // the loader's cell word plus one
+    wire [5:0] l_cell_word = cell_word_reg[l_ctx_reg*6+:6];
+    always @(posedge clk) begin
+        cell_word_reg <= own_cell_word;
+        next_word_reg <= l_cell_word + 6'd1;
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -932,7 +987,7 @@ module brq_sched_grant (
     wire st_read = l_read_cell | l_read_next | l_read_sat | g_read_sat;
     wire [9:0] st_read_addr = g_read_sat ? {w_jid, 2'b00, fill_sat_reg}
         : l_read_sat ? {l_jid, 2'b00, l_sat_reg}
-        : l_read_next ? {l_jid, l_cell_word + 6'd1} : {l_jid, l_cell_word};
+        : l_read_next ? {l_jid, next_word_reg} : {l_jid, l_cell_word};
 
     // The address goes to the store from a register, so each read takes a wait state
     reg st_valid_reg;
