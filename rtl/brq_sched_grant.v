@@ -292,19 +292,6 @@ module brq_sched_grant (
         end
     end
 
-    // JOB OF THE CURSOR STILL LIVE
-    // The winner's job is checked a cycle before the pick, which keeps the job table off the
-    // pick path. A pick in the first cycle of a failure still names the cursor's own job and
-    // entry, and the kill drops that block with its reference.
-    reg [NCTX-1:0] own_live_reg;
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            own_live_reg <= {NCTX{1'b0}};
-        end else begin
-            own_live_reg <= (gnt_active & ~stale_own) | scan_avail;
-        end
-    end
-
     // CANDIDATE PICKS
     reg [CW-1:0] load_pick;
     reg          load_any;
@@ -402,6 +389,23 @@ module brq_sched_grant (
         end
     end
 
+    // JOB OF THE WINNER STILL LIVE
+    // The winner's job is checked a cycle before the pick and before the fill grant, which
+    // keeps the job table off the pick path. The check follows the winner that win_reg will
+    // hold, so the slot kind and the grant enables start from one register. A pick in the
+    // first cycle of a failure still names the cursor's own job and entry, and the kill drops
+    // that block with its reference.
+    wire [NCTX-1:0] own_live = (gnt_active & ~stale_own) | scan_avail;
+    wire [CW-1:0] live_ctx = (g_state_reg == G_ARB && arb_done) ? arb_winner : win_reg;
+    reg win_live_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            win_live_reg <= 1'b0;
+        end else begin
+            win_live_reg <= own_live[live_ctx];
+        end
+    end
+
     // BLOCK TAG
     reg [`BRQ_TAG_W-1:0] block_tag;
     always @(*) begin
@@ -466,7 +470,7 @@ module brq_sched_grant (
     wire [11:0] upd_lo = {1'b0, upd_acc_reg[10:0]} + {1'b0, upd_sd_reg[10:0]};
     wire [11:0] upd_hi = upd_acc_reg[AW-1:11] + upd_sd_reg[AW-1:11] + {11'd0, upd_carry_reg};
 
-    wire pick_live = own_live_reg[win_reg];
+    wire pick_live = win_live_reg;
     wire pick_block = (g_state_reg == G_PICK) & pick_live & ~pick_fill_reg & ~pick_scan_reg;
     wire grant_last = pick_block & w_jlast;
     wire [1:0] drop_count = {1'b0, drop_last[0]} + {1'b0, drop_last[1]} + {1'b0, drop_last[2]};
