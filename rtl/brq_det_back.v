@@ -170,6 +170,28 @@ module brq_det_back #(
     wire ev_prev = pend_valid_reg[tag_ctx] && pend_job_reg[tag_ctx*JOB_W+:JOB_W] == tag_job && !tag_dlo;
     wire own_area = area_valid_reg[tag_ctx] && area_job_reg[tag_ctx*JOB_W+:JOB_W] == tag_job;
 
+    // AREA RELEASE
+    // The hand-off's release comes after the scheduler's late ready, so it is registered here
+    // and set in free_reg a cycle later. The allocation sees it through free_now in the cycle
+    // after the release as before, which keeps the choice of areas unchanged.
+    reg release_reg;
+    reg [AREA_W-1:0] release_area_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            release_reg <= 1'b0;
+        end else begin
+            release_reg <= free_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        release_area_reg <= free_area;
+    end
+
+    wire [AREAS-1:0] released = {{(AREAS - 1) {1'b0}}, release_reg} << release_area_reg;
+    wire [AREAS-1:0] free_now = free_reg | released;
+
     reg [AREA_W-1:0] alloc;
     reg alloc_ok;
 
@@ -177,7 +199,7 @@ module brq_det_back #(
         alloc    = {AREA_W{1'b0}};
         alloc_ok = 1'b0;
         for (index = AREAS - 1; index >= 0; index = index - 1) begin
-            if (free_reg[index]) begin
+            if (free_now[index]) begin
                 alloc    = index[AREA_W-1:0];
                 alloc_ok = 1'b1;
             end
@@ -276,6 +298,8 @@ module brq_det_back #(
             area_id_reg    <= {(NCTX * AREA_W) {1'b0}};
             free_reg       <= {AREAS{1'b1}};
         end else begin
+            free_reg <= free_now;
+
             if (start_keep) begin
                 pend_valid_reg[tag_ctx] <= !ev_tag[`BRQ_TAG_DHI];
                 pend_job_reg[tag_ctx*JOB_W+:JOB_W] <= tag_job;
@@ -293,10 +317,6 @@ module brq_det_back #(
 
             if (state_reg == S_FINISH && jlast_reg && !killed_reg) begin
                 area_valid_reg[ctx_reg] <= 1'b0;
-            end
-
-            if (free_valid) begin
-                free_reg[free_area] <= 1'b1;
             end
 
             for (index = 0; index < NCTX; index = index + 1) begin
