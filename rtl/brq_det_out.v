@@ -116,9 +116,18 @@ module brq_det_out #(
     reg [ENTRY_AW-1:0] entry_reg;
     reg [`BRQ_PEAK_DATA_W-1:0] words_reg;
 
+    // The last-word compare is registered and read only in O_WORD1. Entry and head are the same
+    // in the O_WORD0 cycle before it, so the flag is current, and the NSAT decrement stays off
+    // the pop.
     wire [`BRQ_SAT_W-1:0] sat_last = head_nsat[`BRQ_SAT_W-1:0] - 1'b1;
     wire [ENTRY_AW-1:0] entry_last = {sat_last, 2'b11};
-    wire word_last = state_reg == O_WORD1 && entry_reg == entry_last;
+    reg last_entry_reg;
+
+    always @(posedge clk) begin
+        last_entry_reg <= entry_reg == entry_last;
+    end
+
+    wire word_last = state_reg == O_WORD1 && last_entry_reg;
 
     // A kill marks every queued job of the pair dead, and a dead job is dropped once it reaches
     // the head unless its summary has been taken, which is its commit point. A job that finished
@@ -185,24 +194,22 @@ module brq_det_out #(
     end
 
     // The head is kept in its own register to keep the queue's read mux off the result and kill
-    // paths. On a pop it takes the next entry, or the job finishing in that cycle when no other
-    // entry waits.
+    // paths. It takes the next entry on a pop, or the job finishing in that cycle when no other
+    // entry waits, and it follows the finishing job while the queue is empty. The entry is chosen
+    // from the count alone and the ready reaches only the load, so neither the ready nor the pop
+    // fans out to every bit of the head.
     wire [PTR_W-1:0] head_after = head_reg + 1'b1;
-    wire last_one = count_reg == {{(SPACE_W - 1) {1'b0}}, 1'b1};
-    wire [QUEUE_W-1:0] entry_popped = last_one ? incoming : queue_reg[head_after];
-    wire [QUEUE_W-1:0] entry_held = head_valid ? head_entry_reg : incoming;
-
-    // The head entry is formed for either value of the ready as well
-    (* keep *)
-    wire [QUEUE_W-1:0] head_entry_if_ready = pop_if_ready ? entry_popped : entry_held;
-    (* keep *)
-    wire [QUEUE_W-1:0] head_entry_if_idle = drop_ready ? entry_popped : entry_held;
+    wire more_queued = count_reg > {{(SPACE_W - 1) {1'b0}}, 1'b1};
+    wire [QUEUE_W-1:0] entry_next = more_queued ? queue_reg[head_after] : incoming;
+    wire head_load = pop || !head_valid;
 
     always @(posedge clk) begin
         if (job_valid) begin
             queue_reg[tail_reg] <= incoming;
         end
-        head_entry_reg <= m_res_ready ? head_entry_if_ready : head_entry_if_idle;
+        if (head_load) begin
+            head_entry_reg <= entry_next;
+        end
     end
 
     // AREA RELEASE
@@ -322,7 +329,7 @@ module brq_det_out #(
 
     assign m_res_valid = state_reg == O_SUMMARY || state_reg == O_WORD0 || state_reg == O_WORD1;
     assign m_res_data  = state_reg == O_SUMMARY ? summary : state_reg == O_WORD0 ? word0 : word1;
-    assign m_res_last  = state_reg == O_WORD1 && entry_reg == entry_last;
+    assign m_res_last  = word_last;
     assign m_res_ctx   = head_ctx;
     assign m_res_job   = head_job;
     assign m_res_cd    = head_cd;
@@ -345,11 +352,18 @@ module brq_det_out #(
     wire one = stay0 || stay1;
     wire [PAIR_W-1:0] first_pair = stay0 ? coming_pair_reg[0] : coming_pair_reg[1];
 
+    // The reservation comes late, after the kill's generation lookup, so both next values are
+    // formed first and it chooses between them.
+    (* keep *)
+    wire [1:0] coming_if_reserve = {one, 1'b1};
+    (* keep *)
+    wire [1:0] coming_if_none = {stay0 && stay1, one};
+
     always @(posedge clk) begin
         if (!rst_n) begin
             coming_reg <= 2'b00;
         end else begin
-            coming_reg <= {(stay0 && stay1) || (one && reserve_valid), one || reserve_valid};
+            coming_reg <= reserve_valid ? coming_if_reserve : coming_if_none;
         end
     end
 
