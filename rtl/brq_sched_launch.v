@@ -71,15 +71,25 @@ module brq_sched_launch #(
 
     // QUEUE
     // An entry stays in its slot from push to pop, and q_head_reg names the slot of the oldest.
-    // A pop or a kill moves only the valid bits and that pointer, which keeps the launch
-    // decision off the entry registers. This relies on the depth of two that the ports fix,
-    // where the entries left after a kill always sit in consecutive slots.
+    // A pop or a kill moves the valid bits, that pointer and the short key of each entry, which
+    // keeps the launch decision off the wide entry registers. This relies on the depth of two
+    // that the ports fix, where the entries left after a kill always sit in consecutive slots.
     localparam PW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
     reg [DEPTH-1:0] q_valid_reg;  // by age, oldest first
     reg [QW-1:0] q_count_reg;
     reg [PW-1:0] q_head_reg;
     reg [DEPTH*EW-1:0] slot_data_reg;
-    reg [DEPTH*NJOB-1:0] slot_job_reg;  // job of each slot, one-hot
+
+    // The tag fields that decide drops, discards and occupancy are kept by age in q_key_reg.
+    // Only the launch registers read a slot through q_head_reg, so the pointer and its slot
+    // select stay off the paths into the release queue, the grant unit and the contexts.
+    localparam NW = `BRQ_ENTRY_W;
+    localparam KW = 2 + JW + NW + 2;  // kind, job, entry, satellite end, job end
+    localparam K_JID = 2;
+    localparam K_ENTRY = 2 + JW;
+    localparam K_SATEND = 2 + JW + NW;  // the satellite's last block (DHI and CLAST)
+    localparam K_JLAST = K_SATEND + 1;
+    reg [DEPTH*KW-1:0] q_key_reg;  // by age, oldest first
 
     function [PW-1:0] slot_of;
         input [PW-1:0] first;
@@ -94,24 +104,40 @@ module brq_sched_launch #(
         end
     endfunction
 
-    // Entries by age
-    reg [DEPTH*EW-1:0] q_data;
-    integer a;
-    always @(*) begin
-        for (a = 0; a < DEPTH; a = a + 1) begin
-            q_data[a*EW+:EW] = slot_data_reg[slot_of(q_head_reg, a[QW-1:0])*EW+:EW];
-        end
-    end
+    // Fields by age
+    wire [DEPTH-1:0] age_block;
+    wire [DEPTH*JW-1:0] age_jid;
+    wire [DEPTH*`BRQ_CTX_W-1:0] age_ctx;
+    wire [DEPTH*NW-1:0] age_entry;
+    wire [DEPTH-1:0] age_satend;
+    wire [DEPTH-1:0] age_jlast;
+    wire [DEPTH-1:0] age_kill;  // a block of the context that kill_valid names
 
-    wire [EW-1:0] head = q_data[0+:EW];
+    genvar a;
+    generate
+        for (a = 0; a < DEPTH; a = a + 1) begin : g_age
+            wire [KW-1:0] key = q_key_reg[a*KW+:KW];
+            assign age_block[a] = (key[1:0] == `BRQ_KIND_BLOCK);
+            assign age_jid[a*JW+:JW] = key[K_JID+:JW];
+            assign age_ctx[a*`BRQ_CTX_W+:`BRQ_CTX_W] = key[K_JID+`BRQ_JOB_W+:`BRQ_CTX_W];
+            assign age_entry[a*NW+:NW] = key[K_ENTRY+:NW];
+            assign age_satend[a] = key[K_SATEND];
+            assign age_jlast[a] = key[K_JLAST];
+            assign age_kill[a] = kill_valid & age_block[a]
+                & (age_ctx[a*`BRQ_CTX_W+:`BRQ_CTX_W] == kill_ctx);
+        end
+    endgenerate
+
+    // HEAD
+    wire [EW-1:0] head = slot_data_reg[q_head_reg*EW+:EW];
     wire [TW-1:0] head_tag = head[0+:TW];
-    wire head_block = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
-    wire head_fill = q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
-    wire head_scan = (CD_BUILD != 0) & q_valid_reg[0] & (head_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN);
-    wire [`BRQ_JOB_W-1:0] head_num = head_tag[`BRQ_TAG_JOB];
-    wire [JW-1:0] head_jid = {head_tag[`BRQ_TAG_CTX], head_num};
-    wire head_dead = |(job_dead & slot_job_reg[q_head_reg*NJOB+:NJOB]);
-    wire head_last = head_tag[`BRQ_TAG_JLAST];
+    wire head_block = q_valid_reg[0] & age_block[0];
+    wire [1:0] head_kind = q_key_reg[1:0];
+    wire head_fill = q_valid_reg[0] & (head_kind == `BRQ_KIND_FILL);
+    wire head_scan = (CD_BUILD != 0) & q_valid_reg[0] & (head_kind == `BRQ_KIND_SCAN);
+    wire [JW-1:0] head_jid = age_jid[0+:JW];
+    wire head_dead = job_dead[head_jid];
+    wire head_last = age_jlast[0];
 
     // Fold still shows its old head in the cycle after a launch or a discard
     wire fold_settled = ~launch_valid & ~fold_blk_discard;
@@ -123,28 +149,23 @@ module brq_sched_launch #(
     wire discard_ok = ~decide & fold_settled & ~kill_valid & ~kill_next;
     // Only a failed job's ready block is discarded, because its kill waits for the queue to
     // empty. An aborted job's block is left to its kill, which drops it from fold as well.
-    wire head_kill_req = kill_req[head_tag[`BRQ_TAG_CTX]];
+    wire head_kill_req = kill_req[age_ctx[0+:`BRQ_CTX_W]];
     wire discard = discard_ok & head_block
         & (fold_blk_err | (head_dead & ~head_kill_req & fold_blk_ready));
     wire pop = launch_fill | launch_scan | skip_scan | launch_block | discard;
 
     // DROPPED SATELLITE ENDS
-    reg [TW-1:0] drop_tag;
     integer d;
     always @(*) begin
         for (d = 0; d < DEPTH; d = d + 1) begin
-            drop_tag = q_data[d*EW+:TW];
-            drop_valid[d] = q_valid_reg[d] & kill_valid
-                & (drop_tag[`BRQ_TAG_CTX] == kill_ctx)
-                & (drop_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK)
-                & drop_tag[`BRQ_TAG_DHI] & drop_tag[`BRQ_TAG_CLAST];
-            drop_entries[d*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = drop_tag[`BRQ_TAG_ENTRY];
-            drop_jids[d*JW+:JW] = {drop_tag[`BRQ_TAG_CTX], drop_tag[`BRQ_TAG_JOB]};
-            drop_last[d] = drop_valid[d] & drop_tag[`BRQ_TAG_JLAST];
+            drop_valid[d] = q_valid_reg[d] & age_kill[d] & age_satend[d];
+            drop_entries[d*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = age_entry[d*NW+:NW];
+            drop_jids[d*JW+:JW] = age_jid[d*JW+:JW];
+            drop_last[d] = drop_valid[d] & age_jlast[d];
         end
         drop_last[DEPTH] = discard & head_last;
-        drop_valid[DEPTH] = discard & head_tag[`BRQ_TAG_DHI] & head_tag[`BRQ_TAG_CLAST];
-        drop_entries[DEPTH*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = head_tag[`BRQ_TAG_ENTRY];
+        drop_valid[DEPTH] = discard & age_satend[0];
+        drop_entries[DEPTH*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = age_entry[0+:NW];
         drop_jids[DEPTH*JW+:JW] = head_jid;
     end
 
@@ -163,8 +184,18 @@ module brq_sched_launch #(
         end
     endgenerate
 
+    wire [JW-1:0] push_jid = {push_tag[`BRQ_TAG_CTX], push_tag[`BRQ_TAG_JOB]};
+    wire [KW-1:0] push_key = {
+        push_tag[`BRQ_TAG_JLAST],
+        push_tag[`BRQ_TAG_DHI] & push_tag[`BRQ_TAG_CLAST],
+        push_tag[`BRQ_TAG_ENTRY],
+        push_jid,
+        push_tag[`BRQ_TAG_KIND]
+    };
+
     reg [DEPTH-1:0] keep;
     reg [DEPTH-1:0] next_valid;
+    reg [DEPTH*KW-1:0] next_key;
     reg [PW-1:0] next_head;
     reg [`BRQ_NCTX-1:0] ctx_queued_next;  // contexts with a block in the next queue state
     reg next_head_found;
@@ -172,38 +203,36 @@ module brq_sched_launch #(
     integer i;
     always @(*) begin
         for (i = 0; i < DEPTH; i = i + 1) begin
-            keep[i] = q_valid_reg[i] & ~(pop && i == 0) & ~(kill_valid
-                && q_data[i*EW+2+:`BRQ_CTX_W] == kill_ctx
-                && q_data[i*EW+:2] == `BRQ_KIND_BLOCK);
+            keep[i] = q_valid_reg[i] & ~(pop && i == 0) & ~age_kill[i];
         end
         next_valid      = {DEPTH{1'b0}};
+        next_key        = q_key_reg;
         next_head       = push_slot;
         next_head_found = 1'b0;
         ctx_queued_next = {`BRQ_NCTX{1'b0}};
         fill_at         = 0;
         for (i = 0; i < DEPTH; i = i + 1) begin
             if (keep[i]) begin
-                next_valid[fill_at] = 1'b1;
-                fill_at             = fill_at + 1;
+                next_valid[fill_at]      = 1'b1;
+                next_key[fill_at*KW+:KW] = q_key_reg[i*KW+:KW];
+                fill_at                  = fill_at + 1;
                 if (!next_head_found) begin
                     next_head       = age_slot[i*PW+:PW];
                     next_head_found = 1'b1;
                 end
-                if (q_data[i*EW+:2] == `BRQ_KIND_BLOCK) begin
-                    ctx_queued_next[q_data[i*EW+2+:`BRQ_CTX_W]] = 1'b1;
+                if (age_block[i]) begin
+                    ctx_queued_next[age_ctx[i*`BRQ_CTX_W+:`BRQ_CTX_W]] = 1'b1;
                 end
             end
         end
         if (push_take) begin
-            next_valid[fill_at] = 1'b1;
+            next_valid[fill_at]      = 1'b1;
+            next_key[fill_at*KW+:KW] = push_key;
             if (push_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK) begin
                 ctx_queued_next[push_tag[`BRQ_TAG_CTX]] = 1'b1;
             end
         end
     end
-
-    wire [  JW-1:0] push_jid = {push_tag[`BRQ_TAG_CTX], push_tag[`BRQ_TAG_JOB]};
-    wire [NJOB-1:0] push_job = {{(NJOB - 1) {1'b0}}, 1'b1} << push_jid;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -212,7 +241,7 @@ module brq_sched_launch #(
             q_count_reg      <= {QW{1'b0}};
             q_head_reg       <= {PW{1'b0}};
             slot_data_reg    <= {DEPTH * EW{1'b0}};
-            slot_job_reg     <= {DEPTH * NJOB{1'b0}};
+            q_key_reg        <= {DEPTH * KW{1'b0}};
             ctx_queued       <= {`BRQ_NCTX{1'b0}};
             launch_valid     <= 1'b0;
             launch_tag       <= {TW{1'b0}};
@@ -224,10 +253,10 @@ module brq_sched_launch #(
             q_valid_reg    <= next_valid;
             q_count_reg    <= fill_at[QW-1:0] + {{(QW - 1) {1'b0}}, push_take};
             q_head_reg     <= next_head;
+            q_key_reg      <= next_key;
             ctx_queued     <= ctx_queued_next;
             if (push_take) begin
-                slot_data_reg[push_slot*EW+:EW]    <= {push_rate, push_code, push_tag};
-                slot_job_reg[push_slot*NJOB+:NJOB] <= push_job;
+                slot_data_reg[push_slot*EW+:EW] <= {push_rate, push_code, push_tag};
             end
             fold_blk_discard <= discard;
 
@@ -241,18 +270,12 @@ module brq_sched_launch #(
     end
 
     // JOB OCCUPANCY
-    reg [TW-1:0] entry_tag;
-    reg [`BRQ_JOB_W-1:0] entry_num;
-    reg [JW-1:0] entry_jid;
     integer j;
     always @(*) begin
         job_queued = {NJOB{1'b0}};
         for (j = 0; j < DEPTH; j = j + 1) begin
-            entry_tag = q_data[j*EW+:TW];
-            entry_num = entry_tag[`BRQ_TAG_JOB];
-            entry_jid = {entry_tag[`BRQ_TAG_CTX], entry_num};
             if (q_valid_reg[j]) begin
-                job_queued[entry_jid] = 1'b1;
+                job_queued[age_jid[j*JW+:JW]] = 1'b1;
             end
         end
     end
