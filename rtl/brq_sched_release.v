@@ -114,9 +114,10 @@ module brq_sched_release #(
     // COMPACTION
     // Pushes are placed behind the unpopped queue, one slot deeper than the queue, and head_pop
     // then shifts the result down by one entry. The write position is one-hot over every count
-    // value, so a push only rotates it and a position wraps exactly as the count does. The last
-    // port is picked by its valid at the end, because that valid is the launch queue's discard,
-    // which waits on the kill request.
+    // value, so a push only rotates it and a position wraps exactly as the count does.
+    // The last port's word is written behind the other pushes whether it is valid or not, and
+    // its valid only moves the count. That valid is the launch queue's discard, which waits on
+    // fold and the kill requests. The slot it fills lies past the count when the port is idle.
     localparam LAST = PORTS - 1;
     localparam NPOS = 1 << CW;
     localparam [NPOS-1:0] POS_FIRST = {{(NPOS - 1) {1'b0}}, 1'b1};
@@ -166,8 +167,7 @@ module brq_sched_release #(
         end
     end
 
-    wire [(DEPTH+1)*FW-1:0] placed_all = last_valid ? placed_last : placed;
-    wire [DEPTH*FW-1:0] next_fifo = head_pop ? placed_all[FW+:DEPTH*FW] : placed_all[0+:DEPTH*FW];
+    wire [DEPTH*FW-1:0] next_fifo = head_pop ? placed_last[FW+:DEPTH*FW] : placed_last[0+:DEPTH*FW];
 
     wire [CW-1:0] at = count_reg + {{(CW - PW) {1'b0}}, pushes};
     wire [CW-1:0] at_less = at - {{(CW - 1) {1'b0}}, 1'b1};
