@@ -965,7 +965,15 @@ det's, whose kill input had little margin left into the result queue:
      - none
    * - launch queue pop
      - entries stay in their slot from push to pop and a head pointer names the oldest,
-       so a pop moves only valid bits and the pointer
+       so a pop moves only valid bits, the pointer and a short key of each entry
+     - none
+   * - launch queue head into the release queue, the grant unit and the contexts
+     - kind, job, entry and end flags are kept by age beside the slots, and only the
+       launch registers read a slot through the head pointer
+     - none
+   * - launch queue discard into the release queue
+     - the last port's word is written behind the other pushes in every cycle, and its
+       valid moves only the count
      - none
    * - launch into the count of launched blocks
      - the count takes a launch from the launch registers, and the launch pulse keeps the
