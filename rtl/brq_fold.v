@@ -247,7 +247,18 @@ module brq_fold (
 
     // FEED
     // A row of 32 samples is two quarters, and its first quarter only enters on an even
-    // phase, so the buffer reads and writes of the rows never meet.
+    // phase, so the buffer reads and writes of the rows never meet. The phase toggles from
+    // reset like the low bit of other units' slot counts, so it is marked keep to stop
+    // synthesis from joining them into one register of a very large load.
+    (* keep *)
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            phase_reg <= 1'b0;
+        end else begin
+            phase_reg <= !phase_reg;
+        end
+    end
+
     wire feed_step = feed_active && rd_data_valid && phase_reg == feed_quarter_reg[0];
     wire word_done = feed_step && feed_quarter_reg == 2'd3;
     wire ms_done = word_done && feed_word_reg == {WORDS_W{1'b1}};
@@ -425,9 +436,7 @@ module brq_fold (
             feed_quarter_reg <= 2'd0;
             feed_word_reg    <= {WORDS_W{1'b0}};
             feed_ms_reg      <= {SPAN_W{1'b0}};
-            phase_reg        <= 1'b0;
         end else begin
-            phase_reg <= !phase_reg;
             if (fold_kill || acc_done) begin
                 fold_busy_reg <= 1'b0;
                 feed_done_reg <= 1'b1;
