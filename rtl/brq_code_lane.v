@@ -13,7 +13,7 @@ module brq_code_lane #(
     input wire                          init_high_valid,
     input wire [     `BRQ_RATE_W/2-1:0] init_high,
     input wire                          init_chip_valid,
-    input wire                          init_next_valid,  // copy of init_chip_valid
+    input wire                          init_next_valid,    // copy of init_chip_valid
     input wire [$clog2(`BRQ_CHIPS)-1:0] init_chip,
     input wire                          start_valid,
     input wire [     `BRQ_RATE_W/2-1:0] rate_low,

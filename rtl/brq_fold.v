@@ -607,7 +607,7 @@ module brq_fold (
     wire pre_buf_next = rst_n && (pre_start ? ent_buf_reg[head] : pre_buf_reg);
 
     wire [4*BUF_W-1:0] half_rdata_all;  // buffer 2b + h, half h
-    wire [        3:0] acc_pick_next;
+    wire [3:0] acc_pick_next;
 
     genvar buf_id;
     genvar half;
@@ -667,7 +667,7 @@ module brq_fold (
 
             assign rdata = rdata_top_reg ? half_rdata[1] : half_rdata[0];
             assign half_rdata_all[2*buf_id*BUF_W+:2*BUF_W] = {half_rdata[1], half_rdata[0]};
-            assign acc_pick_next[2*buf_id]   = fold_buf_next == buf_id && !rdata_top_next;
+            assign acc_pick_next[2*buf_id] = fold_buf_next == buf_id && !rdata_top_next;
             assign acc_pick_next[2*buf_id+1] = fold_buf_next == buf_id && rdata_top_next;
 
             if (buf_id == 0) begin : g_rdata0

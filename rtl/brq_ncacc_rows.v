@@ -16,7 +16,7 @@ module brq_ncacc_rows #(
 
     // ACCUMULATE
     input  wire                       x1_valid,
-    input  wire                       x0_first,  // first of its span, a cycle ahead of x1
+    input  wire                       x0_first,   // first of its span, a cycle ahead of x1
     input  wire [`BRQ_LANE_ACC_W-1:0] x1_value,
     input  wire [     `BRQ_LANES-1:0] x1_round,   // carry into the sum, for rounding
     input  wire [     `BRQ_LANES-1:0] x1_over,

@@ -18,7 +18,7 @@ module brq_snap_pin #(
 
     // STAMP WRITES OF THE CAPTURE
     input wire [`BRQ_RING_MS_W-1:0] start_slot,  // cleared when a millisecond starts
-    input wire [`BRQ_RING_MS_W-1:0] end_slot,  // written by the last beat
+    input wire [`BRQ_RING_MS_W-1:0] end_slot,    // written by the last beat
 
     // CONTEXTS, WINDOWS AND STAMPS
     input wire [                `BRQ_NCTX-1:0] ctx_active,
@@ -84,15 +84,15 @@ module brq_snap_pin #(
     // STAMP READS
     // A stamp that the capture writes at this edge is taken from the write, here and in the
     // later stages, because a capture that is still running may write a start slot.
-    wire [    AHEAD*STAMP_W-1:0] stamp_idle;
+    wire [AHEAD*STAMP_W-1:0] stamp_idle;
     wire [(AHEAD+1)*STAMP_W-1:0] stamp_beat;
 
     genvar ahead_index;
     genvar copy_index;
     generate
         for (ahead_index = 0; ahead_index <= AHEAD; ahead_index = ahead_index + 1) begin : g_read
-            wire [ RING_W-1:0] slot = read_slots[ahead_index*RING_W+:RING_W];
-            wire               stored = stamp_written[slot];
+            wire [RING_W-1:0] slot = read_slots[ahead_index*RING_W+:RING_W];
+            wire stored = stamp_written[slot];
             wire               written = begin_beat ? stored && start_slot != slot
                                                     : stored || (beat_end && end_slot == slot);
             wire [EPOCH_W-1:0] epoch;
