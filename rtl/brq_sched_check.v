@@ -191,9 +191,11 @@ module brq_sched_check #(
         & ~rate_pend_reg & (grid_done | ~count_ok_reg);
     wire cd_bad = cd_reg & (CD_BUILD == 0);
     wire order_bad = order_fail_reg | grid_order_bad;
-    // The decision reads kept_reg rather than codes_reg, because codes_reg fans out to every
-    // job entry and is too slow to reach the cause in the same cycle.
-    wire code_bad = code_lost_reg | (|(kept_reg & ~code_loaded));
+    // The result leaves a cycle after the decision, with the descriptor still active so that
+    // nothing else moves. By then code_lost_reg holds the loaded mask of the decision cycle,
+    // which keeps code_loaded, a register of the code unit, off the job table.
+    wire result = active_reg & decided_reg;
+    wire code_bad = code_lost_reg;
 
     reg [3:0] cause;
     always @(*) begin
@@ -384,7 +386,9 @@ module brq_sched_check #(
             end
             if (decide) begin
                 decided_reg <= 1'b1;
-                active_reg  <= 1'b0;
+            end
+            if (result) begin
+                active_reg <= 1'b0;
             end
         end
     end
@@ -476,7 +480,7 @@ module brq_sched_check #(
     assign sgn_chk_len   = ns_reg[`BRQ_WIN_LEN_W-1:0];
 
     assign busy          = active_reg;
-    assign val_valid     = decide;
+    assign val_valid     = result;
     assign val_ctx       = ctx_reg;
     assign val_job       = job_reg;
     assign val_ok        = (cause == `BRQ_CAUSE_NONE);
