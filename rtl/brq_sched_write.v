@@ -80,6 +80,7 @@ module brq_sched_write #(
     localparam NCTX = `BRQ_NCTX;
     localparam CW = `BRQ_CTX_W;
     localparam JW = CW + `BRQ_JOB_W;
+    localparam NALL = NCTX * `BRQ_NJOB;
 
     localparam [3:0] W_IDLE = 4'd0;
     localparam [3:0] W_RADDR = 4'd1;
@@ -94,6 +95,8 @@ module brq_sched_write #(
     localparam [3:0] W_BADD = 4'd10;
     localparam [3:0] W_DRAIN = 4'd11;
     localparam [3:0] W_COFF = 4'd12;
+
+    genvar c;
 
     reg     [   3:0] state_reg;
     reg     [CW-1:0] ctx_reg;
@@ -129,7 +132,6 @@ module brq_sched_write #(
     // The ring base is 16-byte aligned, so its low four bits are not read. The low sum of
     // every context is formed ahead of the mux on ctx_reg, which keeps that mux off the adder.
     wire [13*NCTX-1:0] ring_lo;
-    genvar c;
     generate
         for (c = 0; c < NCTX; c = c + 1) begin : g_ring
             wire [3:0] r_log2 = rring_log2[c*4+:4];
@@ -156,13 +158,39 @@ module brq_sched_write #(
     wire pick_go = pick_any & ~rec_pending_reg;
     wire take_summary = (state_reg == W_IDLE) & ~pick_go & res_valid & ~kill_here & ~abort_here;
 
-    // The collective result is the commit point of a CD job, taken only behind its peaks
+    // The collective result is the commit point of a CD job, taken only behind its peaks.
+    // The job and context are decoded into registers a cycle ahead and read only while the
+    // hand-off still names the same job, which keeps cd's job register off the table lookups.
+    // cd sets its job at least two cycles before it offers the result, so no cycle is lost.
     wire [JW-1:0] cres_jid = {cres_ctx, cres_job};
-    wire cres_kill_here = (kill_next & (kill_next_ctx == cres_ctx))
-        | (kill_valid & (kill_ctx == cres_ctx));
-    wire cres_abort_here = ctx_abort[cres_ctx] | kill_mask[cres_jid] | job_dead[cres_jid];
+    reg [JW-1:0] cres_jid_reg;
+    reg [NCTX-1:0] cres_ctx_at_reg;
+    reg [NALL-1:0] cres_at_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cres_jid_reg    <= {JW{1'b0}};
+            cres_ctx_at_reg <= {NCTX{1'b0}};
+            cres_at_reg     <= {NALL{1'b0}};
+        end else begin
+            cres_jid_reg    <= cres_jid;
+            cres_ctx_at_reg <= {{(NCTX - 1) {1'b0}}, 1'b1} << cres_ctx;
+            cres_at_reg     <= {{(NALL - 1) {1'b0}}, 1'b1} << cres_jid;
+        end
+    end
+
+    wire [NCTX-1:0] ctx_stop;
+    generate
+        for (c = 0; c < NCTX; c = c + 1) begin : g_stop
+            localparam [CW-1:0] CTX = c;
+            assign ctx_stop[c] = ctx_abort[c] | (kill_next & (kill_next_ctx == CTX))
+                | (kill_valid & (kill_ctx == CTX));
+        end
+    endgenerate
+    wire cres_same = (cres_jid == cres_jid_reg);
+    wire cres_stop = |(ctx_stop & cres_ctx_at_reg);
+    wire cres_ok = |(job_peaks & ~kill_mask & ~job_dead & cres_at_reg);
     wire take_cd = (CD_BUILD != 0) & (state_reg == W_IDLE) & ~pick_go & ~take_summary
-        & cres_valid & ~cres_kill_here & ~cres_abort_here & job_peaks[cres_jid];
+        & cres_valid & cres_same & ~cres_stop & cres_ok;
 
     // A kill of a CD job stops det's words of its peaks without a last word. W_COFF still
     // holds the flag loaded in W_IDLE, which belongs to no summary.
@@ -250,15 +278,16 @@ module brq_sched_write #(
                     peaks_cd_reg  <= (CD_BUILD != 0) & res_cd & ~pick_go;
                     src_cd_reg    <= 1'b0;
                     cut_reg       <= 1'b0;
+                    // jid_reg is read only by a summary or a CD result, so it loads whatever
+                    // the pick. That keeps the kill checks of take_cd off its enable.
+                    jid_reg <= (take_summary || CD_BUILD == 0) ? res_jid : cres_jid;
                     if (pick_go) begin
                         ctx_reg      <= pick;
                         last_ctx_reg <= pick;
                         state_reg    <= W_RADDR;
                     end else if (take_summary) begin
-                        jid_reg   <= res_jid;
                         state_reg <= W_BLOAD;
                     end else if (take_cd) begin
-                        jid_reg   <= cres_jid;
                         state_reg <= W_COFF;
                     end
                 end
