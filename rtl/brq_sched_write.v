@@ -95,6 +95,7 @@ module brq_sched_write #(
     localparam [3:0] W_BADD = 4'd10;
     localparam [3:0] W_DRAIN = 4'd11;
     localparam [3:0] W_COFF = 4'd12;
+    localparam [3:0] W_CADD = 4'd13;
 
     genvar c;
 
@@ -224,7 +225,7 @@ module brq_sched_write #(
     wire s_take = (beat_out & ~cut_reg) | (draining & s_valid);
     wire res_take = take_summary | (s_take & ~src_cd_reg);
     wire [16:0] step_lo = {1'b0, addr_lo_reg} + {9'd0, len_reg, 3'd0};
-    wire [16:0] coff_lo = {1'b0, job_resaddr[jid_reg*32+:16]} + {6'd0, job_sats[jid_reg*5+:5], 6'd0};
+    wire [16:0] coff_lo = {1'b0, addr_lo_reg} + {6'd0, left_reg[4:0], 6'd0};
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -304,16 +305,23 @@ module brq_sched_write #(
                     state_reg   <= (job_nsat == 5'd0) ? W_DRAIN : W_BREQ;
                 end
 
-                // The collective result follows the peaks at RESADDR + 64 NSAT
+                // The collective result follows the peaks at RESADDR + 64 NSAT. The job table
+                // is read in W_COFF and the offset added in W_CADD, which keeps the table's
+                // select off the adder. left_reg holds NSAT in between.
                 W_COFF: begin
-                    addr_lo_reg   <= coff_lo[15:0];
-                    addr_hi_reg   <= job_resaddr[jid_reg*32+16+:16];
-                    carry_reg     <= coff_lo[16];
-                    left_reg      <= {3'd0, job_sats[jid_reg*5+:5]} + 8'd32;
+                    addr_lo_reg   <= job_addr[15:0];
+                    addr_hi_reg   <= job_addr[31:16];
+                    left_reg      <= {3'd0, job_nsat};
                     last_seen_reg <= 1'b0;
                     peaks_cd_reg  <= 1'b0;
                     src_cd_reg    <= 1'b1;
-                    state_reg     <= W_BADD;
+                    state_reg     <= W_CADD;
+                end
+                W_CADD: begin
+                    addr_lo_reg <= coff_lo[15:0];
+                    carry_reg   <= coff_lo[16];
+                    left_reg    <= left_reg + 8'd32;
+                    state_reg   <= W_BADD;
                 end
 
                 // Record address, upper half a cycle later with the carry
