@@ -986,14 +986,22 @@ det's, whose kill input had little margin left into the result queue:
    * - record ring address
      - summed per context ahead of the context select
      - none
+   * - cd's hand-off job into the writer
+     - the job and context are decoded into registers a cycle ahead, and the result is
+       taken only while the hand-off still names the decoded job
+     - none, because cd sets the job two cycles before it offers the result
+   * - collective result address
+     - the job table is read in one step and the offset of 64 NSAT added in the next
+     - 1 cycle per collective result
    * - cursor job into the release queue
      - a failed cursor's job number, kill bit and held entry are registered in the cycle
        that chooses the kill, and the grant and kill states have registered copies
      - none
    * - code check of validation
-     - taken from the codes named since the load and a lost-code flag instead of the
-       loaded-code vector
-     - none
+     - the result leaves a cycle after the decision, when the lost-code flag has taken
+       the loaded-code vector of the decision cycle, so that vector never reaches the
+       job table
+     - 1 cycle per descriptor
    * - order and CD field checks
      - registered a cycle ahead of the decision, which the end of the fetch always
        leaves room for
