@@ -217,8 +217,11 @@ module brq_sched_ctx #(
     // A refused span kills its job only once the context has nothing left in the launch queue,
     // because fold drops every unlaunched block of the context.
     wire hard_any = |hard_target;
+    reg hard_any_reg;  // hard_any, formed a cycle ahead
+    reg fail_any_reg;  // any fail target, formed a cycle ahead
     assign kill_mask = hard_target | (fail_target & {NJOB{hard_any | ~ctx_queued}});
-    assign kill_req  = |kill_mask;
+    // Equal to the OR of kill_mask
+    assign kill_req  = hard_any_reg | (fail_any_reg & ~ctx_queued);
 
     // KILL HOLD
     // Set from every cause of a kill request one cycle earlier, so it covers the request of
@@ -346,6 +349,81 @@ module brq_sched_ctx #(
     // VALIDATED JOB
     wire [JBW-1:0] val_num = num_reg[JBW*val_job+:JBW];
 
+    // KILL FLAGS
+    // The flags behind a kill request are formed as next values, so the request can leave
+    // from registers. This keeps the job table off the grant's kill pick and the launch
+    // queue's discard. The updates keep the order of the job state below.
+    reg [NJOB-1:0] occ_next;
+    reg [NJOB-1:0] acc_next;
+    reg [NJOB-1:0] cmt_next;
+    reg [NJOB-1:0] abt_next;
+    reg [NJOB-1:0] ftg_next;
+    reg [NJOB-1:0] gtg_next;
+    reg [NJOB-1:0] kd_next;
+    integer f;
+    always @(*) begin
+        occ_next = occ_reg;
+        acc_next = acc_reg;
+        cmt_next = cmt_reg;
+        abt_next = abt_reg & ~commit_hit_reg;
+        ftg_next = ftg_reg;
+        gtg_next = gtg_reg;
+        kd_next  = kd_reg;
+
+        if (here_alloc) begin
+            occ_next[alloc_num_reg] = 1'b1;
+            acc_next[alloc_num_reg] = 1'b0;
+            cmt_next[alloc_num_reg] = 1'b0;
+            abt_next[alloc_num_reg] = 1'b0;
+            ftg_next[alloc_num_reg] = 1'b0;
+            gtg_next[alloc_num_reg] = 1'b0;
+            kd_next[alloc_num_reg]  = 1'b0;
+        end
+        if (here_ferr) begin
+            occ_next[fetch_num_reg] = 1'b0;
+        end
+        if (here_val) begin
+            acc_next[val_num] = val_ok;
+        end
+
+        for (f = 0; f < NJOB; f = f + 1) begin
+            if (span_hit[f]) begin
+                ftg_next[f] = 1'b1;
+            end
+            if (cd_fail_valid && cd_fail_jid == {ME, f[JBW-1:0]} && !killed[f] && !cmt_reg[f])
+            begin
+                ftg_next[f] = (cd_fail_cause != `BRQ_CAUSE_GEOMETRY);
+                gtg_next[f] = (cd_fail_cause == `BRQ_CAUSE_GEOMETRY);
+            end
+            if (abort && occ_reg[f] && acc_reg[f] && !cmt_reg[f] && !killed[f]) begin
+                abt_next[f] = 1'b1;
+            end
+            if (here_kill && kill_jobs[f]) begin
+                kd_next[f] = 1'b1;
+            end
+            if (commit_hit[f]) begin
+                cmt_next[f] = 1'b1;
+            end
+        end
+
+        if (here_rec) begin
+            occ_next[rp] = 1'b0;
+            acc_next[rp] = 1'b0;
+        end
+    end
+
+    wire [NJOB-1:0] hard_next = (abt_next | gtg_next) & acc_next & ~cmt_next & ~kd_next & occ_next;
+    wire [NJOB-1:0] fail_next = ftg_next & ~kd_next & occ_next;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            hard_any_reg <= 1'b0;
+            fail_any_reg <= 1'b0;
+        end else begin
+            hard_any_reg <= |hard_next;
+            fail_any_reg <= |fail_next;
+        end
+    end
+
     // JOB STATE
     integer k;
     always @(posedge clk) begin
@@ -396,6 +474,13 @@ module brq_sched_ctx #(
             ev_record       <= 1'b0;
             ev_error        <= 1'b0;
             enable_last_reg <= enable;
+            occ_reg         <= occ_next;
+            acc_reg         <= acc_next;
+            cmt_reg         <= cmt_next;
+            abt_reg         <= abt_next;
+            ftg_reg         <= ftg_next;
+            gtg_reg         <= gtg_next;
+            kd_reg          <= kd_next;
 
             if (enable && !enable_last_reg) begin
                 error <= 1'b0;
@@ -414,9 +499,6 @@ module brq_sched_ctx #(
                     sat_reg[k]         <= 1'b0;
                     aexp_reg[8*k+:8]   <= 8'd0;
                 end
-                if (commit_hit_reg[k]) begin
-                    abt_reg[k] <= 1'b0;
-                end
             end
             if (commit_late_reg) begin
                 sat_reg[commit_num_reg]        <= commit_fields_reg[0];
@@ -426,15 +508,8 @@ module brq_sched_ctx #(
 
             // ALLOCATION
             if (here_alloc) begin
-                occ_reg[alloc_num_reg]       <= 1'b1;
-                acc_reg[alloc_num_reg]       <= 1'b0;
                 rej_reg[alloc_num_reg]       <= 1'b0;
                 gdone_reg[alloc_num_reg]     <= 1'b0;
-                cmt_reg[alloc_num_reg]       <= 1'b0;
-                abt_reg[alloc_num_reg]       <= 1'b0;
-                ftg_reg[alloc_num_reg]       <= 1'b0;
-                gtg_reg[alloc_num_reg]       <= 1'b0;
-                kd_reg[alloc_num_reg]        <= 1'b0;
                 fin_reg[alloc_num_reg]       <= 1'b0;
                 fetch_job_reg                <= alloc_slot;
                 fetch_num_reg                <= alloc_num_reg;
@@ -463,7 +538,6 @@ module brq_sched_ctx #(
                 dring_tail <= dring_tail + 16'd1;
             end
             if (here_ferr) begin
-                occ_reg[fetch_num_reg] <= 1'b0;
                 alloc_num_reg          <= fetch_num_reg;
                 error                  <= 1'b1;
                 err_info               <= {1'b0, dring_tail};
@@ -475,7 +549,6 @@ module brq_sched_ctx #(
             // enables. The allocation cleared the flags, every record field of an accepted job
             // is written again before its record, and a rejected job's slot is never granted.
             if (here_val) begin
-                acc_reg[val_num]                          <= val_ok;
                 rej_reg[val_num]                          <= ~val_ok;
                 gdone_reg[val_num]                        <= ~val_ok;
                 fin_reg[val_num]                          <= ~val_ok;
@@ -505,15 +578,12 @@ module brq_sched_ctx #(
 
                 // REFUSED SPAN
                 if (span_hit[k]) begin
-                    ftg_reg[k]   <= 1'b1;
                     gdone_reg[k] <= 1'b1;
                 end
 
                 // CD JOB FAILED
                 if (cd_fail_valid && cd_fail_jid == {ME, k[JBW-1:0]} && !killed[k] && !cmt_reg[k])
                 begin
-                    ftg_reg[k]         <= (cd_fail_cause != `BRQ_CAUSE_GEOMETRY);
-                    gtg_reg[k]         <= (cd_fail_cause == `BRQ_CAUSE_GEOMETRY);
                     gdone_reg[k]       <= 1'b1;
                     status_reg[2*k+:2] <= `BRQ_STATUS_FAILED;
                     cause_reg[4*k+:4]  <= cd_fail_cause;
@@ -523,22 +593,11 @@ module brq_sched_ctx #(
 
                 // ABORT
                 if (abort && occ_reg[k] && acc_reg[k] && !cmt_reg[k] && !killed[k]) begin
-                    abt_reg[k]         <= 1'b1;
                     gdone_reg[k]       <= 1'b1;
                     status_reg[2*k+:2] <= `BRQ_STATUS_ABORTED;
                     cause_reg[4*k+:4]  <= `BRQ_CAUSE_NONE;
                     sat_reg[k]         <= 1'b0;
                     aexp_reg[8*k+:8]   <= 8'd0;
-                end
-
-                // KILL ISSUED
-                if (here_kill && kill_jobs[k]) begin
-                    kd_reg[k] <= 1'b1;
-                end
-
-                // COMMIT
-                if (commit_hit[k]) begin
-                    cmt_reg[k] <= 1'b1;
                 end
 
                 // RESULTS WRITTEN
@@ -560,8 +619,6 @@ module brq_sched_ctx #(
 
             // RECORD WRITTEN
             if (here_rec) begin
-                occ_reg[rp]                          <= 1'b0;
-                acc_reg[rp]                          <= 1'b0;
                 codes_reg[`BRQ_NCODE*rp+:`BRQ_NCODE] <= {`BRQ_NCODE{1'b0}};
                 rec_ptr_reg                          <= rp + ONE;
                 rec_at_reg                           <= {rec_at_reg[NJOB-2:0], rec_at_reg[NJOB-1]};
