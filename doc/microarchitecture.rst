@@ -978,6 +978,10 @@ det's, whose kill input had little margin left into the result queue:
    * - kill requests into summary acceptance
      - a registered cover of every kill request of the context
      - see the summary rule above
+   * - job table into the kill request
+     - the flags behind a kill target are formed as next values, and the request leaves
+       from two registers that say whether a hard or a fail target will be present
+     - none
    * - result port's job into the result address and length
      - the first burst of a summary is set up in the cycle after the acceptance from
        the job table, read with the registered job number, in place of the length step
