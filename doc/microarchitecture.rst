@@ -993,6 +993,10 @@ det's, whose kill input had little margin left into the result queue:
    * - kill requests into summary acceptance
      - a registered cover of every kill request of the context
      - see the summary rule above
+   * - job table into the kill request
+     - the flags behind a kill target are formed as next values, and the request leaves
+       from two registers that say whether a hard or a fail target will be present
+     - none
    * - result port's job into the result address and length
      - the first burst of a summary is set up in the cycle after the acceptance from
        the job table, read with the registered job number, in place of the length step
@@ -1001,14 +1005,22 @@ det's, whose kill input had little margin left into the result queue:
    * - record ring address
      - summed per context ahead of the context select
      - none
+   * - cd's hand-off job into the writer
+     - the job and context are decoded into registers a cycle ahead, and the result is
+       taken only while the hand-off still names the decoded job
+     - none, because cd sets the job two cycles before it offers the result
+   * - collective result address
+     - the job table is read in one step and the offset of 64 NSAT added in the next
+     - 1 cycle per collective result
    * - cursor job into the release queue
      - a failed cursor's job number, kill bit and held entry are registered in the cycle
        that chooses the kill, and the grant and kill states have registered copies
      - none
    * - code check of validation
-     - taken from the codes named since the load and a lost-code flag instead of the
-       loaded-code vector
-     - none
+     - the result leaves a cycle after the decision, when the lost-code flag has taken
+       the loaded-code vector of the decision cycle, so that vector never reaches the
+       job table
+     - 1 cycle per descriptor
    * - order and CD field checks
      - registered a cycle ahead of the decision, which the end of the fetch always
        leaves room for
