@@ -217,8 +217,8 @@ module brq_sched_ctx #(
     // A refused span kills its job only once the context has nothing left in the launch queue,
     // because fold drops every unlaunched block of the context.
     wire hard_any = |hard_target;
-    reg hard_any_reg;  // hard_any, formed a cycle ahead
-    reg fail_any_reg;  // any fail target, formed a cycle ahead
+    reg  hard_any_reg;  // hard_any, formed a cycle ahead
+    reg  fail_any_reg;  // any fail target, formed a cycle ahead
     assign kill_mask = hard_target | (fail_target & {NJOB{hard_any | ~ctx_queued}});
     // Equal to the OR of kill_mask
     assign kill_req  = hard_any_reg | (fail_any_reg & ~ctx_queued);
@@ -390,8 +390,7 @@ module brq_sched_ctx #(
             if (span_hit[f]) begin
                 ftg_next[f] = 1'b1;
             end
-            if (cd_fail_valid && cd_fail_jid == {ME, f[JBW-1:0]} && !killed[f] && !cmt_reg[f])
-            begin
+            if (cd_fail_valid && cd_fail_jid == {ME, f[JBW-1:0]} && !killed[f] && !cmt_reg[f]) begin
                 ftg_next[f] = (cd_fail_cause != `BRQ_CAUSE_GEOMETRY);
                 gtg_next[f] = (cd_fail_cause == `BRQ_CAUSE_GEOMETRY);
             end
@@ -538,10 +537,10 @@ module brq_sched_ctx #(
                 dring_tail <= dring_tail + 16'd1;
             end
             if (here_ferr) begin
-                alloc_num_reg          <= fetch_num_reg;
-                error                  <= 1'b1;
-                err_info               <= {1'b0, dring_tail};
-                ev_error               <= 1'b1;
+                alloc_num_reg <= fetch_num_reg;
+                error         <= 1'b1;
+                err_info      <= {1'b0, dring_tail};
+                ev_error      <= 1'b1;
             end
 
             // VALIDATION RESULT

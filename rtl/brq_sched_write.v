@@ -281,7 +281,7 @@ module brq_sched_write #(
                     cut_reg       <= 1'b0;
                     // jid_reg is read only by a summary or a CD result, so it loads whatever
                     // the pick. That keeps the kill checks of take_cd off its enable.
-                    jid_reg <= (take_summary || CD_BUILD == 0) ? res_jid : cres_jid;
+                    jid_reg       <= (take_summary || CD_BUILD == 0) ? res_jid : cres_jid;
                     if (pick_go) begin
                         ctx_reg      <= pick;
                         last_ctx_reg <= pick;
