@@ -12,7 +12,6 @@ module brq_cd_bases (
     // PROJECTIONS
     input wire [    `BRQ_NSAT-1:0] set_valid,   // base and step of the current row, by satellite
     input wire [    `BRQ_NSAT-1:0] next_valid,  // base and step of the next bearing, by satellite
-    input wire [   `BRQ_SAT_W-1:0] proj_sat,
     input wire [`BRQ_CD_TAU_W-1:0] proj_base,
     input wire [`BRQ_CD_TAU_W-1:0] proj_step,
 
@@ -40,7 +39,7 @@ module brq_cd_bases (
             reg set_reg;
             reg [15:0] set_high_reg;
 
-            wire set_now = set_valid[sat] && proj_sat == sat;
+            wire set_now = set_valid[sat];
             wire [TAU_W-1:0] target = set_now ? proj_base : next_base_reg[sat];
 
             always @(posedge clk) begin
@@ -62,7 +61,7 @@ module brq_cd_bases (
                 end else if (op_step) begin
                     {carry_reg, low_reg} <= {1'b0, low_reg} + {1'b0, step_reg[sat][15:0]};
                 end
-                if (next_valid[sat] && proj_sat == sat) begin
+                if (next_valid[sat]) begin
                     next_base_reg[sat] <= proj_base;
                     next_step_reg[sat] <= proj_step;
                 end

@@ -6,9 +6,10 @@ module brq_cd_proj (
     input wire rst_n,
 
     // REQUEST
+    input wire                       flush,     // drops every request in flight
     input wire                       in_valid,
     input wire [     `BRQ_SAT_W-1:0] in_sat,
-    input wire [                1:0] in_tag,
+    input wire                       in_next,   // for the next bearing
     input wire [`BRQ_CD_THETA_W-1:0] in_theta,
     input wire [  `BRQ_CD_RHO_W-1:0] in_rho,
     input wire [               15:0] in_step,
@@ -19,40 +20,65 @@ module brq_cd_proj (
     input wire [            `BRQ_NSAT*16-1:0] geo_he,
 
     // RESULT
-    output wire                     out_valid,
-    output wire [   `BRQ_SAT_W-1:0] out_sat,
-    output wire [              1:0] out_tag,
+    output wire [    `BRQ_NSAT-1:0] out_current,  // by satellite
+    output wire [    `BRQ_NSAT-1:0] out_next,     // by satellite
     output wire [`BRQ_CD_TAU_W-1:0] out_step,
     output wire [`BRQ_CD_TAU_W-1:0] out_base
 );
 
     localparam STAGES = 13;
+    localparam NSAT = `BRQ_NSAT;
     localparam SAT_W = `BRQ_SAT_W;
     localparam RHO_W = `BRQ_CD_RHO_W;
     localparam TAU_W = `BRQ_CD_TAU_W;
 
     genvar stage;
+    genvar sat;
 
     // CONTROL PIPELINE
-    reg [STAGES:1] valid_reg;
-    reg [SAT_W+1:0] id_reg[1:STAGES];  // {tag, sat}
+    reg [STAGES-1:1] valid_reg;
+    reg [SAT_W:0] id_reg[1:STAGES-1];  // {next, sat}
 
     always @(posedge clk) begin
-        if (!rst_n) begin
-            valid_reg <= {STAGES{1'b0}};
+        if (!rst_n || flush) begin
+            valid_reg <= {(STAGES - 1) {1'b0}};
         end else begin
-            valid_reg <= {valid_reg[STAGES-1:1], in_valid};
+            valid_reg <= {valid_reg[STAGES-2:1], in_valid};
         end
     end
 
     always @(posedge clk) begin
-        id_reg[1] <= {in_tag, in_sat};
+        id_reg[1] <= {in_next, in_sat};
     end
 
     generate
-        for (stage = 2; stage <= STAGES; stage = stage + 1) begin : g_id
+        for (stage = 2; stage < STAGES; stage = stage + 1) begin : g_id
             always @(posedge clk) begin
                 id_reg[stage] <= id_reg[stage-1];
+            end
+        end
+    endgenerate
+
+    // SATELLITE SELECTS
+    // The satellite is decoded in the last stage, so that each base takes its set and next
+    // enables straight from a register of its own.
+    reg [NSAT-1:0] current_reg;
+    reg [NSAT-1:0] next_reg;
+
+    wire last_valid = valid_reg[STAGES-1];
+    wire last_next = id_reg[STAGES-1][SAT_W];
+    wire [SAT_W-1:0] last_sat = id_reg[STAGES-1][SAT_W-1:0];
+
+    generate
+        for (sat = 0; sat < NSAT; sat = sat + 1) begin : g_select
+            always @(posedge clk) begin
+                if (!rst_n || flush) begin
+                    current_reg[sat] <= 1'b0;
+                    next_reg[sat]    <= 1'b0;
+                end else begin
+                    current_reg[sat] <= last_valid && !last_next && last_sat == sat;
+                    next_reg[sat]    <= last_valid && last_next && last_sat == sat;
+                end
             end
         end
     endgenerate
@@ -375,10 +401,9 @@ module brq_cd_proj (
         };
     end
 
-    assign out_valid = valid_reg[STAGES];
-    assign out_sat   = id_reg[STAGES][SAT_W-1:0];
-    assign out_tag   = id_reg[STAGES][SAT_W+1:SAT_W];
-    assign out_step  = step_out_reg[13];
-    assign out_base  = base_reg;
+    assign out_current = current_reg;
+    assign out_next    = next_reg;
+    assign out_step    = step_out_reg[13];
+    assign out_base    = base_reg;
 
 endmodule

@@ -184,7 +184,6 @@ module brq_cd_scan (
     reg loading_reg;
     reg owner_reg;
     reg running_reg;
-    reg epoch_reg;
     reg [15:0] done_reg;
 
     wire restore = loading_reg && slot_cycle == RESTORE_AT;
@@ -196,7 +195,6 @@ module brq_cd_scan (
             loading_reg <= 1'b0;
             owner_reg   <= 1'b0;
             running_reg <= 1'b0;
-            epoch_reg   <= 1'b0;
             done_reg    <= 16'd0;
             for (index = 0; index < 16; index = index + 1) begin
                 table_reg[index] <= {POS_W{1'b0}};
@@ -204,7 +202,6 @@ module brq_cd_scan (
         end else begin
             if (start) begin
                 loading_reg <= 1'b1;
-                epoch_reg   <= !epoch_reg;
             end else if (halt_load || slot_cycle == `BRQ_CD_BUDGET_START - 3) begin
                 loading_reg <= 1'b0;
             end
@@ -630,48 +627,31 @@ module brq_cd_scan (
         end
     end
 
-    wire proj_valid;
-    wire [SAT_W-1:0] proj_sat;
-    wire [1:0] proj_tag;
+    wire [ NSAT-1:0] proj_current;
+    wire [ NSAT-1:0] proj_upcoming;
     wire [TAU_W-1:0] proj_step;
     wire [TAU_W-1:0] proj_base;
 
+    // A new slot flushes the projection, because its requests in flight belong to the slot
+    // before.
     brq_cd_proj u_proj (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (proj_busy_reg),
-        .in_sat    (proj_sat_reg),
-        .in_tag    ({epoch_reg, proj_next_reg}),
-        .in_theta  (proj_theta_reg),
-        .in_rho    (proj_rho_reg),
-        .in_step   (proj_step_reg),
-        .geo_tauref(tauref_reg),
-        .geo_hn    (hn_reg),
-        .geo_he    (he_reg),
-        .out_valid (proj_valid),
-        .out_sat   (proj_sat),
-        .out_tag   (proj_tag),
-        .out_step  (proj_step),
-        .out_base  (proj_base)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (start),
+        .in_valid   (proj_busy_reg),
+        .in_sat     (proj_sat_reg),
+        .in_next    (proj_next_reg),
+        .in_theta   (proj_theta_reg),
+        .in_rho     (proj_rho_reg),
+        .in_step    (proj_step_reg),
+        .geo_tauref (tauref_reg),
+        .geo_hn     (hn_reg),
+        .geo_he     (he_reg),
+        .out_current(proj_current),
+        .out_next   (proj_upcoming),
+        .out_step   (proj_step),
+        .out_base   (proj_base)
     );
-
-    // Each satellite's base compares the projection's epoch with a copy of its own, so that the
-    // epoch does not fan out into every base register through one shared compare. The copies
-    // are marked keep so that synthesis does not merge them.
-    reg [NSAT-1:0] epoch_copies_reg;
-
-    (* keep *)
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            epoch_copies_reg <= {NSAT{1'b0}};
-        end else if (start) begin
-            epoch_copies_reg <= {NSAT{!epoch_reg}};
-        end
-    end
-
-    wire [NSAT-1:0] proj_epoch_match = ~(epoch_copies_reg ^{NSAT{proj_tag[1]}});
-    wire [NSAT-1:0] proj_current = {NSAT{proj_valid & ~proj_tag[0]}} & proj_epoch_match;
-    wire [NSAT-1:0] proj_upcoming = {NSAT{proj_valid & proj_tag[0]}} & proj_epoch_match;
 
     // TAU BASES
     wire [NSAT*TAU_W-1:0] lane_base_by_sat;
@@ -683,7 +663,6 @@ module brq_cd_scan (
         .op_next   (op_next),
         .set_valid (proj_current),
         .next_valid(proj_upcoming),
-        .proj_sat  (proj_sat),
         .proj_base (proj_base),
         .proj_step (proj_step),
         .bases     (lane_base_by_sat)
