@@ -240,14 +240,19 @@ module brq_cd_scan (
     assign restored     = restore;
 
     // LOAD WINDOWS
-    // The windows are compared a cycle ahead, which keeps scan_first out of the memory ports.
+    // The windows and load steps are compared a cycle ahead, which keeps scan_first out of the
+    // memory ports and the projection requests.
     // Loading ends in cycle 93 and scan_first pulses are at least 512 cycles apart, so no
     // window is open in a cycle of scan_first.
     reg geo_window_reg;
     reg weight_window_reg;
     reg weight_busy_window_reg;
+    reg current_at_reg;
+    reg next_at_reg;
 
     always @(posedge clk) begin
+        current_at_reg <= slot_cycle == CURRENT_AT - 9'd1;
+        next_at_reg <= slot_cycle == NEXT_AT - 9'd1;
         geo_window_reg <= slot_cycle >= GEO_FROM - 9'd1 && slot_cycle < GEO_FROM + NSAT - 1;
         weight_window_reg <= slot_cycle >= WEIGHT_FROM - 9'd1 &&
             slot_cycle < WEIGHT_FROM + NSAT - 1;
@@ -571,8 +576,8 @@ module brq_cd_scan (
     reg gap_proj_reg;
     reg switched_reg;
 
-    wire load_current = loading_reg && slot_cycle == CURRENT_AT && owner_reg && scanning;
-    wire load_next = loading_reg && slot_cycle == NEXT_AT && owner_reg &&
+    wire load_current = loading_reg && current_at_reg && owner_reg && scanning;
+    wire load_next = loading_reg && next_at_reg && owner_reg &&
         (scanning && !last_bearing || phase_reg == GAP && latched_reg);
     wire bearing_next = switched_reg && running_reg && scanning && !last_bearing;
     wire gap_next = running_reg && phase_reg == GAP && starts_ready && !gap_proj_reg;
