@@ -316,13 +316,19 @@ module brq_cd_scan (
     wire [`BRQ_CD_RECIP_W-1:0] weight_in_recip = weight_in_word[WORD_W-1:`BRQ_CD_MEXP_W];
     wire [`BRQ_CD_MEXP_W-1:0] weight_in_exp = weight_in_word[`BRQ_CD_MEXP_W-1:0];
 
-    // The operands are registered ahead of the product, and the product is formed from two
-    // byte products and summed with its rounding in the next stage.
+    // The operands are registered ahead of the product. The product is formed from four 8x4
+    // products, which are summed into the two byte products in the next stage, and those are
+    // summed with the rounding in the last. WGT takes a copy for each 8x4 product, marked keep
+    // so that synthesis does not merge them.
     reg weight_op_valid_reg;
     reg [SAT_W-1:0] weight_op_sat_reg;
-    reg [7:0] weight_op_wgt_reg;
+    reg [31:0] weight_op_wgt_reg;  // for R[3:0], R[7:4], R[11:8], R[15:12]
     reg [`BRQ_CD_RECIP_W-1:0] weight_op_recip_reg;
     reg [`BRQ_CD_MEXP_W-1:0] weight_op_exp_reg;
+    reg weight_part_valid_reg;
+    reg [SAT_W-1:0] weight_part_sat_reg;
+    reg [11:0] weight_part_reg[0:3];  // WGT R[4 j + 3:4 j]
+    reg [`BRQ_CD_MEXP_W-1:0] weight_part_exp_reg;
     reg weight_prod_valid_reg;
     reg [SAT_W-1:0] weight_prod_sat_reg;
     reg [15:0] weight_low_reg;
@@ -334,22 +340,34 @@ module brq_cd_scan (
     always @(posedge clk) begin
         if (!rst_n) begin
             weight_op_valid_reg   <= 1'b0;
+            weight_part_valid_reg <= 1'b0;
             weight_prod_valid_reg <= 1'b0;
         end else begin
             weight_op_valid_reg   <= weight_in_valid;
-            weight_prod_valid_reg <= weight_op_valid_reg;
+            weight_part_valid_reg <= weight_op_valid_reg;
+            weight_prod_valid_reg <= weight_part_valid_reg;
         end
+    end
+
+    (* keep *)
+    always @(posedge clk) begin
+        weight_op_wgt_reg <= {4{wgt_reg[weight_in_sat*8+:8]}};
     end
 
     always @(posedge clk) begin
         weight_op_sat_reg <= weight_in_sat;
-        weight_op_wgt_reg <= wgt_reg[weight_in_sat*8+:8];
         weight_op_recip_reg <= weight_in_recip;
         weight_op_exp_reg <= weight_in_exp;
-        weight_prod_sat_reg <= weight_op_sat_reg;
-        weight_low_reg <= weight_op_wgt_reg * weight_op_recip_reg[7:0];
-        weight_high_reg <= weight_op_wgt_reg * weight_op_recip_reg[15:8];
-        weight_exp_reg <= weight_op_exp_reg;
+        weight_part_sat_reg <= weight_op_sat_reg;
+        weight_part_reg[0] <= weight_op_wgt_reg[7:0] * weight_op_recip_reg[3:0];
+        weight_part_reg[1] <= weight_op_wgt_reg[15:8] * weight_op_recip_reg[7:4];
+        weight_part_reg[2] <= weight_op_wgt_reg[23:16] * weight_op_recip_reg[11:8];
+        weight_part_reg[3] <= weight_op_wgt_reg[31:24] * weight_op_recip_reg[15:12];
+        weight_part_exp_reg <= weight_op_exp_reg;
+        weight_prod_sat_reg <= weight_part_sat_reg;
+        weight_low_reg <= {4'd0, weight_part_reg[0]} + {weight_part_reg[1], 4'd0};
+        weight_high_reg <= {4'd0, weight_part_reg[2]} + {weight_part_reg[3], 4'd0};
+        weight_exp_reg <= weight_part_exp_reg;
         if (weight_prod_valid_reg) begin
             weight_reg[weight_prod_sat_reg*`BRQ_CD_W_W+:`BRQ_CD_W_W] <=
                 weight_high_reg + {8'd0, weight_low_reg[15:8]} + {15'd0, weight_low_reg[7]};
