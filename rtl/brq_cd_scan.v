@@ -448,6 +448,10 @@ module brq_cd_scan (
     end
 
     // FINE GRID START
+    // The rho extent FRN FRSTEP is summed in two stages, which the grid fields leave room for
+    // because they settle long before the first use of the starts.
+    reg [17:0] rho_low_extent_reg;  // FRN[1:0] FRSTEP
+    reg [15:0] rho_high_extent_reg;  // FRN[2] FRSTEP
     reg [18:0] rho_extent_reg;
     reg [ 8:0] bias_extent_reg;
     reg [10:0] theta_extent_reg;
@@ -455,7 +459,10 @@ module brq_cd_scan (
     reg [ 1:0] starts_delay_reg;
 
     always @(posedge clk) begin
-        rho_extent_reg <= frn * frstep;
+        rho_low_extent_reg <= (frn[0] ? {2'b00, frstep} : 18'd0) +
+            (frn[1] ? {1'b0, frstep, 1'b0} : 18'd0);
+        rho_high_extent_reg <= frn[2] ? frstep : 16'd0;
+        rho_extent_reg <= {1'b0, rho_low_extent_reg} + {1'b0, rho_high_extent_reg, 2'b00};
         bias_extent_reg <= fbn * fbstep;
         theta_extent_reg <= ftn * ftstep;
         start_rho_low_reg <= {1'b0, center_rho_reg[15:0]} - {1'b0, rho_extent_reg[15:0]};
