@@ -661,8 +661,8 @@ Weights. A mean is turned into ``e`` and ``R`` by a restoring divider with a 24-
 divisor, which takes two cycles per quotient bit because the trial subtraction is
 split into halves with a registered borrow. ``R`` and ``e`` are ready 35 cycles
 after the mean and are written to the weight memory. ``w = (WGT R + 128) >> 8`` and
-``s = e + 7`` are made when a state is loaded, in three stages: the operands, two 8x8
-partial products, and their sum with the rounding. A mean that arrives after the load
+``s = e + 7`` are made when a state is loaded, in four stages: the operands, four 8x4
+partial products, the two byte products, and their sum with the rounding. A mean that arrives after the load
 (the last cell's mean, by cycle 40) is also written straight into the active
 registers, so its weight is ready by cycle 80.
 
@@ -943,8 +943,9 @@ Register stages
 ^^^^^^^^^^^^^^^
 
 Netlist timing at the slow corner, for sched alone and in both full builds, found the
-sched paths below short of 600 MHz. Each now has a register stage. The last row is
-det's, whose kill input had little margin left into the result queue:
+sched paths below short of 600 MHz. Each now has a register stage. The row after them is
+det's, whose kill input had little margin left into the result queue, and the last two are
+cd's scan, which missed in the CD build:
 
 .. list-table::
    :header-rows: 1
@@ -1013,6 +1014,13 @@ det's, whose kill input had little margin left into the result queue:
      - the drop at the head is taken from the live bits, which the kill strikes in the
        next cycle, and the kill itself only ends the offer
      - 1 cycle on the drop and the buffer's release
+   * - scan weight product ``WGT R``
+     - four 8x4 partial products, each with its own copy of ``WGT``, summed into the two
+       byte products in the next stage
+     - 1 cycle on the weights, which are written by cycle 60 of the slot
+   * - fine rho extent ``FRN FRSTEP``
+     - summed from its partial terms in two stages
+     - 1 cycle on the fine rho start, which is first read in cycle 40
 
 A cell load takes about 15 cycles with its reservation, most of it the span
 multiply, and runs between grant decisions. Decisions stay one slot ahead of the
