@@ -184,7 +184,6 @@ module brq_cd_scan (
     reg loading_reg;
     reg owner_reg;
     reg running_reg;
-    reg epoch_reg;
     reg [15:0] done_reg;
 
     wire restore = loading_reg && slot_cycle == RESTORE_AT;
@@ -196,7 +195,6 @@ module brq_cd_scan (
             loading_reg <= 1'b0;
             owner_reg   <= 1'b0;
             running_reg <= 1'b0;
-            epoch_reg   <= 1'b0;
             done_reg    <= 16'd0;
             for (index = 0; index < 16; index = index + 1) begin
                 table_reg[index] <= {POS_W{1'b0}};
@@ -204,7 +202,6 @@ module brq_cd_scan (
         end else begin
             if (start) begin
                 loading_reg <= 1'b1;
-                epoch_reg   <= !epoch_reg;
             end else if (halt_load || slot_cycle == `BRQ_CD_BUDGET_START - 3) begin
                 loading_reg <= 1'b0;
             end
@@ -243,14 +240,19 @@ module brq_cd_scan (
     assign restored     = restore;
 
     // LOAD WINDOWS
-    // The windows are compared a cycle ahead, which keeps scan_first out of the memory ports.
+    // The windows and load steps are compared a cycle ahead, which keeps scan_first out of the
+    // memory ports and the projection requests.
     // Loading ends in cycle 93 and scan_first pulses are at least 512 cycles apart, so no
     // window is open in a cycle of scan_first.
     reg geo_window_reg;
     reg weight_window_reg;
     reg weight_busy_window_reg;
+    reg current_at_reg;
+    reg next_at_reg;
 
     always @(posedge clk) begin
+        current_at_reg <= slot_cycle == CURRENT_AT - 9'd1;
+        next_at_reg <= slot_cycle == NEXT_AT - 9'd1;
         geo_window_reg <= slot_cycle >= GEO_FROM - 9'd1 && slot_cycle < GEO_FROM + NSAT - 1;
         weight_window_reg <= slot_cycle >= WEIGHT_FROM - 9'd1 &&
             slot_cycle < WEIGHT_FROM + NSAT - 1;
@@ -314,13 +316,19 @@ module brq_cd_scan (
     wire [`BRQ_CD_RECIP_W-1:0] weight_in_recip = weight_in_word[WORD_W-1:`BRQ_CD_MEXP_W];
     wire [`BRQ_CD_MEXP_W-1:0] weight_in_exp = weight_in_word[`BRQ_CD_MEXP_W-1:0];
 
-    // The operands are registered ahead of the product, and the product is formed from two
-    // byte products and summed with its rounding in the next stage.
+    // The operands are registered ahead of the product. The product is formed from four 8x4
+    // products, which are summed into the two byte products in the next stage, and those are
+    // summed with the rounding in the last. WGT takes a copy for each 8x4 product, marked keep
+    // so that synthesis does not merge them.
     reg weight_op_valid_reg;
     reg [SAT_W-1:0] weight_op_sat_reg;
-    reg [7:0] weight_op_wgt_reg;
+    reg [31:0] weight_op_wgt_reg;  // for R[3:0], R[7:4], R[11:8], R[15:12]
     reg [`BRQ_CD_RECIP_W-1:0] weight_op_recip_reg;
     reg [`BRQ_CD_MEXP_W-1:0] weight_op_exp_reg;
+    reg weight_part_valid_reg;
+    reg [SAT_W-1:0] weight_part_sat_reg;
+    reg [11:0] weight_part_reg[0:3];  // WGT R[4 j + 3:4 j]
+    reg [`BRQ_CD_MEXP_W-1:0] weight_part_exp_reg;
     reg weight_prod_valid_reg;
     reg [SAT_W-1:0] weight_prod_sat_reg;
     reg [15:0] weight_low_reg;
@@ -332,22 +340,34 @@ module brq_cd_scan (
     always @(posedge clk) begin
         if (!rst_n) begin
             weight_op_valid_reg   <= 1'b0;
+            weight_part_valid_reg <= 1'b0;
             weight_prod_valid_reg <= 1'b0;
         end else begin
             weight_op_valid_reg   <= weight_in_valid;
-            weight_prod_valid_reg <= weight_op_valid_reg;
+            weight_part_valid_reg <= weight_op_valid_reg;
+            weight_prod_valid_reg <= weight_part_valid_reg;
         end
+    end
+
+    (* keep *)
+    always @(posedge clk) begin
+        weight_op_wgt_reg <= {4{wgt_reg[weight_in_sat*8+:8]}};
     end
 
     always @(posedge clk) begin
         weight_op_sat_reg <= weight_in_sat;
-        weight_op_wgt_reg <= wgt_reg[weight_in_sat*8+:8];
         weight_op_recip_reg <= weight_in_recip;
         weight_op_exp_reg <= weight_in_exp;
-        weight_prod_sat_reg <= weight_op_sat_reg;
-        weight_low_reg <= weight_op_wgt_reg * weight_op_recip_reg[7:0];
-        weight_high_reg <= weight_op_wgt_reg * weight_op_recip_reg[15:8];
-        weight_exp_reg <= weight_op_exp_reg;
+        weight_part_sat_reg <= weight_op_sat_reg;
+        weight_part_reg[0] <= weight_op_wgt_reg[7:0] * weight_op_recip_reg[3:0];
+        weight_part_reg[1] <= weight_op_wgt_reg[15:8] * weight_op_recip_reg[7:4];
+        weight_part_reg[2] <= weight_op_wgt_reg[23:16] * weight_op_recip_reg[11:8];
+        weight_part_reg[3] <= weight_op_wgt_reg[31:24] * weight_op_recip_reg[15:12];
+        weight_part_exp_reg <= weight_op_exp_reg;
+        weight_prod_sat_reg <= weight_part_sat_reg;
+        weight_low_reg <= {4'd0, weight_part_reg[0]} + {weight_part_reg[1], 4'd0};
+        weight_high_reg <= {4'd0, weight_part_reg[2]} + {weight_part_reg[3], 4'd0};
+        weight_exp_reg <= weight_part_exp_reg;
         if (weight_prod_valid_reg) begin
             weight_reg[weight_prod_sat_reg*`BRQ_CD_W_W+:`BRQ_CD_W_W] <=
                 weight_high_reg + {8'd0, weight_low_reg[15:8]} + {15'd0, weight_low_reg[7]};
@@ -428,6 +448,10 @@ module brq_cd_scan (
     end
 
     // FINE GRID START
+    // The rho extent FRN FRSTEP is summed in two stages, which the grid fields leave room for
+    // because they settle long before the first use of the starts.
+    reg [17:0] rho_low_extent_reg;  // FRN[1:0] FRSTEP
+    reg [15:0] rho_high_extent_reg;  // FRN[2] FRSTEP
     reg [18:0] rho_extent_reg;
     reg [ 8:0] bias_extent_reg;
     reg [10:0] theta_extent_reg;
@@ -435,7 +459,10 @@ module brq_cd_scan (
     reg [ 1:0] starts_delay_reg;
 
     always @(posedge clk) begin
-        rho_extent_reg <= frn * frstep;
+        rho_low_extent_reg <= (frn[0] ? {2'b00, frstep} : 18'd0) +
+            (frn[1] ? {1'b0, frstep, 1'b0} : 18'd0);
+        rho_high_extent_reg <= frn[2] ? frstep : 16'd0;
+        rho_extent_reg <= {1'b0, rho_low_extent_reg} + {1'b0, rho_high_extent_reg, 2'b00};
         bias_extent_reg <= fbn * fbstep;
         theta_extent_reg <= ftn * ftstep;
         start_rho_low_reg <= {1'b0, center_rho_reg[15:0]} - {1'b0, rho_extent_reg[15:0]};
@@ -574,8 +601,8 @@ module brq_cd_scan (
     reg gap_proj_reg;
     reg switched_reg;
 
-    wire load_current = loading_reg && slot_cycle == CURRENT_AT && owner_reg && scanning;
-    wire load_next = loading_reg && slot_cycle == NEXT_AT && owner_reg &&
+    wire load_current = loading_reg && current_at_reg && owner_reg && scanning;
+    wire load_next = loading_reg && next_at_reg && owner_reg &&
         (scanning && !last_bearing || phase_reg == GAP && latched_reg);
     wire bearing_next = switched_reg && running_reg && scanning && !last_bearing;
     wire gap_next = running_reg && phase_reg == GAP && starts_ready && !gap_proj_reg;
@@ -630,48 +657,31 @@ module brq_cd_scan (
         end
     end
 
-    wire proj_valid;
-    wire [SAT_W-1:0] proj_sat;
-    wire [1:0] proj_tag;
+    wire [ NSAT-1:0] proj_current;
+    wire [ NSAT-1:0] proj_upcoming;
     wire [TAU_W-1:0] proj_step;
     wire [TAU_W-1:0] proj_base;
 
+    // A new slot flushes the projection, because its requests in flight belong to the slot
+    // before.
     brq_cd_proj u_proj (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (proj_busy_reg),
-        .in_sat    (proj_sat_reg),
-        .in_tag    ({epoch_reg, proj_next_reg}),
-        .in_theta  (proj_theta_reg),
-        .in_rho    (proj_rho_reg),
-        .in_step   (proj_step_reg),
-        .geo_tauref(tauref_reg),
-        .geo_hn    (hn_reg),
-        .geo_he    (he_reg),
-        .out_valid (proj_valid),
-        .out_sat   (proj_sat),
-        .out_tag   (proj_tag),
-        .out_step  (proj_step),
-        .out_base  (proj_base)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (start),
+        .in_valid   (proj_busy_reg),
+        .in_sat     (proj_sat_reg),
+        .in_next    (proj_next_reg),
+        .in_theta   (proj_theta_reg),
+        .in_rho     (proj_rho_reg),
+        .in_step    (proj_step_reg),
+        .geo_tauref (tauref_reg),
+        .geo_hn     (hn_reg),
+        .geo_he     (he_reg),
+        .out_current(proj_current),
+        .out_next   (proj_upcoming),
+        .out_step   (proj_step),
+        .out_base   (proj_base)
     );
-
-    // Each satellite's base compares the projection's epoch with a copy of its own, so that the
-    // epoch does not fan out into every base register through one shared compare. The copies
-    // are marked keep so that synthesis does not merge them.
-    reg [NSAT-1:0] epoch_copies_reg;
-
-    (* keep *)
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            epoch_copies_reg <= {NSAT{1'b0}};
-        end else if (start) begin
-            epoch_copies_reg <= {NSAT{!epoch_reg}};
-        end
-    end
-
-    wire [NSAT-1:0] proj_epoch_match = ~(epoch_copies_reg ^{NSAT{proj_tag[1]}});
-    wire [NSAT-1:0] proj_current = {NSAT{proj_valid & ~proj_tag[0]}} & proj_epoch_match;
-    wire [NSAT-1:0] proj_upcoming = {NSAT{proj_valid & proj_tag[0]}} & proj_epoch_match;
 
     // TAU BASES
     wire [NSAT*TAU_W-1:0] lane_base_by_sat;
@@ -683,7 +693,6 @@ module brq_cd_scan (
         .op_next   (op_next),
         .set_valid (proj_current),
         .next_valid(proj_upcoming),
-        .proj_sat  (proj_sat),
         .proj_base (proj_base),
         .proj_step (proj_step),
         .bases     (lane_base_by_sat)
