@@ -95,13 +95,15 @@ module brq_det_out #(
     reg [PTR_W-1:0] head_reg;
     reg [PTR_W-1:0] tail_reg;
     reg [SPACE_W-1:0] count_reg;
-    reg [QUEUE_W-1:0] head_entry_reg;  // copy of the head entry
+    reg [QUEUE_W-1:0] held_entry_reg;  // head entry when the last cycle did not move it
+    reg [QUEUE_W-1:0] next_entry_reg;  // head entry when it did
+    reg head_moved_reg;
     reg committed_reg;
 
     wire [QUEUE_W-1:0] incoming = {
         job_area, job_ctx, job_job, job_gen, job_nsat, job_sat, job_aexp, job_cd
     };
-    wire [QUEUE_W-1:0] head_entry = head_entry_reg;
+    wire [QUEUE_W-1:0] head_entry = head_moved_reg ? next_entry_reg : held_entry_reg;
     wire [`BRQ_AREA_W-1:0] head_area = head_entry[Q_AREA+:`BRQ_AREA_W];
     wire [`BRQ_CTX_W-1:0] head_ctx = head_entry[Q_CTX+:`BRQ_CTX_W];
     wire [`BRQ_JOB_W-1:0] head_job = head_entry[Q_JOB+:`BRQ_JOB_W];
@@ -193,11 +195,11 @@ module brq_det_out #(
         end
     end
 
-    // The head is kept in its own register to keep the queue's read mux off the result and kill
-    // paths. It takes the next entry on a pop, or the job finishing in that cycle when no other
-    // entry waits, and it follows the finishing job while the queue is empty. The entry is chosen
-    // from the count alone and the ready reaches only the load, so neither the ready nor the pop
-    // fans out to every bit of the head.
+    // The head is kept in registers to keep the queue's read mux off the result and kill paths.
+    // It takes the next entry on a pop, or the job finishing in that cycle when no other entry
+    // waits, and it follows the finishing job while the queue is empty. Both candidates are
+    // registered in every cycle and a registered load flag picks one, so the ready, which comes
+    // from the scheduler's acceptance of this head, reaches one flag and not every bit.
     wire [PTR_W-1:0] head_after = head_reg + 1'b1;
     wire more_queued = count_reg > {{(SPACE_W - 1) {1'b0}}, 1'b1};
     wire [QUEUE_W-1:0] entry_next = more_queued ? queue_reg[head_after] : incoming;
@@ -207,8 +209,15 @@ module brq_det_out #(
         if (job_valid) begin
             queue_reg[tail_reg] <= incoming;
         end
-        if (head_load) begin
-            head_entry_reg <= entry_next;
+        held_entry_reg <= head_entry;
+        next_entry_reg <= entry_next;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            head_moved_reg <= 1'b1;
+        end else begin
+            head_moved_reg <= head_load;
         end
     end
 

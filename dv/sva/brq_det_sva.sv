@@ -311,7 +311,7 @@ bind brq_det brq_det_sva u_sva (
     .queue_count  (u_out.count_reg),
     .dropped      (u_out.drop_ready && !(u_out.m_res_valid && u_out.m_res_ready)),
     .coming_stay  ({u_out.stay1, u_out.stay0}),
-    .head_copied  (u_out.head_entry_reg == u_out.queue_reg[u_out.head_reg]),
+    .head_copied  (u_out.head_entry == u_out.queue_reg[u_out.head_reg]),
     .reserve_valid(u_out.reserve_valid),
     .reserve_tag  (in_tag_reg),
     .head_gen     (u_out.head_gen),
