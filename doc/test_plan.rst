@@ -2026,6 +2026,43 @@ and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
 ``make mutants MUTANT_JOBS=2`` took 27 minutes, of which the baseline took 9, the rows
 16 and the proofs 3.
 
+M42 to M45 were not drawn. We chose them by hand on the lines of cd's late strike of
+its queues. The hand-off queue and the geometry read queue strike a killed state's entries a cycle after the kill from
+``killed_reg``, the head tests mask with that register in between, a slot written for
+a new job in the kill's cycle is spared (``fresh_reg``), and the kill meets each
+state's job as a decoded word.
+
+* M42 drops ``killed_reg`` from the hand-off head test. An entry that reaches the head
+  in the cycle after its kill is popped live and the killed job's result is offered.
+  The hand-off kill sweep of the slots build kills it with the kill one cycle before
+  the pop.
+* M43 drops the pending strike from the read queue's head test. We hold it to be
+  equivalent, because a state struck in this cycle held a live job that was killed in
+  the cycle before, so its ``occ_alive_reg`` is already clear, and no new job can have
+  taken it in the kill's cycle. No proof has closed yet. The checker and eqy pair
+  registers and cannot use this invariant, so both report a difference (eqy in the
+  ``head_queued`` partition alone), and the miter of ``brq_cd_jobs`` gave no answer
+  within its 20 minutes (PDR reached frame 6 on one core). The row is
+  recorded as equivalent by the miter, so ``make mutants`` fails on it until that
+  proof closes.
+* M44 inverts the spared-slot term, so only a fresh slot is struck and every other
+  strike is lost. The killed job's entry then reads the job that takes its state out
+  of turn, which ``test_kill_of_queued_read_keeps_read_order`` catches.
+* M45 turns the AND of ``kill_jobs`` and the head's decoded job into an OR. Any kill in
+  the head's context in the cycle of a read queue pop then stops that read, although
+  the head's job is alive. The state is left at READING with no read, so the job never
+  gets its geometry done event and never scans.
+
+M45 survives the cd unit suite and the top cases
+``test_cd_kills.abort_with_geometry_read_queued`` and ``test_cd_hazards``. The unit
+suite reports four failures, but they are the known ``test_rate_grids`` cases, which
+fail on the unchanged RTL as well. To kill M45 a test needs a kill of another job of
+the head's context, or of a job number that cd does not hold, in the exact cycle in
+which the read queue pops. With an idle reader that is the cycle after a lone job's
+``job_valid``. The test must then expect the job's geometry read, its geometry done
+event and its result. Its row is recorded as survived until such a test is added, so
+``make mutants`` fails on it.
+
 .. list-table::
    :header-rows: 1
 
@@ -2184,6 +2221,26 @@ and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
      - control
      - killed
      - ``unit/sched[slot512]::test_brq_sched.test_abort``
+   * - M42
+     - brq_cd
+     - control
+     - killed
+     - ``unit/cd[slots]::test_brq_cd_slots.test_kill_sweep_over_handoff``
+   * - M43
+     - brq_cd
+     - control
+     - equivalent
+     - miter proof of ``brq_cd_jobs``
+   * - M44
+     - brq_cd
+     - control
+     - killed
+     - ``unit/cd::test_brq_cd_kill.test_kill_of_queued_read_keeps_read_order``
+   * - M45
+     - brq_cd
+     - datapath
+     - survived
+     - none
 
 Not yet tested
 --------------
