@@ -558,6 +558,9 @@ slots (``SLOT_CYCLES``) so that its 700 grants per weight set stay short.
        one geometry read, queues the reads of jobs A and D, puts a job C behind A in
        A's state and kills A, and fails unless the reads are taken in the order held
        job, D, C.
+       ``test_kill_of_other_job_at_read_pop`` kills a job number that cd does not hold
+       in the cycle of a lone job's entry and in each of the three after, when the
+       read queue pops that job, and fails unless the job is read and scanned.
    * - a scan's working state across a slot change (Scan slots)
      - ``test_first_cells_in_different_lanes`` (two jobs of two contexts whose first
        cells lie in different bank lanes, scan slots A, B, A, B, B, four lane
@@ -2026,6 +2029,33 @@ and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
 ``make mutants MUTANT_JOBS=2`` took 27 minutes, of which the baseline took 9, the rows
 16 and the proofs 3.
 
+M42, M44 and M45 were not drawn. We chose them by hand on the lines of cd's late strike
+of its queues. The hand-off queue and the geometry read queue strike a killed state's
+entries a cycle after the kill from ``killed_reg``, the head tests mask with that
+register in between, a slot written for a new job in the kill's cycle is spared
+(``fresh_reg``), and the kill meets each state's job as a decoded word.
+
+* M42 drops ``killed_reg`` from the hand-off head test. An entry that reaches the head
+  in the cycle after its kill is popped live and the killed job's result is offered.
+  The hand-off kill sweep of the slots build kills it with the kill one cycle before
+  the pop.
+* M44 inverts the spared-slot term, so only a fresh slot is struck and every other
+  strike is lost. The killed job's entry then reads the job that takes its state out
+  of turn, which ``test_kill_of_queued_read_keeps_read_order`` catches.
+* M45 turns the AND of ``kill_jobs`` and the head's decoded job into an OR. Any kill in
+  the head's context in the cycle of a read queue pop then stops that read, although
+  the head's job is alive, so the job never gets its geometry done event and never
+  scans. No earlier test reached it. ``test_kill_of_other_job_at_read_pop`` kills a job
+  number that cd does not hold in the cycle of a lone job's entry and in each of the
+  three after, and expects the job's read, geometry event and result.
+
+A fourth fault was chosen and left out of the table: dropping the pending strike from
+the read queue's head test. We hold it to be equivalent, because a state struck in this
+cycle held a live job that was killed in the cycle before, so its ``occ_alive_reg`` is
+already clear. No proof closed. The checker and eqy pair registers and cannot use this
+invariant, and the miter of ``brq_cd_jobs`` gave no answer within 20 minutes, so the
+row would fail ``make mutants`` on every run.
+
 .. list-table::
    :header-rows: 1
 
@@ -2184,6 +2214,21 @@ and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
      - control
      - killed
      - ``unit/sched[slot512]::test_brq_sched.test_abort``
+   * - M42
+     - brq_cd
+     - control
+     - killed
+     - ``unit/cd[slots]::test_brq_cd_slots.test_kill_sweep_over_handoff``
+   * - M44
+     - brq_cd
+     - control
+     - killed
+     - ``unit/cd::test_brq_cd_kill.test_kill_of_queued_read_keeps_read_order``
+   * - M45
+     - brq_cd
+     - datapath
+     - killed
+     - ``unit/cd::test_brq_cd_kill.test_kill_of_other_job_at_read_pop``
 
 Not yet tested
 --------------

@@ -154,3 +154,21 @@ async def test_kill_of_queued_read_keeps_read_order(dut):
     for job in (held, other, waiting):
         bench.check_geo_done(job)
     bench.check_clean()
+
+
+@cocotb.test()
+async def test_kill_of_other_job_at_read_pop(dut):
+    # A kill that names another job of the context, in the cycle of a lone job's entry or in
+    # one of the three after, meets the read queue's pop of that job. The job must still be
+    # read, get its geometry event and scan.
+    bench = CdBench(dut, seed=91)
+    await bench.start()
+    for offset in range(4):
+        job = bench.add_job(scene_job(f"other-kill-{offset}", 2, 3, offset, 0, 4 * offset,
+                                      geoaddr=0x5000 + 0x100 * offset))
+        blocks, scans = bench.plan_job(job)
+        blocks[0].actions.append((10 + offset, bench.kill_pulse(3, 1 << 7)))
+        await bench.run_plan(blocks + scans)
+        bench.check_geo_done(job)
+        bench.check_result(job)
+    bench.check_clean()
