@@ -223,48 +223,48 @@ module brq_regs #(
     endfunction
 
     // CONFIGURATION STATE
-    wire [  NCTX*COUNT_W-1:0] region_end;
-    reg  [            DW-1:0] irq_status_reg;
-    reg  [            DW-1:0] irq_enable_reg;
-    reg                       irq_reg;
-    reg  [          NCTX-1:0] drained_reg;
-    reg                       cap_start_reg;
-    reg                       cap_stop_reg;
-    reg                       cap_mode_reg;
-    reg  [              15:0] cap_count_reg;
-    reg  [       EPOCH_W-1:0] cap_epoch_reg;
-    reg                       cap_dropped_clr_reg;
-    reg                       cap_slips_clr_reg;
-    reg                       code_go_reg;
-    reg  [   `BRQ_CODE_W-1:0] code_idx_reg;
-    reg  [        AXI_AW-1:0] code_addr_reg;
+    wire [NCTX*COUNT_W-1:0] region_end;
+    reg  [          DW-1:0] irq_status_reg;
+    reg  [          DW-1:0] irq_enable_reg;
+    reg                     irq_reg;
+    reg  [        NCTX-1:0] drained_reg;
+    reg                     cap_start_reg;
+    reg                     cap_stop_reg;
+    reg                     cap_mode_reg;
+    reg  [            15:0] cap_count_reg;
+    reg  [     EPOCH_W-1:0] cap_epoch_reg;
+    reg                     cap_dropped_clr_reg;
+    reg                     cap_slips_clr_reg;
+    reg                     code_go_reg;
+    reg  [ `BRQ_CODE_W-1:0] code_idx_reg;
+    reg  [      AXI_AW-1:0] code_addr_reg;
 
     // WRITE CHANNEL STATE
-    reg                       aw_full_reg;
-    reg  [         REG_W-1:0] aw_code_reg;
-    reg  [         CTX_W-1:0] aw_ctx_reg;
-    reg                       w_full_reg;
-    reg  [  `BRQ_AXIL_DW-1:0] w_data_reg;
-    reg                       bvalid_reg;
-    reg  [               1:0] bresp_reg;
+    reg                     aw_full_reg;
+    reg  [       REG_W-1:0] aw_code_reg;
+    reg  [       CTX_W-1:0] aw_ctx_reg;
+    reg                     w_full_reg;
+    reg  [`BRQ_AXIL_DW-1:0] w_data_reg;
+    reg                     bvalid_reg;
+    reg  [             1:0] bresp_reg;
 
     // READ CHANNEL STATE
-    reg  [               1:0] rd_state_reg;
-    reg  [`BRQ_RING_MS_W-1:0] stamp_idx_reg;  // stamp slot of the read address
-    reg  [  `BRQ_AXIL_DW-1:0] rd_local_reg;
-    reg                       rd_stamp_reg;
-    reg                       rd_error_reg;
-    reg  [  `BRQ_AXIL_DW-1:0] rdata_reg;
-    reg  [               1:0] rresp_reg;
+    reg  [             1:0] rd_state_reg;
+    reg  [`BRQ_AXIL_AW-1:0] ar_addr_reg;
+    reg  [`BRQ_AXIL_DW-1:0] rd_local_reg;
+    reg                     rd_stamp_reg;
+    reg                     rd_error_reg;
+    reg  [`BRQ_AXIL_DW-1:0] rdata_reg;
+    reg  [             1:0] rresp_reg;
 
     // AXI4-LITE HANDSHAKES
     // Readies and valids are gated by rst_n so that nothing is offered in the cycle in which reset is
     // first sampled.
-    wire                      aw_take = s_axil_awvalid && s_axil_awready;
-    wire                      w_take = s_axil_wvalid && s_axil_wready;
-    wire                      b_done = s_axil_bvalid && s_axil_bready;
-    wire                      ar_take = s_axil_arvalid && s_axil_arready;
-    wire                      r_done = s_axil_rvalid && s_axil_rready;
+    wire                    aw_take = s_axil_awvalid && s_axil_awready;
+    wire                    w_take = s_axil_wvalid && s_axil_wready;
+    wire                    b_done = s_axil_bvalid && s_axil_bready;
+    wire                    ar_take = s_axil_arvalid && s_axil_arready;
+    wire                    r_done = s_axil_rvalid && s_axil_rready;
 
     assign s_axil_awready = rst_n && !aw_full_reg;
     assign s_axil_wready  = rst_n && !w_full_reg;
@@ -502,20 +502,8 @@ module brq_regs #(
     assign irq = rst_n && irq_reg;
 
     // READ DATA
-    // The register and context of a read are decoded from the address as it is taken, so the
-    // read mux starts from registers.
-    reg [REG_W-1:0] rd_code_reg;
-    reg [CTX_W-1:0] rd_ctx_reg;
-
-    always @(posedge clk) begin
-        if (ar_take) begin
-            rd_code_reg <= reg_decode(s_axil_araddr);
-            rd_ctx_reg  <= {s_axil_araddr[9], s_axil_araddr[7:6]};
-        end
-    end
-
-    wire [REG_W-1:0] rd_code = rd_code_reg;
-    wire [CTX_W-1:0] rd_ctx = rd_ctx_reg;
+    wire [REG_W-1:0] rd_code = reg_decode(ar_addr_reg);
+    wire [CTX_W-1:0] rd_ctx = {ar_addr_reg[9], ar_addr_reg[7:6]};
     reg  [   DW-1:0] rd_value;
 
     always @(*) begin
@@ -597,11 +585,11 @@ module brq_regs #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            stamp_idx_reg <= {`BRQ_RING_MS_W{1'b0}};
-            rresp_reg <= `BRQ_AXI_RESP_OKAY;
+            ar_addr_reg <= {`BRQ_AXIL_AW{1'b0}};
+            rresp_reg   <= `BRQ_AXI_RESP_OKAY;
         end else begin
             if (ar_take) begin
-                stamp_idx_reg <= s_axil_araddr[2+:`BRQ_RING_MS_W];
+                ar_addr_reg <= s_axil_araddr;
             end
             if (rd_state_reg == RD_STAMP) begin
                 rresp_reg <= rd_error_reg ? `BRQ_AXI_RESP_SLVERR : `BRQ_AXI_RESP_OKAY;
@@ -620,7 +608,7 @@ module brq_regs #(
         end
     end
 
-    assign stamp_rd_idx = stamp_idx_reg;
+    assign stamp_rd_idx = ar_addr_reg[2+:`BRQ_RING_MS_W];
 
     // OUTPUTS
     assign cap_start = cap_start_reg;
