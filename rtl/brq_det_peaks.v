@@ -148,13 +148,26 @@ module brq_det_peaks (
 
             wire peak = judge_reg && wins(left_reg, 1'b0) && wins(right_reg, 1'b1);
 
+            // Each lane's list clear has its own copy of the pass end, marked keep so that
+            // synthesis does not join the copies into one register of a very large load.
+            reg  end_copy_reg;
+
+            (* keep *)
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    end_copy_reg <= 1'b0;
+                end else begin
+                    end_copy_reg <= ends_reg[1];
+                end
+            end
+
             brq_det_list #(
                 .KEY_W (KEY_W),
                 .DATA_W(DATA_W)
             ) u_list (
                 .clk    (clk),
                 .rst_n  (rst_n),
-                .clear  (ends_reg[2] || s_discard),
+                .clear  (end_copy_reg || s_discard),
                 .s_valid(peak),
                 .s_key  ({1'b1, center_reg, ~center_phase_reg}),
                 .s_data ({after_reg, below_reg}),
