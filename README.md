@@ -100,23 +100,34 @@ in `tools/README.rst`.
 | collective detection rate, cd unit bench, bias step 7 | 3.11, 3.98, 4.82 and 6.45 evaluations per slot cycle at K = 2, 5, 9 and 16 | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate`) |
 | collective detection rate, cd unit bench, grids of a few thousand candidates | 2.54 (K = 2, 8 x 16 x 24, 5 scan slots), 1.41 (K = 2, 64 x 8 x 4, 6 slots), 0.61 (K = 2, 256 x 1 x 2, 25 slots) and 2.07 (K = 9, 256 x 1 x 2, 33 slots) evaluations per slot cycle (fails) | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate_grids`) |
 | collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan; at the top the engine's best candidate equals the float best | agreement rule | `make test-model` (`test_cd.py`), `make test` (`cd_job_against_model_and_float`) |
-| synthesis of the base build, ASAP7 slow corner | 500,492 cells, worst slack +7.7 ps by the layout estimate, +12.3 ps in netlist timing before buffering (no failing endpoint; the closest path is the record writer's job number into its address) | 600 MHz | `make synth` |
-| synthesis of the CD build, ASAP7 slow corner | 650,776 cells, +14.7 ps by the layout estimate, -68.4 ps in netlist timing before buffering (108 endpoints: 42 in brq_cd at -68.4 ps, from the projection's satellite number into the scan's bases; 66 in the scheduler at -50.5 ps, the worst from the code loader into the CD flow's registers) | 600 MHz | `make synth-cd` |
-| netlist timing of units alone | brq_sched -81.1 (3 endpoints, the result port's job number into the writer's address), brq_sched_check +50.7, brq_cd -48.1 (12 endpoints, the kill port into the job queue's and the hand-off's live bits), brq_code +31.7, brq_snap +176.8, brq_fft +136.3, brq_regs +198.9, brq_axim +262.2, brq_ncacc +36.8, brq_fold +86.1, brq_det +119.1 ps | 600 MHz | `make synth-unit UNIT=...` |
-| mutants, 36 drawn one-line faults (30, then 6 in brq_cd) | 30 killed by their tests, 6 proved equivalent (M01, M22, M25, M27, M29, M40), none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
+| synthesis of the base build, ASAP7 slow corner | 504,602 cells, worst slack +2.9 ps by the layout estimate, +6.9 ps in netlist timing before buffering (no failing endpoint; the closest path is the record writer's state into its upper address half) | 600 MHz | `make synth` |
+| synthesis of the CD build, ASAP7 slow corner | 656,362 cells, +8.9 ps by the layout estimate, -42.0 ps in netlist timing before buffering (8 endpoints, all in the scheduler: the launch queue's key of its oldest entry into each context's fail-target flag, -5.7 to -42.0 ps) | 600 MHz | `make synth-cd` |
+| netlist timing of units alone | brq_sched +38.0, brq_sched_check +285.9, brq_cd +13.0, brq_code +176.2, brq_snap +226.6, brq_fft +136.3, brq_regs +198.9, brq_axim +262.2, brq_ncacc +76.7, brq_fold +82.6, brq_det +107.7 ps, no failing endpoint in any unit | 600 MHz | `make synth-unit UNIT=...` |
+| mutants, 39 one-line faults (30 drawn, 6 drawn in brq_cd, 3 chosen by hand on cd's kill strike) | 33 killed by their tests, 6 proved equivalent (M01, M22, M25, M27, M29, M40), none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
 | formal proofs | twelve proofs pass: spectrum cache ownership at 4 and 8 entries, least-recently-released choice at 8 entries, the arbiter's 256-decision quota for any two contexts, and for two contexts validation keeping every accepted cell in its region and the grant unit tagging blocks only with cells of their context's region (unbounded); cache answers (24 cycles), release queue with held releases (18 cycles, reduced widths), span checks of accepted descriptors in their own window (45 cycles), one record per job in ring order (24 and 34 cycles) and the record writer's 59-cycle wait (90 cycles) (bounded) | every proof passes | `make formal` |
 
 ## Known issues
 
-- Netlist timing before layout buffering meets 600 MHz in the base build (+12.3 ps) but
-  misses it in the CD build by 68.4 ps at 108 endpoints, 42 of them in brq_cd's scan
-  (satellite bases) and 66 in the scheduler. Alone, brq_sched misses it by 81.1 ps and
-  brq_cd by 48.1 ps, on paths from input ports that carry the constraints' 500 ps input
-  delay (the result port's job number into the writer's address, the kill port into
-  live bits). The top is synthesized flat, and a change in one unit moves the netlist
-  timing of others by up to about 150 ps, so the figures of both builds hold for this
-  RTL only. The layout estimate meets the clock in both builds (+7.7 and +14.7 ps).
-  Place and route has not been run.
+- Netlist timing before layout buffering meets 600 MHz in the base build (+6.9 ps), 2.0 ps
+  below the +8.9 ps that the build had before this round's repairs, and misses it in the
+  CD build by 42.0 ps at 8 endpoints, all from the launch queue's key of its oldest entry
+  into the contexts' fail-target flags. Every unit synthesized alone meets it. The top is
+  synthesized flat, and with many paths within about 100 ps of the clock a change in one
+  unit moves the netlist timing of others by up to about 200 ps, mostly through nets of
+  large load that are not buffered before layout. Over this round's runs the base build
+  ranged from -139.5 to +33.5 ps and the CD build from -212.3 to +18.7 ps for RTL that
+  differed only in such repairs (and to -826.5 ps in one run where synthesis joined two
+  registers that toggle from reset, which fold's phase now keeps apart), so the figures
+  hold for this RTL only. The layout
+  estimate meets the clock in both builds (+2.9 and +8.9 ps). Place and route has not
+  been run.
+- An abort that reaches the scheduler a few cycles before cd's first collective word of
+  a CD job is taken does not end that job. The writer takes the job's commit point when
+  it chooses the collective result in its idle state, and the first word follows some
+  cycles later, so the job is left out of the kill and completes, where the
+  specification places the commit point at the first take (`abort_of_chain_over_hand_off`
+  and `abort_beside_queued_hand_off` of `test_cd_kills`, listed in
+  `dv/known_failures.txt`).
 - The fairness target holds in every counted window of the two-context, many-satellite,
   disable-and-drain and CD cases, but not in windows that begin while a start-up debt is
   repaid. Contexts become grantable one at a time at start-up, and a context that wins
@@ -172,11 +183,15 @@ in `tools/README.rst`.
   N and S at a new allocation, which is safe only because a fetch leaves at least five
   cycles after word 0 and after its end. The replay of a pair cut by a budget end has no
   checker assertion of its own.
-- Two timing repairs rest on an argument that no test or proof reaches. The transform
+- Four timing repairs rest on an argument that no test or proof reaches. The transform
   pairs after the first take their phase from the slot count alone, which differs from
   the exact phase only in the cycle after a start that breaks the 512-cycle grid, and
   starts keep that grid after the first. The grant unit kills with the cursor's job
   number of the cycle that chooses the kill, which differs from the next cycle's only if
   the job slot is allocated again in that cycle, where the cursor is stale and is
-  overwritten at the hand-over before any use.
+  overwritten at the hand-over before any use. cd's scan clears its projection pipeline
+  at each scan slot's start in place of an epoch check of every word, which drops the same
+  words only because starts lie at least 512 cycles apart. The writer takes cd's result
+  only while the hand-off names the job it decoded a cycle before, which never delays a
+  take only because cd sets the job two cycles before it offers the result.
 - Line and branch coverage and place and route are not run yet.
