@@ -171,11 +171,11 @@ in `tools/README.rst`.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
 - `.ci/run` does not meet the 60-minute aim on two cores. A run on a clean clone with
-  eight cores, shared with other work, took 36 minutes of wall time. The test builds took
-  7,791 CPU seconds (the two six-start fairness builds about 1,170 each), the formal
-  proofs 1,058 seconds in one worker (`record_clean` 572 and `check_window` 180) and
-  M22's proof 212, so two cores would need about an hour and a half. A run on a two-core
-  machine has not been made.
+  eight cores, shared with other work, took 42 minutes of wall time. The test builds took
+  11,902 CPU seconds (the two six-start fairness builds about 1,740 each on the shared
+  machine), the formal proofs 1,103 seconds in one worker (`record_clean` 617 and
+  `check_window` 180) and M22's proof 184, so two cores would need about two hours. A run
+  on a two-core machine has not been made.
 - Two margins rest on timing that no test or checker isolates. cd writes the means of a
   job that waits for a scan state into that state's weight rows while the running job
   still holds it, which is safe only because the scheduler grants the next job's blocks
