@@ -1,0 +1,37 @@
+# DESIGN
+# The caller names the unit's module (LAYOUT_TOP), the layout (LAYOUT_NAME) and the netlist of
+# synthesis (LAYOUT_NETLIST). Every unit is timed with the constraints of synthesis.
+LAYOUT_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(LAYOUT_TOP)
+export DESIGN_NICKNAME = $(LAYOUT_NAME)
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE = $(LAYOUT_HOME)/syn/brq.sdc
+
+# CORNERS
+# Slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V, 25 C). The fakeram macros have a single
+# Liberty view, which both corners read.
+export CORNER = WC
+export CORNERS = WC BC
+
+# MACROS
+# The macros are those that the netlist instantiates.
+LAYOUT_MACROS := $(sort $(shell grep -ohE '\<fake(ram|regfile)7?_[0-9]+x[0-9]+\>' $(LAYOUT_NETLIST) 2>/dev/null))
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+# The utilization counts the macros. Units with many ports for their area get a lower one, so
+# that the die edge holds every pin.
+LAYOUT_UTILIZATION_brq_regs = 30
+LAYOUT_UTILIZATION_brq_axim = 20
+LAYOUT_UTILIZATION_DEFAULT = 40
+
+export CORE_UTILIZATION = $(or $(LAYOUT_UTILIZATION_$(LAYOUT_TOP)),$(LAYOUT_UTILIZATION_DEFAULT))
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.60
