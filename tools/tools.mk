@@ -78,4 +78,6 @@ synth-unit:
 		|| { echo "ERROR: make synth-unit needs UNIT=brq_NAME, with the file rtl/brq_NAME.v"; exit 1; }
 	$(call synth_run,$(UNIT),,$(SYNTH_OUT)/$(UNIT),rtl/$(UNIT).v,rtl)
 
+include tools/layout.mk
+
 .DEFAULT_GOAL := $(synth_saved_goal)
