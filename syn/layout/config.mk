@@ -35,3 +35,8 @@ LAYOUT_UTILIZATION_DEFAULT = 40
 export CORE_UTILIZATION = $(or $(LAYOUT_UTILIZATION_$(LAYOUT_TOP)),$(LAYOUT_UTILIZATION_DEFAULT))
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
+
+# TIMING REPAIR
+# Hold is repaired to 5 ps before routing, because the routed wires took up to 0.4 ps of hold
+# slack at the fast corner from layouts repaired to zero.
+export HOLD_SLACK_MARGIN = 5
