@@ -3,6 +3,7 @@
 array set opt {
     -top {} -out {} -sdc {} -libs {} -macro_dir {} -models {} -sources {} -include {}
     -library_dir {} -params {} -reset {} -dont_use {} -memory_max_bits 4096 -threads 1
+    -stages {}
 }
 if {[llength $argv] % 2} {
     puts stderr "synth.tcl: options must come in pairs: $argv"
@@ -103,7 +104,18 @@ read_sdc $opt(-sdc)
 if {[llength [get_clocks]] != 1} {
     fail "$opt(-sdc) must define exactly one clock, found [llength [get_clocks]]"
 }
-synthesize
+# The inner stages guide the equivalence checker and leave the netlist as it is. Files of an
+# older run are removed first, because the checker would read them as hints too.
+if {$opt(-stages) ne {}} {
+    set stages [file normalize $opt(-stages)]
+    if {[string first $stages/ [file normalize $out]/] == 0} {
+        fail "the stages need a folder of their own, outside $out"
+    }
+    file delete -force $stages
+    synthesize -stages $stages
+} else {
+    synthesize
+}
 
 # REPORTS
 report_results > $out/results.rpt

@@ -18,12 +18,14 @@ SYNTH_OUT ?= build/synth
 SYNTH_THREADS ?= 3
 SYNTH_SDC ?= syn/brq.sdc
 SYNTH_MEMORY_MAX_BITS ?= 4096
+SYNTH_STAGES ?=
 SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# One synthesis run, its checks and its report.
+# One synthesis run, its checks and its report. A folder in SYNTH_STAGES also receives the
+# inner stages of the run, which the equivalence check of its layout takes as hints.
 # $(call synth_run,top,parameters as NAME=VALUE,output folder,sources,library folders)
 # SDC-002 is a constraint that was not applied and FLOW-031 a register start value, which cells
 # drop. Both are only warnings of the tool, so they are made to fail the run here.
@@ -36,7 +38,7 @@ define synth_run
 		-libs '$(SYNTH_CELL_LIBS)' -macro_dir $(ASAP7_LIB_DIR) -models '$(MACROS)' \
 		-sources '$(4)' -include rtl -library_dir '$(5)' -reset rst_n \
 		-dont_use '$(SYNTH_DONT_USE)' -memory_max_bits $(SYNTH_MEMORY_MAX_BITS) \
-		-threads $(SYNTH_THREADS) > $(3)/synth.log 2>&1; \
+		-threads $(SYNTH_THREADS) $(if $(SYNTH_STAGES),-stages $(SYNTH_STAGES)) > $(3)/synth.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -ne 0 ]; then \
 		grep -E '^(ERROR|FATAL)|^  at ' $(3)/synth.log; \
