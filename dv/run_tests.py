@@ -35,6 +35,7 @@ class Job:
     parameters: dict
     defines: dict
     random_init: list
+    netlist: bool
     seed: int
     timeout: float
     build_dir: str
@@ -46,6 +47,7 @@ class Job:
     filtered: bool
     cpu_seconds: float = 0.0
     wall_seconds: float = 0.0
+    peak_kib: int = 0
 
 
 def load_simulator():
@@ -218,17 +220,21 @@ def exactly(names):
 
 # SUITES
 # suite.toml keys: toplevel, modules (Python test modules in the suite folder), filelist (default
-# rtl/brq_base.f), sources (further HDL globs from the repository root), parameters, defines,
-# random_init (modules that start from a random state), seed, timeout (seconds) and cost (CPU
-# seconds of the last run, for the order of the builds). A table [variants.NAME] overrides any
-# of them for one more build of the same suite. A variant may also name tests as
-# module.function to run only those. The variants of the same modules that name none run the
-# rest, so a new or renamed test always runs somewhere, and such a variant must exist.
-def load_suite(directory, args):
+# rtl/brq_base.f, none when empty), sources (further HDL globs from the repository root, with
+# $NAME taken from the environment), parameters, defines, random_init (modules that start from a
+# random state), netlist (true for a synthesized netlist with cell models), seed, timeout
+# (seconds) and cost (CPU seconds of the last run, for the order of the builds). A table
+# [variants.NAME] overrides any of them for one more build of the same suite. A variant may also
+# name tests as module.function to run only those. The variants of the same modules that name
+# none run the rest, so a new or renamed test always runs somewhere, and such a variant must
+# exist. A suite folder given as FOLDER[NAME] runs its variant NAME alone.
+def load_suite(directory, args, only=None):
     if not (directory / "suite.toml").is_file():
         raise FileNotFoundError(f"{directory / 'suite.toml'} is missing")
     config = tomllib.loads((directory / "suite.toml").read_text())
     variants = config.pop("variants", None) or {"": {}}
+    if only is not None and only not in variants:
+        raise ValueError(f"no variant {only} in {directory / 'suite.toml'}")
     claimed = {}
     for variant, overrides in variants.items():
         settings = {**config, **overrides}
@@ -245,6 +251,8 @@ def load_suite(directory, args):
 
     jobs = []
     for variant, overrides in variants.items():
+        if only is not None and variant != only:
+            continue
         settings = {**config, **overrides}
         name = suite_name(directory) + (f"[{variant}]" if variant else "")
         listed = []
@@ -265,11 +273,12 @@ def load_suite(directory, args):
             if not share and not any(own is None or re.search(own, n) for n in unsure):
                 continue
 
-        incdirs, sources = read_filelist(settings.get("filelist", "rtl/brq_base.f"))
+        filelist = settings.get("filelist", "rtl/brq_base.f")
+        incdirs, sources = read_filelist(filelist) if filelist else ([], [])
         for pattern in settings.get("sources", []):
-            found = sorted(glob.glob(str(ROOT / pattern)))
+            found = sorted(glob.glob(str(ROOT / os.path.expandvars(pattern))))
             if not found:
-                raise FileNotFoundError(f"{pattern} matches no file")
+                raise FileNotFoundError(f"{os.path.expandvars(pattern)} matches no file")
             sources += found
         missing = [s for s in sources if not os.path.isfile(s)]
         if missing:
@@ -290,7 +299,8 @@ def load_suite(directory, args):
             suite=name, toplevel=settings["toplevel"],
             modules=settings["modules"], sources=sources, incdirs=incdirs,
             parameters=settings.get("parameters", {}), defines=settings.get("defines", {}),
-            random_init=settings.get("random_init", []), seed=seed,
+            random_init=settings.get("random_init", []),
+            netlist=bool(settings.get("netlist", False)), seed=seed,
             timeout=float(settings.get("timeout", 600)), build_dir=str(build_dir),
             log=str(build_dir / "sim.log"), results=str(build_dir / "results.xml"), env=env,
             cost=float(settings.get("cost", UNKNOWN_COST)), share=share,
@@ -580,7 +590,9 @@ class Report:
                 self.counts[verdict] += 1
                 print(f"{verdict.upper():8} {test}" + (f" ({detail})" if detail else ""))
             cpu = getattr(job, "cpu_seconds", 0.0)
-            print(f"log: {job.log} (CPU {cpu:.0f} s, wall {job.wall_seconds:.0f} s)", flush=True)
+            peak = f", peak {job.peak_kib / 1024:.0f} MiB" if job.peak_kib else ""
+            print(f"log: {job.log} (CPU {cpu:.0f} s, wall {job.wall_seconds:.0f} s{peak})",
+                  flush=True)
 
     def make(self, words, log):
         started = time.monotonic()
@@ -612,8 +624,9 @@ def load_mutants(args):
 
 def main():
     parser = argparse.ArgumentParser(description="Run the cocotb suites and judge their results.")
-    parser.add_argument("suites", nargs="*", type=Path,
-                        help="suite folders (default: those listed in dv/suites.txt)")
+    parser.add_argument("suites", nargs="*",
+                        help="suite folders, FOLDER[NAME] for one variant (default: those "
+                             "listed in dv/suites.txt)")
     parser.add_argument("--sim", choices=["default", "verilator"], default="default",
                         help="the project simulator from tools/, or Verilator for coverage")
     parser.add_argument("--coverage", action="store_true", help="line coverage under Verilator")
@@ -634,25 +647,32 @@ def main():
     args = parser.parse_args()
 
     problems = []
-    directories = [d.resolve() for d in args.suites]
+    directories = []
+    for text in args.suites:
+        folder, variant = re.fullmatch(r"(.+?)(?:\[(\w+)\])?", text).groups()
+        directories.append((Path(folder).resolve(), variant))
     if not directories:
         for line in (DV / "suites.txt").read_text().splitlines():
             line = line.split("#")[0].strip()
             if not line:
                 continue
             if (ROOT / line).is_dir():
-                directories.append(ROOT / line)
+                directories.append((ROOT / line, None))
             elif args.require_all:
                 problems.append(f"{line}: listed but absent")
             else:
                 print(f"absent: {line} (listed in dv/suites.txt, not run)")
 
     jobs = []
-    for directory in directories:
+    for directory, variant in directories:
         try:
-            jobs += load_suite(directory, args)
+            jobs += load_suite(directory, args, variant)
         except (OSError, KeyError, ValueError, tomllib.TOMLDecodeError) as error:
             problems.append(f"{suite_name(directory)}: cannot run: {error}")
+
+    if args.sim == "verilator" and any(job.netlist for job in jobs):
+        problems.append("netlist builds run on the project simulator only")
+        jobs = [job for job in jobs if not job.netlist]
 
     simulator = load_simulator()
     if args.sim == "default" and shutil.which(simulator.NAME) is None:
