@@ -44,6 +44,8 @@ help:
 	@echo "make elab             synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make synth            synthesis of the base build at the slow corner, with a timing report in build/synth"
 	@echo "make synth-unit UNIT=brq_fft   the same for one unit"
+	@echo "make gates            the base netlist of make synth in the simulator: one job test and a reset check from X"
+	@echo "make gates-cd         the same for the CD netlist of make synth-cd"
 	@echo "make filelists        rewrite rtl/brq_base.f and rtl/brq_cd.f from the files in rtl/"
 	@echo "make format           format the RTL with Verible"
 	@echo "make format-check     list RTL files that Verible would change"
@@ -107,6 +109,29 @@ test: test-model
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+
+# NETLIST TESTS
+# The synthesized netlist of each build runs the testbench of dv/top with the platform's cell
+# models and the RAM models of rtl/macros (suite dv/gates). A netlist older than its sources is
+# synthesized again first.
+ASAP7_CELL_MODELS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_base := $(SYNTH_OUT)/brq_top/brq_top.v
+NETLIST_cd := $(SYNTH_OUT)/brq_top_cd/brq_top.v
+NETLIST_ENV := ASAP7_CELL_MODELS=$(ASAP7_CELL_MODELS) BRQ_NETLIST_BASE=$(abspath $(NETLIST_base)) \
+	BRQ_NETLIST_CD=$(abspath $(NETLIST_cd))
+
+.PHONY: gates gates-cd
+gates: $(NETLIST_base)
+	$(NETLIST_ENV) $(PYTHON) dv/run_tests.py 'dv/gates[base]' $(TEST_ARGS)
+
+gates-cd: $(NETLIST_cd)
+	$(NETLIST_ENV) $(PYTHON) dv/run_tests.py 'dv/gates[cd]' $(TEST_ARGS)
+
+$(NETLIST_base): $(RTL_base) $(MACROS) rtl/brq_defs.vh $(SYNTH_SDC)
+	$(MAKE) --no-print-directory synth
+
+$(NETLIST_cd): $(RTL_cd) $(MACROS) rtl/brq_defs.vh $(SYNTH_SDC)
+	$(MAKE) --no-print-directory synth-cd
 
 # MUTANTS
 # Every row runs its test on a mutated copy in MUTANT_BUILD, and passes when it is killed,
