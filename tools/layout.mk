@@ -7,6 +7,8 @@ LAYOUT_UNITS ?= regs regs_cd snap code fold fft ncacc det sched sched_cd axim cd
 PNR_OUT ?= build/pnr
 PNR_JOBS ?= 2
 PNR_CORES ?= 4
+PNR_TIMEOUT ?= 7200
+PNR_CHECK_TIMEOUT ?= 1800
 LAYOUT_CONFIG := syn/layout/config.mk
 LAYOUT_CHECK := syn/layout/check.tcl
 
@@ -22,21 +24,42 @@ layout_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directo
 	NUM_CORES=$(PNR_CORES) LAYOUT_TOP=$(call layout_top,$(1)) LAYOUT_NAME=$(1) \
 	LAYOUT_NETLIST=$(abspath $(PNR_OUT)/$(1)/synth/$(call layout_top,$(1)).v) $(2)
 
-# Lines of check.txt that must be there, and the limits of each.
+# A step that outlives its time-out is ended with its process group and leaves status 124.
+# timeout puts the step in a group of its own, out of reach of an interrupt of make, so the
+# recipe passes an interrupt on to that group by hand.
+# $(call layout_step,name,target and variables,log,seconds) sets status.
+define layout_step
+	timeout --kill-after=60 $(4) $(call layout_flow,$(1),$(2)) > $(3) 2>&1 & step=$$!; \
+	trap 'kill -TERM -$$step 2> /dev/null' INT TERM HUP; \
+	wait $$step; status=$$?; trap - INT TERM HUP
+endef
+
+# Every line of check.txt must be one of these, and each but instances and die must be there.
+# A line in any other form fails the layout.
 # $(call layout_judge,name) prints one line per failure.
 define layout_judge
-	awk -v name=$(1) ' \
-		/^(setup|hold) +(WC|BC) / { seen[$$1 " " $$2] = 1; if ($$3 + 0 < 0) print name ": " $$1 " slack " $$3 " ps at corner " $$2; next } \
-		/^unrouted / { seen["unrouted"] = 1; if ($$2 != "0") print name ": " $$2 " unrouted nets"; next } \
-		/^drc / { seen["drc"] = 1; if ($$2 != "0") print name ": " $$2 " router DRC violations"; next } \
-		END { n = split("setup WC,hold WC,setup BC,hold BC,unrouted,drc", need, ","); \
+	{ awk -v name=$(1) ' \
+		BEGIN { text["unrouted"] = "unrouted nets"; text["open"] = "nets whose wires miss a pin"; \
+			text["drc"] = "violations in the router DRC report"; \
+			text["final_drc"] = "DRC violations in the final layout"; \
+			text["undelayed"] = "ports without a minimum and a maximum delay" } \
+		/^(setup|hold) +(WC|BC) +-?[0-9]+\.[0-9]+ ps$$/ { seen[$$1 " " $$2] = 1; \
+			if ($$3 ~ /^-/) print name ": " $$1 " slack " $$3 " ps at corner " $$2; next } \
+		/^(setup|hold) +(WC|BC) +untimed$$/ { seen[$$1 " " $$2] = 1; \
+			print name ": no " $$1 " path is timed at corner " $$2; next } \
+		/^(unrouted|open|drc|final_drc|undelayed) +[0-9]+$$/ { seen[$$1] = 1; \
+			if ($$2 != 0) print name ": " $$2 " " text[$$1]; next } \
+		/^instances +[0-9]+$$/ || /^die +[0-9.]+ x [0-9.]+ um$$/ { next } \
+		{ print name ": unreadable line in check.txt: " $$0 } \
+		END { n = split("setup WC,hold WC,setup BC,hold BC,unrouted,open,drc,final_drc,undelayed", need, ","); \
 			for (i = 1; i <= n; i++) if (!(need[i] in seen)) print name ": no " need[i] " line in check.txt" }' \
-		$(PNR_OUT)/$(1)/check.txt
+		$(PNR_OUT)/$(1)/check.txt || echo "$(1): check.txt could not be judged"; }
 endef
 
 .PHONY: pnr $(addprefix pnr-,$(LAYOUT_UNITS))
 
 pnr:
+	@test -n "$(strip $(LAYOUT_UNITS))" || { echo "ERROR: LAYOUT_UNITS names no layout"; exit 1; }
 	@command -v $(LAYOUT_TOOL_NAME) > /dev/null || { echo "ERROR: $(LAYOUT_TOOL_NAME) is not on PATH"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "ERROR: no OpenROAD-flow-scripts in '$(FLOW_HOME)'"; exit 1; }
 	@mkdir -p $(PNR_OUT) && rm -f $(PNR_OUT)/summary.txt
@@ -49,24 +72,27 @@ pnr:
 	if grep -qv ': PASS' $(PNR_OUT)/summary.txt; then status=1; fi; \
 	if [ $$status -ne 0 ]; then echo "ERROR: make pnr failed, summary in $(PNR_OUT)/summary.txt"; exit 1; fi
 
-# One layout: synthesis, the flow, the final checks and the equivalence of the routed netlist.
+# One layout: synthesis, the flow and the final checks.
+# $(call layout_failed,name,step,log,seconds) records a failed step with its error lines.
+define layout_failed
+	grep -E '^\[ERROR|^Error' $(3) | head -5; \
+	if [ $$status -eq 124 ]; then why="$(2) timed out after $(4) s"; else why="$(2), exit $$status"; fi; \
+	echo "$(1): FAIL ($$why, log in $(3))" > $(PNR_OUT)/$(1)/result.txt; \
+	cat $(PNR_OUT)/$(1)/result.txt; exit 1
+endef
+
 pnr-%: SYNTH_STAGES = $(PNR_OUT)/$*/stages
 $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%:
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*
 	$(call synth_run,$(call layout_top,$*),$(call layout_params,$*),$(PNR_OUT)/$*/synth,rtl/$(call layout_top,$*).v,rtl)
 	@echo "layout of $* into $(PNR_OUT)/$*/flow"
 	@start=$$(date +%s); \
-	if ! $(call layout_flow,$*,) > $(PNR_OUT)/$*/flow.log 2>&1; then \
-		grep -E '^\[ERROR|^Error' $(PNR_OUT)/$*/flow.log | head -5; \
-		echo "$*: FAIL (layout flow, log in $(PNR_OUT)/$*/flow.log)" > $(PNR_OUT)/$*/result.txt; \
-		cat $(PNR_OUT)/$*/result.txt; exit 1; \
-	fi; \
+	$(call layout_step,$*,,$(PNR_OUT)/$*/flow.log,$(PNR_TIMEOUT)); \
+	if [ $$status -ne 0 ]; then $(call layout_failed,$*,layout flow,$(PNR_OUT)/$*/flow.log,$(PNR_TIMEOUT)); fi; \
 	echo "layout time $$(( $$(date +%s) - start )) s" > $(PNR_OUT)/$*/times.txt
-	@if ! $(call layout_flow,$*,run RUN_SCRIPT=$(abspath $(LAYOUT_CHECK)) \
-		LAYOUT_CHECK_REPORT=$(abspath $(PNR_OUT)/$*/check.txt)) > $(PNR_OUT)/$*/check.log 2>&1; then \
-		echo "$*: FAIL (final checks, log in $(PNR_OUT)/$*/check.log)" > $(PNR_OUT)/$*/result.txt; \
-		cat $(PNR_OUT)/$*/result.txt; exit 1; \
-	fi
+	@$(call layout_step,$*,run RUN_SCRIPT=$(abspath $(LAYOUT_CHECK)) \
+		LAYOUT_CHECK_REPORT=$(abspath $(PNR_OUT)/$*/check.txt),$(PNR_OUT)/$*/check.log,$(PNR_CHECK_TIMEOUT)); \
+	if [ $$status -ne 0 ]; then $(call layout_failed,$*,final checks,$(PNR_OUT)/$*/check.log,$(PNR_CHECK_TIMEOUT)); fi
 	@cat $(PNR_OUT)/$*/check.txt
 	@$(call layout_judge,$*) > $(PNR_OUT)/$*/misses.txt; \
 	if [ -s $(PNR_OUT)/$*/misses.txt ]; then \
