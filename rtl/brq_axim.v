@@ -375,7 +375,8 @@ module brq_axim (
     assign m_axi_awvalid = rst_n && awvalid_reg;
     assign m_axi_wdata   = w_out[DW-1:0];
     assign m_axi_wstrb   = STROBES;
-    assign m_axi_wlast   = w_out[DW];
+    // The slice's data has no reset, so last is held low while no beat is offered
+    assign m_axi_wlast   = rst_n && w_out_valid && w_out[DW];
     assign m_axi_wvalid  = rst_n && w_out_valid;
     assign m_axi_bready  = 1'b1;
     assign m_axi_arid    = 1'b0;
