@@ -9,6 +9,9 @@ PNR_JOBS ?= 2
 PNR_CORES ?= 4
 PNR_TIMEOUT ?= 7200
 PNR_CHECK_TIMEOUT ?= 1800
+PNR_EQUIV_WALL ?= 1800
+# The synthesized top netlists run one at a time after the layouts, because each takes 6 to 9 GB.
+PNR_NETLIST_RUNS ?= gates gates-cd
 LAYOUT_CONFIG := syn/layout/config.mk
 LAYOUT_CHECK := syn/layout/check.tcl
 
@@ -68,11 +71,20 @@ pnr:
 		if [ -f $(PNR_OUT)/$$name/result.txt ]; then cat $(PNR_OUT)/$$name/result.txt; \
 		else echo "$$name: FAIL (no result)"; status=1; fi; \
 	done > $(PNR_OUT)/summary.txt; \
+	for target in $(PNR_NETLIST_RUNS); do \
+		echo "netlist run make $$target, log in $(PNR_OUT)/$$target.log"; \
+		if $(MAKE) --no-print-directory $$target > $(PNR_OUT)/$$target.log 2>&1; then \
+			echo "$$target: PASS (synthesized netlist: job test and reset from X)" >> $(PNR_OUT)/summary.txt; \
+		else \
+			echo "$$target: FAIL (log in $(PNR_OUT)/$$target.log)" >> $(PNR_OUT)/summary.txt; status=1; \
+		fi; \
+	done; \
 	cat $(PNR_OUT)/summary.txt; \
 	if grep -qv ': PASS' $(PNR_OUT)/summary.txt; then status=1; fi; \
 	if [ $$status -ne 0 ]; then echo "ERROR: make pnr failed, summary in $(PNR_OUT)/summary.txt"; exit 1; fi
 
-# One layout: synthesis, the flow and the final checks.
+# One layout: synthesis, the flow, the final checks and the equivalence of the routed netlist.
+# The intermediate databases are removed at the end to keep a full run to a few gigabytes.
 # $(call layout_failed,name,step,log,seconds) records a failed step with its error lines.
 define layout_failed
 	grep -E '^\[ERROR|^Error' $(3) | head -5; \
@@ -95,9 +107,16 @@ $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%:
 	if [ $$status -ne 0 ]; then $(call layout_failed,$*,final checks,$(PNR_OUT)/$*/check.log,$(PNR_CHECK_TIMEOUT)); fi
 	@cat $(PNR_OUT)/$*/check.txt
 	@$(call layout_judge,$*) > $(PNR_OUT)/$*/misses.txt; \
+	echo "equivalence of the routed $* into $(PNR_OUT)/$*/equiv"; \
+	$(PYTHON) tools/layout_equiv.py --top $(call layout_top,$*) --params '$(call layout_params,$*)' \
+		--netlist $(PNR_OUT)/$*/flow/results/asap7/$*/base/6_final.v --stages $(PNR_OUT)/$*/stages \
+		--out $(PNR_OUT)/$*/equiv --wall $(PNR_EQUIV_WALL) --threads $(PNR_CORES) \
+		|| echo "$*: the routed netlist is not proved equal to the RTL ($$(cat $(PNR_OUT)/$*/equiv/equiv.txt 2>/dev/null || echo no result))" \
+		>> $(PNR_OUT)/$*/misses.txt; \
+	rm -f $(PNR_OUT)/$*/flow/results/asap7/$*/base/[1-5]_*.odb $(PNR_OUT)/$*/flow/results/asap7/$*/base/6_1_*; \
 	if [ -s $(PNR_OUT)/$*/misses.txt ]; then \
 		{ echo "$*: FAIL"; cat $(PNR_OUT)/$*/misses.txt; } > $(PNR_OUT)/$*/result.txt; \
 		cat $(PNR_OUT)/$*/result.txt; exit 1; \
 	fi
-	@echo "$*: PASS ($$(paste -sd, $(PNR_OUT)/$*/check.txt | tr -s ' '))" > $(PNR_OUT)/$*/result.txt
+	@echo "$*: PASS ($$(paste -sd, $(PNR_OUT)/$*/check.txt | tr -s ' '), equivalent)" > $(PNR_OUT)/$*/result.txt
 	@cat $(PNR_OUT)/$*/result.txt
