@@ -94,6 +94,11 @@ foreach corner {WC BC} {
     }
 }
 
+# A register that no stated clock reaches has no timed path of its own.
+set registers [llength [all_registers]]
+set clocked [expr {[llength [all_clocks]] ? [llength [all_registers -clock [all_clocks]]] : 0}]
+put [format "%-10s %d" unclocked [expr {$registers - $clocked}]]
+
 # A wire that misses a pin leaves that load out of its net's extraction, so the timer counts
 # its driver as partly annotated. A driver with no parasitics at all is an output that drives
 # nothing, or a net that is counted above as unrouted.
