@@ -45,16 +45,17 @@ define layout_judge
 		BEGIN { text["unrouted"] = "unrouted nets"; text["open"] = "nets whose wires miss a pin"; \
 			text["drc"] = "violations in the router DRC report"; \
 			text["final_drc"] = "DRC violations in the final layout"; \
-			text["undelayed"] = "ports without a minimum and a maximum delay" } \
+			text["undelayed"] = "ports without a minimum and a maximum delay"; \
+			text["unclocked"] = "registers that no stated clock reaches" } \
 		/^(setup|hold) +(WC|BC) +-?[0-9]+\.[0-9]+ ps$$/ { seen[$$1 " " $$2] = 1; \
 			if ($$3 ~ /^-/) print name ": " $$1 " slack " $$3 " ps at corner " $$2; next } \
 		/^(setup|hold) +(WC|BC) +untimed$$/ { seen[$$1 " " $$2] = 1; \
 			print name ": no " $$1 " path is timed at corner " $$2; next } \
-		/^(unrouted|open|drc|final_drc|undelayed) +[0-9]+$$/ { seen[$$1] = 1; \
+		/^(unrouted|open|drc|final_drc|undelayed|unclocked) +[0-9]+$$/ { seen[$$1] = 1; \
 			if ($$2 != 0) print name ": " $$2 " " text[$$1]; next } \
 		/^instances +[0-9]+$$/ || /^die +[0-9.]+ x [0-9.]+ um$$/ { next } \
 		{ print name ": unreadable line in check.txt: " $$0 } \
-		END { n = split("setup WC,hold WC,setup BC,hold BC,unrouted,open,drc,final_drc,undelayed", need, ","); \
+		END { n = split("setup WC,hold WC,setup BC,hold BC,unclocked,unrouted,open,drc,final_drc,undelayed", need, ","); \
 			for (i = 1; i <= n; i++) if (!(need[i] in seen)) print name ": no " need[i] " line in check.txt" }' \
 		$(PNR_OUT)/$(1)/check.txt || echo "$(1): check.txt could not be judged"; }
 endef
@@ -104,7 +105,10 @@ $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%:
 	echo "layout time $$(( $$(date +%s) - start )) s" > $(PNR_OUT)/$*/times.txt
 	@$(call layout_step,$*,run RUN_SCRIPT=$(abspath $(LAYOUT_CHECK)) \
 		LAYOUT_CHECK_REPORT=$(abspath $(PNR_OUT)/$*/check.txt),$(PNR_OUT)/$*/check.log,$(PNR_CHECK_TIMEOUT)); \
-	if [ $$status -ne 0 ]; then $(call layout_failed,$*,final checks,$(PNR_OUT)/$*/check.log,$(PNR_CHECK_TIMEOUT)); fi
+	if [ $$status -ne 0 ]; then \
+		$(call layout_judge,$*) 2> /dev/null | grep -v ' line in check.txt$$'; \
+		$(call layout_failed,$*,final checks,$(PNR_OUT)/$*/check.log,$(PNR_CHECK_TIMEOUT)); \
+	fi
 	@cat $(PNR_OUT)/$*/check.txt
 	@$(call layout_judge,$*) > $(PNR_OUT)/$*/misses.txt; \
 	echo "equivalence of the routed $* into $(PNR_OUT)/$*/equiv"; \
