@@ -387,7 +387,7 @@ module brq_det_back #(
     wire [  ACC_W-1:0] pend_mean = pend_reg[R_MEAN+:ACC_W];
 
     // READS OF THE PREVIOUS CELL
-    // Four reads in four cycles right after the event, answered three cycles later in order.
+    // Four reads in four cycles right after the event, answered four cycles later in order.
     reg                read_reg;
     reg  [        1:0] read_count_reg;
     reg  [4*ACC_W-1:0] low_reg;

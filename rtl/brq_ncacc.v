@@ -67,8 +67,9 @@ module brq_ncacc (
     localparam BANK_W = 2;  // bank from the low bits of the cell
     localparam BANK_AW = `BRQ_CELL_W - BANK_W + SLOT_W - 4;  // {cell, row} within a bank
 
-    // Stages: 0 input, 1-3 delay, 4-11 lane datapath, 12 lane to quarter, 13-14 accumulate,
-    // 15 final pass. The row cache has nine cycles from stage 0 to load a row.
+    // Stages behind the input registers: 0 input, 1-3 delay, 4-11 lane datapath, 12 lane to
+    // quarter, 13-14 accumulate, 15 final pass. The row cache has nine cycles from stage 0 to load
+    // a row.
     localparam DELAY = 3;
     localparam STAGES = 15;
     localparam SHIFT_STAGE = 9;
@@ -91,7 +92,36 @@ module brq_ncacc (
         end
     endfunction
 
-    wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
+    wire [KILL_W-1:0] kill_in = {kill_valid, kill_ctx, kill_jobs};
+
+    // INPUT REGISTERS
+    // Every input is registered ahead of any logic, so the hold buffers behind the input ports
+    // share no path with logic. The unit runs a cycle behind its ports and also leaves reset a
+    // cycle after rst_n, when no slot, kill or read can arrive yet.
+    reg reset_n_reg;
+    reg in_first_reg;
+    reg in_valid_reg;
+    reg [`BRQ_TAG_W-1:0] in_tag_reg;
+    reg [`BRQ_LANE_DATA_W-1:0] in_data_reg;
+    reg [KILL_W-1:0] kill_reg;  // {valid, ctx, jobs}
+
+    always @(posedge clk) begin
+        reset_n_reg <= rst_n;
+    end
+
+    always @(posedge clk) begin
+        if (!reset_n_reg) begin
+            in_first_reg <= 1'b0;
+            in_valid_reg <= 1'b0;
+            kill_reg     <= {KILL_W{1'b0}};
+        end else begin
+            in_first_reg <= s_first;
+            in_valid_reg <= s_valid;
+            kill_reg     <= kill_in;
+        end
+        in_tag_reg  <= s_tag;
+        in_data_reg <= s_data;
+    end
 
     // PER-JOB TABLES
     reg [PAIRS-1:0] gen_reg;
@@ -101,18 +131,18 @@ module brq_ncacc (
 
     always @(*) begin
         for (index = 0; index < PAIRS; index = index + 1) begin
-            flip[index] = kill_hit(index[PAIR_W-1:0], kill);
+            flip[index] = kill_hit(index[PAIR_W-1:0], kill_reg);
         end
     end
 
     // SLOT ARRIVAL
-    wire new_slot = s_valid && s_first;
-    wire [PAIR_W-1:0] tag_pair = {s_tag[`BRQ_TAG_CTX], s_tag[`BRQ_TAG_JOB]};
-    wire tag_block = s_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK;
-    wire tag_jfirst = s_tag[`BRQ_TAG_JFIRST];
+    wire new_slot = in_valid_reg && in_first_reg;
+    wire [PAIR_W-1:0] tag_pair = {in_tag_reg[`BRQ_TAG_CTX], in_tag_reg[`BRQ_TAG_JOB]};
+    wire tag_block = in_tag_reg[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK;
+    wire tag_jfirst = in_tag_reg[`BRQ_TAG_JFIRST];
     // A slot is stale when its generation is behind the pair's or a kill of the pair lands with
     // its first sample. A kill later in the slot drops the rest of it through slot_drop_reg.
-    wire tag_drop = s_tag[`BRQ_TAG_GEN] != gen_reg[tag_pair] || flip[tag_pair];
+    wire tag_drop = in_tag_reg[`BRQ_TAG_GEN] != gen_reg[tag_pair] || flip[tag_pair];
     wire tag_open = tag_block && tag_jfirst && !tag_drop;
 
     reg slot_block_reg;
@@ -129,14 +159,14 @@ module brq_ncacc (
     reg [PHASE_W-1:0] slot_offset_reg;
 
     wire block_now = new_slot ? tag_block : slot_block_reg;
-    wire drop_now = new_slot ? tag_drop : (slot_drop_reg || kill_hit(slot_pair_reg, kill));
+    wire drop_now = new_slot ? tag_drop : (slot_drop_reg || kill_hit(slot_pair_reg, kill_reg));
     wire [PAIR_W-1:0] pair_now = new_slot ? tag_pair : slot_pair_reg;
     wire [`BRQ_SLOT_W-1:0] time_now = new_slot ? {`BRQ_SLOT_W{1'b0}} : slot_time_reg + 1'b1;
-    wire [      PHASE_W-1:0]  offset_now = new_slot ? (~s_tag[`BRQ_TAG_SLIDE] + 1'b1) :
+    wire [      PHASE_W-1:0]  offset_now = new_slot ? (~in_tag_reg[`BRQ_TAG_SLIDE] + 1'b1) :
         slot_offset_reg + 1'b1;
 
     always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!reset_n_reg) begin
             slot_block_reg  <= 1'b0;
             slot_drop_reg   <= 1'b0;
             slot_pair_reg   <= {PAIR_W{1'b0}};
@@ -146,7 +176,7 @@ module brq_ncacc (
             slot_block_reg <= block_now;
             slot_drop_reg  <= drop_now;
             slot_pair_reg  <= pair_now;
-            if (s_valid) begin
+            if (in_valid_reg) begin
                 slot_time_reg   <= time_now;
                 slot_offset_reg <= offset_now;
             end
@@ -155,29 +185,29 @@ module brq_ncacc (
 
     always @(posedge clk) begin
         if (new_slot) begin
-            slot_cell_reg   <= s_tag[`BRQ_TAG_CELL];
-            slot_cfirst_reg <= s_tag[`BRQ_TAG_CFIRST];
-            slot_clast_reg  <= s_tag[`BRQ_TAG_CLAST];
+            slot_cell_reg   <= in_tag_reg[`BRQ_TAG_CELL];
+            slot_cfirst_reg <= in_tag_reg[`BRQ_TAG_CFIRST];
+            slot_clast_reg  <= in_tag_reg[`BRQ_TAG_CLAST];
             slot_jfirst_reg <= tag_jfirst;
         end
     end
 
     // SLOT FIELDS OF THE SECOND CYCLE
     // The tag is taken whole in every cycle and the slot fields that are not needed in stage 0
-    // are loaded from it one cycle later, to keep the load of the first sample off s_valid.
+    // are loaded from it one cycle later, to keep the load of the first sample off in_valid_reg.
     reg new_reg;
     reg open_reg;
     reg [`BRQ_TAG_W-1:0] tag_reg;
 
     always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!reset_n_reg) begin
             new_reg  <= 1'b0;
             open_reg <= 1'b0;
         end else begin
             new_reg  <= new_slot;
             open_reg <= new_slot && tag_open;
         end
-        tag_reg <= s_tag;
+        tag_reg <= in_tag_reg;
     end
 
     wire [PAIR_W-1:0] new_pair = {tag_reg[`BRQ_TAG_CTX], tag_reg[`BRQ_TAG_JOB]};
@@ -198,7 +228,7 @@ module brq_ncacc (
     // The next slot of a pair comes at least a slot later, so the exponent may be written in the
     // second cycle.
     always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!reset_n_reg) begin
             gen_reg  <= {PAIRS{1'b0}};
             aexp_reg <= {(PAIRS * AEXP_W) {1'b0}};
         end else begin
@@ -227,7 +257,7 @@ module brq_ncacc (
         {slot_exp_reg[`BRQ_EXP_W-1], slot_exp_reg, 1'b0};
 
     always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!reset_n_reg) begin
             for (index = 0; index < STAGES; index = index + 1) begin
                 ctl_valid_reg[index]  <= 1'b0;
                 ctl_block_reg[index]  <= 1'b0;
@@ -235,13 +265,13 @@ module brq_ncacc (
                 ctl_tlast_reg[index]  <= 1'b0;
             end
         end else begin
-            ctl_valid_reg[0]  <= s_valid && block_now && !drop_now;
-            ctl_block_reg[0]  <= s_valid && block_now;
+            ctl_valid_reg[0]  <= in_valid_reg && block_now && !drop_now;
+            ctl_block_reg[0]  <= in_valid_reg && block_now;
             ctl_tfirst_reg[0] <= new_slot;
-            ctl_tlast_reg[0]  <= s_valid && time_now == SLOT_END;
+            ctl_tlast_reg[0]  <= in_valid_reg && time_now == SLOT_END;
             for (index = 1; index < STAGES; index = index + 1) begin
                 ctl_valid_reg[index] <= ctl_valid_reg[index-1] && !kill_hit(
-                    ctl_pair_reg[index-1], kill
+                    ctl_pair_reg[index-1], kill_reg
                 );
                 ctl_block_reg[index] <= ctl_block_reg[index-1];
                 ctl_tfirst_reg[index] <= ctl_tfirst_reg[index-1];
@@ -251,8 +281,8 @@ module brq_ncacc (
     end
 
     always @(posedge clk) begin
-        ctl_cfirst_reg[0] <= new_slot ? s_tag[`BRQ_TAG_CFIRST] : slot_cfirst_reg;
-        ctl_clast_reg[0]  <= new_slot ? s_tag[`BRQ_TAG_CLAST] : slot_clast_reg;
+        ctl_cfirst_reg[0] <= new_slot ? in_tag_reg[`BRQ_TAG_CFIRST] : slot_cfirst_reg;
+        ctl_clast_reg[0]  <= new_slot ? in_tag_reg[`BRQ_TAG_CLAST] : slot_clast_reg;
         ctl_jfirst_reg[0] <= new_slot ? tag_jfirst : slot_jfirst_reg;
         ctl_pair_reg[0]   <= pair_now;
         ctl_offset_reg[0] <= offset_now;
@@ -281,7 +311,7 @@ module brq_ncacc (
     reg [`BRQ_LANE_DATA_W-1:0] data_reg[0:DELAY];
 
     always @(posedge clk) begin
-        data_reg[0] <= s_data;
+        data_reg[0] <= in_data_reg;
         for (index = 1; index <= DELAY; index = index + 1) begin
             data_reg[index] <= data_reg[index-1];
         end
@@ -355,7 +385,7 @@ module brq_ncacc (
                 .PARITY(parity)
             ) u_rows (
                 .clk      (clk),
-                .rst_n    (rst_n),
+                .rst_n    (reset_n_reg),
                 .la_valid (ctl_valid_reg[0]),
                 .la_start (ctl_block_reg[0] && la_start),
                 .la_end   (ctl_block_reg[0] && la_end),
@@ -383,7 +413,7 @@ module brq_ncacc (
     // BANKS
     brq_ncacc_banks u_banks (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (reset_n_reg),
         .op_valid     (op_valid),
         .op_we        (op_we),
         .op_bank      (op_bank),
@@ -406,7 +436,7 @@ module brq_ncacc (
     // Every slot start goes to cd with its tag, and cd counts its budget from this cycle. A scan
     // slot is neither a block nor a pass, so it writes nothing here.
     assign scan_first = new_slot;
-    assign scan_tag   = s_tag;
+    assign scan_tag   = in_tag_reg;
 
     // FINAL PASS AND SATURATION
     wire [`BRQ_LANE_ACC_W-1:0] sums =
@@ -415,8 +445,10 @@ module brq_ncacc (
     wire any_clamp = |rows_clamp;
     wire [PAIR_W-1:0] out_pair = ctl_pair_reg[OUT_STAGE];
     wire [1:0] rotate_out = ctl_offset_reg[OUT_STAGE][PHASE_W-1:SLOT_W];
-    wire out_valid = ctl_valid_reg[OUT_STAGE] && !kill_hit(out_pair, kill);
+    wire out_valid = ctl_valid_reg[OUT_STAGE] && !kill_hit(out_pair, kill_reg);
     wire out_open = ctl_tfirst_reg[OUT_STAGE] && ctl_jfirst_reg[OUT_STAGE];
+    // The pass also takes the kill at the ports, so that it still stops in the cycle after a kill.
+    wire pass_valid = out_valid && !kill_hit(out_pair, kill_in);
     wire sat_next = (!out_open && sat_reg[out_pair]) || any_clamp;
 
     reg m_valid_reg;
@@ -442,7 +474,7 @@ module brq_ncacc (
     end
 
     always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!reset_n_reg) begin
             sat_reg        <= {PAIRS{1'b0}};
             m_valid_reg    <= 1'b0;
             m_first_reg    <= 1'b0;
@@ -452,9 +484,9 @@ module brq_ncacc (
             if (out_valid) begin
                 sat_reg[out_pair] <= sat_next;
             end
-            m_valid_reg    <= out_valid && ctl_clast_reg[OUT_STAGE];
-            m_first_reg    <= out_valid && ctl_clast_reg[OUT_STAGE] && ctl_tfirst_reg[OUT_STAGE];
-            m_last_reg     <= out_valid && ctl_clast_reg[OUT_STAGE] && ctl_tlast_reg[OUT_STAGE];
+            m_valid_reg    <= pass_valid && ctl_clast_reg[OUT_STAGE];
+            m_first_reg    <= pass_valid && ctl_clast_reg[OUT_STAGE] && ctl_tfirst_reg[OUT_STAGE];
+            m_last_reg     <= pass_valid && ctl_clast_reg[OUT_STAGE] && ctl_tlast_reg[OUT_STAGE];
             done_valid_reg <= ctl_block_reg[OUT_STAGE] && ctl_tlast_reg[OUT_STAGE];
         end
     end

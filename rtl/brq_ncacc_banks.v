@@ -41,16 +41,35 @@ module brq_ncacc_banks (
     genvar parity;
     genvar quarter;
 
+    // DETECTION REQUEST
+    // A read is registered before it meets the grant, which keeps the request inputs off the row
+    // caches. The answer follows four cycles after the read.
+    reg                    request_valid_reg;
+    reg [      CELL_W-1:0] request_cell_reg;
+    reg [`BRQ_PHASE_W-1:0] request_phase_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            request_valid_reg <= 1'b0;
+        end else begin
+            request_valid_reg <= rd_valid;
+        end
+        request_cell_reg  <= rd_cell;
+        request_phase_reg <= rd_phase;
+    end
+
     // ARBITRATION
     // A detection read takes its macro, and the stream operation that wanted the same bank and
     // parity waits a cycle. Scan reads are not arbitrated, because they come only in the scan
     // budget, where neither of the others may come (the checker asserts that). Keeping them off
     // the grant keeps the row caches' grant path as it was.
-    wire [1:0] rd_bank = rd_cell[1:0];
-    wire       rd_parity = rd_phase[3];
+    wire [1:0] rd_bank = request_cell_reg[1:0];
+    wire       rd_parity = request_phase_reg[3];
 
-    assign op_grant[0] = op_valid[0] && !(rd_valid && !rd_parity && rd_bank == op_bank[1:0]);
-    assign op_grant[1] = op_valid[1] && !(rd_valid && rd_parity && rd_bank == op_bank[3:2]);
+    assign op_grant[0] = op_valid[0] &&
+        !(request_valid_reg && !rd_parity && rd_bank == op_bank[1:0]);
+    assign op_grant[1] = op_valid[1] &&
+        !(request_valid_reg && rd_parity && rd_bank == op_bank[3:2]);
 
     // REGISTERED ACCESSES
     reg [ 1:0] access_valid_reg;
@@ -77,7 +96,7 @@ module brq_ncacc_banks (
             det_data_valid_reg <= 1'b0;
         end else begin
             access_valid_reg   <= op_grant;
-            det_valid_reg      <= rd_valid;
+            det_valid_reg      <= request_valid_reg;
             det_data_valid_reg <= det_valid_reg;
         end
     end
@@ -89,22 +108,32 @@ module brq_ncacc_banks (
         data_bank_reg      <= access_bank_reg;
         det_bank_reg       <= rd_bank;
         det_parity_reg     <= rd_parity;
-        det_quarter_reg    <= rd_phase[10:9];
-        det_addr_reg       <= {rd_cell[4:2], rd_phase[8:4]};
-        det_entry_reg      <= rd_phase[2:0];
+        det_quarter_reg    <= request_phase_reg[10:9];
+        det_addr_reg       <= {request_cell_reg[4:2], request_phase_reg[8:4]};
+        det_entry_reg      <= request_phase_reg[2:0];
         det_data_macro_reg <= {det_bank_reg, det_parity_reg, det_quarter_reg};
         det_data_entry_reg <= det_entry_reg;
     end
 
     // SCAN READ ROWS
     // Rows r and r + 1 have opposite parities, so each read takes one even and one odd macro of
-    // its bank, possibly in different quarters.
+    // its bank, possibly in different quarters. The request is registered as it comes, and the
+    // macro addresses are formed in the access cycle, to keep the row arithmetic off the inputs.
     reg [LANES-1:0] scan_valid_reg;
-    reg [LANES-1:0] scan_swap_reg;
+    reg [LANES*CELL_W-1:0] scan_cell_reg;
+    reg [LANES*ROWS_W-1:0] scan_row_reg;
     reg [LANES-1:0] scan_swap_data_reg;
-    reg [2*LANES*8-1:0] scan_addr_reg;  // {odd, even} per lane
-    reg [2*LANES*2-1:0] scan_quarter_reg;  // {odd, even} per lane
     reg [2*LANES*2-1:0] scan_quarter_data_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            scan_valid_reg <= {LANES{1'b0}};
+        end else begin
+            scan_valid_reg <= scan_rd_valid;
+        end
+        scan_cell_reg <= scan_rd_cell;
+        scan_row_reg  <= scan_rd_row;
+    end
 
     // The odd row of the pair is r or r + 1, whichever is odd, and both share r >> 1. The even
     // row is one pair on when r is odd, with 255 wrapping to 0.
@@ -112,15 +141,15 @@ module brq_ncacc_banks (
     reg [ROWS_W-2:0] pair;
     reg [ROWS_W-2:0] pair_next;
     reg [CELL_W-3:0] cell_line;
-    reg [2*LANES*8-1:0] scan_addr;
-    reg [2*LANES*2-1:0] scan_quarter;
+    reg [2*LANES*8-1:0] scan_addr;  // {odd, even} per lane
+    reg [2*LANES*2-1:0] scan_quarter;  // {odd, even} per lane
     reg [LANES-1:0] scan_swap;
 
     always @(*) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-            cell_line = scan_rd_cell[lane*CELL_W+2+:CELL_W-2];
-            pair = scan_rd_row[lane*ROWS_W+1+:ROWS_W-1];
-            scan_swap[lane] = scan_rd_row[lane*ROWS_W];
+            cell_line = scan_cell_reg[lane*CELL_W+2+:CELL_W-2];
+            pair = scan_row_reg[lane*ROWS_W+1+:ROWS_W-1];
+            scan_swap[lane] = scan_row_reg[lane*ROWS_W];
             pair_next = pair + {{(ROWS_W - 2) {1'b0}}, scan_swap[lane]};
             scan_addr[lane*16+:8] = {cell_line, pair_next[4:0]};
             scan_addr[lane*16+8+:8] = {cell_line, pair[4:0]};
@@ -130,19 +159,8 @@ module brq_ncacc_banks (
     end
 
     always @(posedge clk) begin
-        if (!rst_n) begin
-            scan_valid_reg <= {LANES{1'b0}};
-        end else begin
-            scan_valid_reg <= scan_rd_valid;
-        end
-    end
-
-    always @(posedge clk) begin
-        scan_swap_reg         <= scan_swap;
-        scan_addr_reg         <= scan_addr;
-        scan_quarter_reg      <= scan_quarter;
-        scan_swap_data_reg    <= scan_swap_reg;
-        scan_quarter_data_reg <= scan_quarter_reg;
+        scan_swap_data_reg    <= scan_swap;
+        scan_quarter_data_reg <= scan_quarter;
     end
 
     // MACROS
@@ -163,11 +181,11 @@ module brq_ncacc_banks (
                     wire stream_hit = access_valid_reg[parity] &&
                         access_bank_reg[parity*2+:2] == BANK_ID;
                     wire scan_hit = scan_valid_reg[bank] &&
-                        scan_quarter_reg[bank*4+parity*2+:2] == QUARTER_ID;
+                        scan_quarter[bank*4+parity*2+:2] == QUARTER_ID;
                     wire en = scan_hit || det_hit || stream_hit;
                     wire we = stream_hit && access_we_reg[parity];
                     wire [7:0] addr = det_hit ? det_addr_reg : stream_hit ?
-                        access_addr_reg[parity*8+:8] : scan_addr_reg[bank*16+parity*8+:8];
+                        access_addr_reg[parity*8+:8] : scan_addr[bank*16+parity*8+:8];
 
                     brq_ram_sp #(
                         .DEPTH(DEPTH),

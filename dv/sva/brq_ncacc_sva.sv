@@ -29,6 +29,10 @@ module brq_ncacc_sva (
     input logic                  blk_done_valid,
     input logic [`BRQ_TAG_W-1:0] blk_done_tag,
 
+    // SCAN SLOTS
+    input logic                  scan_first,
+    input logic [`BRQ_TAG_W-1:0] scan_tag,
+
     // SCAN READS
     input logic [                `BRQ_LANES-1:0] bank_rd_valid,
     input logic [    `BRQ_LANES*`BRQ_CELL_W-1:0] bank_rd_cell,
@@ -47,15 +51,18 @@ module brq_ncacc_sva (
     input logic [ 1:0] miss,
     input logic [ 3:0] victim,
     input logic [11:0] uses,
-    input logic [ 1:0] accumulate
+    input logic [ 1:0] accumulate,
+
+    // LOCAL RESET
+    input logic local_rst_n
 );
 
     localparam int SLOT = 512;
-    localparam int LATENCY = 16;
-    localparam int READ_LATENCY = 3;
+    localparam int LATENCY = 17;
+    localparam int READ_LATENCY = 4;
     localparam int READ_MAX = 8;
     // A stream sample reaches the accumulate stage of the row caches this many cycles later.
-    localparam int ACC_DELAY = 13;
+    localparam int ACC_DELAY = 14;
     localparam int TAG_W = `BRQ_TAG_W;
     localparam int KILL_W = 1 + `BRQ_CTX_W + `BRQ_NJOB;
     localparam int PAIRS = `BRQ_NCTX * `BRQ_NJOB;
@@ -159,9 +166,11 @@ module brq_ncacc_sva (
 
     // WRITES OF STALE BLOCKS
     // The tag of every sample follows it to the accumulate stage, where only the current
-    // generation of its pair may add to a row.
+    // generation of its pair may add to a row. The unit takes a kill a cycle after the ports, as
+    // it takes the stream, so the generations are those of the cycle before.
     logic [TAG_W-1:0] slot_tag;
     logic [TAG_W-1:0] acc_tag  [ACC_DELAY];
+    logic [PAIRS-1:0] gen_before;
 
     always_ff @(posedge clk) begin
         if (s_valid && s_first) begin
@@ -171,10 +180,11 @@ module brq_ncacc_sva (
         for (int stage = 1; stage < ACC_DELAY; stage++) begin
             acc_tag[stage] <= acc_tag[stage-1];
         end
+        gen_before <= gen;
     end
 
     a_write_current :
-    assert property (|accumulate |-> current(gen, acc_tag[ACC_DELAY-1]))
+    assert property (|accumulate |-> current(gen_before, acc_tag[ACC_DELAY-1]))
     else $error("a block of an older generation added to a row");
 
     // DETECTION READS
@@ -221,12 +231,33 @@ module brq_ncacc_sva (
     else $error("a row was replaced while samples for it were in flight");
 
     // SCAN BUDGET
-    // In cycles 96 to 511 of a scan slot the banks belong to cd. The stream of the slot before
-    // has finished by then, the slot after has not begun, and detection has read its previous
-    // cells, so no stream access or detection read may be asked for.
+    // In cycles 96 to 511 of a scan slot, counted from its scan_first, the banks belong to cd.
+    // The stream of the slot before has finished by then, the slot after has not begun, and
+    // detection has read its previous cells, so no stream access or detection read may be asked
+    // for. A detection read reaches its macro a cycle later than a scan read, so it must also keep
+    // out of the cycle before the budget.
+    int scan_count;
+    logic [TAG_W-1:0] scan_slot_tag;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            scan_count <= SLOT;
+        end else if (scan_first) begin
+            scan_count <= 1;
+        end else if (scan_count < SLOT) begin
+            scan_count <= scan_count + 1;
+        end
+        if (scan_first) begin
+            scan_slot_tag <= scan_tag;
+        end
+    end
+
+    logic scan_slot;
     logic budget;
-    assign budget = !(s_valid && s_first) && slot_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN &&
-        in_count >= BUDGET_START && in_count < SLOT;
+    logic det_budget;
+    assign scan_slot = !scan_first && scan_slot_tag[`BRQ_TAG_KIND] == `BRQ_KIND_SCAN;
+    assign budget = scan_slot && scan_count >= BUDGET_START && scan_count < SLOT;
+    assign det_budget = scan_slot && scan_count >= BUDGET_START - 1 && scan_count < SLOT;
 
     a_budget_reads :
     assert property (|bank_rd_valid |-> budget)
@@ -234,11 +265,11 @@ module brq_ncacc_sva (
 
     a_budget_stream :
     assert property (budget |-> !(|op_valid))
-    else $error("stream bank access in the scan budget, cycle %0d", in_count);
+    else $error("stream bank access in the scan budget, cycle %0d", scan_count);
 
     a_budget_det :
-    assert property (budget |-> !rd_valid)
-    else $error("detection read in the scan budget, cycle %0d", in_count);
+    assert property (det_budget |-> !rd_valid)
+    else $error("detection read in the scan budget, cycle %0d", scan_count);
 
     for (genvar lane = 0; lane < `BRQ_LANES; lane++) begin : g_scan_lane
         a_scan_bank :
@@ -246,6 +277,12 @@ module brq_ncacc_sva (
             bank_rd_cell[lane*`BRQ_CELL_W+:2] == 2'(lane))
         else $error("scan read of lane %0d names a cell of another bank", lane);
     end
+
+    // LOCAL RESET
+    // The unit leaves reset a cycle after rst_n, and nothing may arrive in that cycle.
+    a_reset_quiet :
+    assert property (!local_rst_n |-> !s_valid && !kill_valid && !rd_valid && !(|bank_rd_valid))
+    else $error("input active in the last cycle of the unit's own reset");
 
     // BLOCK DONE
     a_done_once :
@@ -277,7 +314,7 @@ module brq_ncacc_sva (
     c_scan_read :
     cover property (&bank_rd_valid);
     c_budget_end :
-    cover property (|bank_rd_valid && in_count == SLOT - 1);
+    cover property (|bank_rd_valid && scan_count == SLOT - 1);
     c_wrap :
     cover property (s_valid && s_first && s_tag[`BRQ_TAG_SLIDE] == '1);
 
@@ -300,6 +337,8 @@ bind brq_ncacc brq_ncacc_sva u_sva (
     .rd_rsp_valid  (rd_rsp_valid),
     .blk_done_valid(blk_done_valid),
     .blk_done_tag  (blk_done_tag),
+    .scan_first    (scan_first),
+    .scan_tag      (scan_tag),
     .bank_rd_valid (bank_rd_valid),
     .bank_rd_cell  (bank_rd_cell),
     .op_valid      (op_valid),
@@ -313,5 +352,6 @@ bind brq_ncacc brq_ncacc_sva u_sva (
     .miss          ({g_rows[1].u_rows.miss, g_rows[0].u_rows.miss}),
     .victim        ({g_rows[1].u_rows.victim, g_rows[0].u_rows.victim}),
     .uses          ({g_rows[1].u_rows.uses, g_rows[0].u_rows.uses}),
-    .accumulate    ({g_rows[1].u_rows.x1_op, g_rows[0].u_rows.x1_op})
+    .accumulate    ({g_rows[1].u_rows.x1_op, g_rows[0].u_rows.x1_op}),
+    .local_rst_n   (reset_n_reg)
 );

@@ -675,9 +675,9 @@ SOAK_HOSTS = {
 # of fold beyond, and the result buffer that a job holds for its final pass and hand-off.
 # The write channel carries one burst at a time, so every live job's result and record
 # bursts count too. On top come the job's own fetch and record bursts, a slot each to wait
-# for the grant and the launch, and the 2,219 cycles from the launch of a last block to
+# for the grant and the launch, and the 2,220 cycles from the launch of a last block to
 # its hand-off.
-LAUNCH_TO_HANDOFF = 2219
+LAUNCH_TO_HANDOFF = 2220
 RESULT_BUFFER_SLOTS = 2
 
 

@@ -29,8 +29,11 @@ SETTLE = 120
 # predecessor's last word, so detection may still read the previous job's values then.
 HOLD_WINDOW = 27
 # Scan reads own the banks in these cycles of a scan slot, and their data follows three cycles on.
+# Like cd, the bench counts the cycles of a slot from its scan_first pulse, which comes a cycle
+# after the slot's first sample is driven.
 BUDGET_START = 96
 SCAN_LATENCY = 3
+SCAN_FIRST_DELAY = 1
 ROWS = NPHASE // 8
 
 
@@ -183,6 +186,7 @@ class Bench:
         self.errors = []
         self.cut = []             # final passes that a kill ended early
         self.scan_plan = {}       # slot index -> list of (cycle in slot, lane, cell, row)
+        self.scan_due = {}        # cycle -> list of (lane, cell, row)
         self.scan_expect = {}     # cycle -> list of (lane, cell, row, 16 expected words)
         self.scan_checked = 0
 
@@ -263,13 +267,12 @@ class Bench:
         dut.rd_phase.value = phase
         self.reads.append((self.cycle, cell, phase, expected))
 
-    def scan_request(self, index, t, reference):
-        """Drive the scan reads planned for cycle t of slot index against the grids as they are."""
+    def scan_request(self, reference):
+        """Drive the scan reads due in this cycle against the grids as they are."""
         dut = self.dut
         valid = cells = rows = 0
         # A lane reads once per cycle, and a later entry of the plan replaces an earlier one.
-        chosen = {lane: (cell, row) for when, lane, cell, row in self.scan_plan.get(index, [])
-                  if when == t}
+        chosen = {lane: (cell, row) for lane, cell, row in self.scan_due.pop(self.cycle, [])}
         for lane, (cell, row) in chosen.items():
             grid = reference.grids[cell]
             want = [int(grid[(8 * row + j) % NPHASE]) for j in range(16)]
@@ -288,6 +291,10 @@ class Bench:
         expected_passes = []
         expected_done = []
         pending_stable = []
+        for index, plan in self.scan_plan.items():
+            first = self.cycle + SLOT * index + SCAN_FIRST_DELAY
+            for when, lane, cell, row in plan:
+                self.scan_due.setdefault(first + when, []).append((lane, cell, row))
         for index, slot in enumerate(slots):
             words = slot_words(slot)
             if slot.kind == KIND_BLOCK:
@@ -295,6 +302,8 @@ class Bench:
                     if cell == slot.cell:
                         del self.stable[cell]
             for t in range(SLOT):
+                # The reads of a slot's last cycles go ahead of the next block's sums.
+                self.scan_request(reference)
                 if t == 0:
                     if slot.kind == KIND_BLOCK and not slot.dropped:
                         slot.expected = reference.block(slot)
@@ -312,7 +321,6 @@ class Bench:
                 else:
                     dut.kill_valid.value = 0
                 self.read_request()
-                self.scan_request(index, t, reference)
                 await FallingEdge(dut.clk)
                 self.cycle += 1
                 self.sample()
@@ -325,8 +333,8 @@ class Bench:
         dut.s_valid.value = 0
         dut.s_first.value = 0
         dut.kill_valid.value = 0
-        dut.bank_rd_valid.value = 0
         for _ in range(tail):
+            self.scan_request(reference)
             self.read_request()
             await FallingEdge(dut.clk)
             self.cycle += 1
@@ -341,6 +349,7 @@ class Bench:
         self.check_passes(expected_passes)
         self.check_done(expected_done)
         self.check_reads()
+        assert not self.scan_due, f"{len(self.scan_due)} cycles of scan reads never driven"
         assert not self.scan_expect, f"{len(self.scan_expect)} scan reads never answered"
         assert not self.errors, "\n".join(self.errors[:10])
 
@@ -515,6 +524,23 @@ async def test_kill_first_in_flight(dut):
     bench.read_rate = 0.02
     await bench.run(slots, reference)
     assert not bench.cut, f"{len(bench.cut)} final passes cut, expected none"
+
+
+@cocotb.test()
+async def test_first_cycle_after_reset(dut):
+    """The unit leaves reset a cycle after rst_n rises, and the bench drives nothing in that
+    cycle. In the cycle after it a slot's first sample, a kill and a read are all taken: the
+    block is accumulated, the read answered, and the killed pair's next block carries the
+    flipped generation."""
+    bench = Bench(dut, seed_of("reset"))
+    rng = bench.rng
+    await bench.reset()
+    reference = Reference()
+    opening = job_blocks(rng, 1, 2, [6], 1, 8, [[rng.randrange(NPHASE)]])
+    renewed = job_blocks(rng, 4, 3, [11], 1, 9, [[rng.randrange(NPHASE)]], gen=1)
+    bench.kills[0] = (4, 1 << 3)
+    bench.directed_reads[0] = (6, rng.randrange(NPHASE), None)
+    await bench.run(opening + renewed, reference)
 
 
 @cocotb.test()
