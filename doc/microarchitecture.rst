@@ -307,6 +307,14 @@ ncacc
 * Scan slots write nothing, make no final pass and no ``blk_done``. In the cycle in
   which ncacc takes the first sample of any slot it pulses ``scan_first`` with the
   slot's tag on ``scan_tag``, so cd counts its slot cycles from the same cycle 0.
+* ncacc registers every input before any logic and takes a sample, kill or read from
+  those registers, a cycle after it is at the port. Cycle 0 of a slot is therefore the
+  cycle after the first sample arrives. A final pass still ends in the cycle after a
+  kill of its job, because its valid also sees the kill at the port.
+* ncacc leaves reset a cycle after ``rst_n`` rises. Nothing can reach it in that
+  cycle, because the first slot is launched 512 cycles after reset, no kill comes
+  before a job has been accepted, and det and cd read only after slots have arrived.
+  The checker asserts it.
 * Scan reads: in cycles 96 to 511 of a scan slot (the budget) cd owns the four bank
   ports. Lane ``l`` names a cell of bank ``l`` and a row ``r``, and the read takes the
   even and the odd macro of that bank that hold rows ``r`` and ``(r + 1) mod 256``,
@@ -314,11 +322,12 @@ ncacc
   cycles later, with no valid.
 * The stream of the slot before has written its last row by cycle 96, det's
   previous-cell reads are issued in cycles 29 to 32, and the slot after loads no row
-  before cycle 512. The checker asserts that no stream access and no det read is asked
-  for in the budget and that cd reads only there. Scan reads are therefore not
-  arbitrated, which keeps them off the row caches' grant path. Should another access
-  ever meet a scan read, that access keeps the macro and the scan read returns
-  another row.
+  before cycle 512. The checker asserts that no stream access is asked for in the
+  budget and that cd reads only there. A det read reaches its macro two cycles after
+  it is asked for, a cycle later than a scan read, so the checker also asserts that no
+  det read is asked for from cycle 95 on. Scan reads are therefore not arbitrated,
+  which keeps them off the row caches' grant path. Should another access ever meet a
+  scan read, that access keeps the macro and the scan read returns another row.
 
 det
 ~~~
@@ -341,7 +350,7 @@ det
   been launched and has not yet been reported by ``blk_done``.
 * Previous-cell reads. Det issues at most four reads of cell ``d - 1`` between 14
   and 17 cycles after the last cycle of cell ``d``'s final pass. ncacc answers each in
-  three cycles and writes none of a slot's rows to the banks earlier than 41 cycles
+  four cycles and writes none of a slot's rows to the banks earlier than 41 cycles
   after the slot's first sample, so the reads see cell ``d - 1`` as it was even when
   the next job starts on that cell in the following slot.
 * ``kill`` drops the job's state and any result not yet handed off. A finished job
@@ -918,7 +927,7 @@ from `Result buffers`_ and axim.
    * - wait behind the previous job's slot, then grant to launch
      - about 1,024
    * - launch to the last result word accepted
-     - 2,219
+     - 2,220
    * - result burst and record write, each awaiting its response
      - about 420
    * - fetch to record
@@ -944,8 +953,10 @@ Register stages
 
 Netlist timing at the slow corner, for sched alone and in both full builds, found the
 sched paths below short of 600 MHz. Each now has a register stage. The row after them is
-det's, whose kill input had little margin left into the result queue, and the last two are
-cd's scan, which missed in the CD build:
+det's, whose kill input had little margin left into the result queue, and the next two are
+cd's scan, which missed in the CD build. The last two are ncacc's. Laid out alone, the unit
+missed setup on paths from its inputs, because every input port carries hold buffers against
+the clock tree's insertion delay and these buffers sat in series with logic:
 
 .. list-table::
    :header-rows: 1
@@ -1041,6 +1052,14 @@ cd's scan, which missed in the CD build:
    * - fine rho extent ``FRN FRSTEP``
      - summed from its partial terms in two stages
      - 1 cycle on the fine rho start, which is first read in cycle 40
+   * - ncacc inputs into the slot drop, the bank grant and the scan addresses
+     - every input is registered before any logic, and the scan read's macro addresses
+       are formed from the registered row in the access cycle
+     - 1 cycle from fft to det and to ``blk_done``, 1 cycle on det reads (answered in four
+       cycles, within ``BRQ_DET_RD_MAX``), none on scan reads
+   * - ncacc reset
+     - ``rst_n`` is registered and resets the unit a cycle later
+     - the unit leaves reset a cycle after ``rst_n`` rises
 
 A cell load takes about 15 cycles with its reservation, most of it the span
 multiply, and runs between grant decisions. Decisions stay one slot ahead of the
@@ -1185,20 +1204,20 @@ launch pulse:
    * - event
      - cycles after launch
    * - final pass of the last cell reaches det, buffer taken
-     - 1,625
+     - 1,626
    * - ``blk_done`` of the last block
-     - 2,135
+     - 2,136
    * - job enters the result queue
-     - 2,201
+     - 2,202
    * - last result word accepted by sched
-     - 2,219
+     - 2,220
 
 The first three are fixed by the pipeline. The last one depends on the write client
 and host memory.
 
 At the slot decision for a last block, sched counts the last blocks still in flight.
 With a last block in every slot these are the blocks launched one to four slots
-earlier, because 2,135 cycles is less than five slots. The one launched four slots
+earlier, because 2,136 cycles is less than five slots. The one launched four slots
 earlier has also taken its buffer, so it is counted twice for about 510 cycles.
 Older jobs hold a buffer only until their hand-off ends. The wait therefore never
 binds when the buffers outnumber these five counts plus the jobs launched five or

@@ -1118,7 +1118,8 @@ Corner cases
        ``test_codes.py``
    * - reset in mid-traffic, and an access in the first cycle after reset
      - ``reset_in_mid_traffic``, ``access_in_first_cycle`` in ``test_reset.py``;
-       ``test_reset`` (fft unit)
+       ``test_reset`` (fft unit); ``test_first_cycle_after_reset`` (ncacc unit), which
+       sends a block, a kill and a read in the first cycle after the unit's own reset
    * - a record write bus error with jobs accepted behind it and a descriptor fetch
        under way, with and without enable cleared and set before the fetch ends
      - ``test_record_error_with_jobs_behind`` (sched unit, in
@@ -1484,7 +1485,8 @@ Checkers
      - one block per 512 cycles, fixed latency, tag order, spectrum port runs,
        scaling ranges
    * - ``brq_ncacc_sva.sv``
-     - stream timing, final pass, writes of killed jobs, detection reads, banks
+     - stream timing, final pass, writes of killed jobs, detection reads, banks, no
+       input in the last cycle of the unit's own reset
    * - ``brq_det_sva.sv``
      - final pass, previous-cell reads, result hand-off, result buffers, killed jobs
    * - ``brq_sched_sva.sv``
