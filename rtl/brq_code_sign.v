@@ -37,12 +37,12 @@ module brq_code_sign (
 
     reg                      look_valid_reg;
     reg [   `BRQ_CODE_W-1:0] look_code_reg;
-    reg [      OFFSET_W-1:0] look_offset_reg;
+    reg [      OFFSET_W-1:0] look_epoch_reg;
     reg                      sign_valid_reg;
     reg                      sign_bit_reg;
 
     reg                      check_valid_reg;
-    reg [  `BRQ_EPOCH_W-1:0] check_base_reg;
+    reg [   `BRQ_CODE_W-1:0] check_code_reg;
     reg [  `BRQ_EPOCH_W-1:0] check_epoch_reg;
     reg [`BRQ_WIN_LEN_W-1:0] check_len_reg;
     reg                      check_rsp_valid_reg;
@@ -61,38 +61,53 @@ module brq_code_sign (
         end
     end
 
-    // LOOKUP
-    // Only the low offset bits select the sign, so only they are subtracted.
-    wire                 unused_epoch = ^sign_req_epoch[`BRQ_EPOCH_W-1:OFFSET_W];
-    wire [ OFFSET_W-1:0] look_base = base_reg[sign_req_code][OFFSET_W-1:0];
-    wire [SIGN_BITS-1:0] look_row = sign_reg[look_code_reg];
+    // REQUEST REGISTERS
+    // Both requests are taken into registers as they arrive, in every cycle, and all table
+    // reads and arithmetic are done in the second cycle. Only the low offset bits select the
+    // sign, so only they are kept of the lookup epoch.
+    wire unused_epoch = ^sign_req_epoch[`BRQ_EPOCH_W-1:OFFSET_W];
 
     always @(posedge clk) begin
         if (!rst_n) begin
             look_valid_reg  <= 1'b0;
-            look_code_reg   <= {`BRQ_CODE_W{1'b0}};
-            look_offset_reg <= {OFFSET_W{1'b0}};
-            sign_valid_reg  <= 1'b0;
-            sign_bit_reg    <= 1'b0;
+            check_valid_reg <= 1'b0;
         end else begin
-            look_valid_reg <= sign_req_valid;
-            if (sign_req_valid) begin
-                look_code_reg   <= sign_req_code;
-                look_offset_reg <= sign_req_epoch[OFFSET_W-1:0] - look_base;
-            end
+            look_valid_reg  <= sign_req_valid;
+            check_valid_reg <= sgn_chk_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        look_code_reg   <= sign_req_code;
+        look_epoch_reg  <= sign_req_epoch[OFFSET_W-1:0];
+        check_code_reg  <= sgn_chk_code;
+        check_epoch_reg <= sgn_chk_epoch;
+        check_len_reg   <= sgn_chk_len;
+    end
+
+    // LOOKUP
+    wire [ OFFSET_W-1:0] look_base = base_reg[look_code_reg][OFFSET_W-1:0];
+    wire [ OFFSET_W-1:0] look_offset = look_epoch_reg - look_base;
+    wire [SIGN_BITS-1:0] look_row = sign_reg[look_code_reg];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sign_valid_reg <= 1'b0;
+            sign_bit_reg   <= 1'b0;
+        end else begin
             sign_valid_reg <= look_valid_reg;
             if (look_valid_reg) begin
-                sign_bit_reg <= look_row[look_offset_reg];
+                sign_bit_reg <= look_row[look_offset];
             end
         end
     end
 
     // RANGE CHECK
-    // The base is picked in the first cycle and all arithmetic is done in the second.
     // The span fits when the offset of its first epoch is below 128 and the
     // offset plus the length is at most 128.
-    wire [`BRQ_EPOCH_W-1:0] check_offset = check_epoch_reg - check_base_reg;
-    wire [OFFSET_W-1:0] check_low = check_epoch_reg[OFFSET_W-1:0] - check_base_reg[OFFSET_W-1:0];
+    wire [`BRQ_EPOCH_W-1:0] check_base = base_reg[check_code_reg];
+    wire [`BRQ_EPOCH_W-1:0] check_offset = check_epoch_reg - check_base;
+    wire [OFFSET_W-1:0] check_low = check_epoch_reg[OFFSET_W-1:0] - check_base[OFFSET_W-1:0];
     wire [`BRQ_WIN_LEN_W:0] check_end = {2'b00, check_low} + {1'b0, check_len_reg};
     wire unused_offset = ^check_offset[OFFSET_W-1:0];
     wire check_first = ~|check_offset[`BRQ_EPOCH_W-1:OFFSET_W];
@@ -100,24 +115,13 @@ module brq_code_sign (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            check_valid_reg     <= 1'b0;
             check_rsp_valid_reg <= 1'b0;
             check_ok_reg        <= 1'b0;
         end else begin
-            check_valid_reg <= sgn_chk_valid;
             check_rsp_valid_reg <= check_valid_reg;
             if (check_valid_reg) begin
                 check_ok_reg <= check_in_range;
             end
-        end
-    end
-
-    // Check operands are data and are not reset
-    always @(posedge clk) begin
-        if (sgn_chk_valid) begin
-            check_base_reg  <= base_reg[sgn_chk_code];
-            check_epoch_reg <= sgn_chk_epoch;
-            check_len_reg   <= sgn_chk_len;
         end
     end
 
