@@ -61,7 +61,6 @@ module brq_code_load (
     localparam [2:0] LOAD_IDLE = 3'd0;
     localparam [2:0] LOAD_WAIT = 3'd1;
     localparam [2:0] LOAD_CHECK = 3'd2;
-    localparam [2:0] LOAD_PLAN = 3'd3;
     localparam [2:0] LOAD_REQ = 3'd4;
     localparam [2:0] LOAD_DATA = 3'd5;
     localparam [2:0] LOAD_END = 3'd6;
@@ -77,12 +76,17 @@ module brq_code_load (
     reg wait_next;
     reg [`BRQ_CODE_W-1:0] code_reg;
     reg [`BRQ_CODE_W-1:0] code_next;
+    reg go_reg;
+    reg [`BRQ_CODE_W-1:0] idx_reg;
+    reg [AW-1:0] load_addr_reg;
+    reg [`BRQ_NCODE-1:0] in_use_reg;
     reg [AW-PAGE_W-1:0] addr_page_reg;
     reg [AW-PAGE_W-1:0] addr_page_next;
     reg [BEAT_W-1:0] addr_beat_reg;
     reg [BEAT_W-1:0] addr_beat_next;
     reg page_carry_reg;
     reg page_carry_next;
+    reg req_sent_reg;
     reg [3:0] len_reg;
     reg [3:0] len_next;
     reg [4:0] issued_reg;
@@ -109,8 +113,10 @@ module brq_code_load (
     reg chip_valid_next;
     reg [WORD_W-1:0] chip_word_reg;
     reg [WORD_W-1:0] chip_word_next;
-    reg [`BRQ_AXI_DW-1:0] chip_data_reg;
-    reg [`BRQ_AXI_DW-1:0] chip_data_next;
+    reg beat_reg;
+    reg beat_last_reg;
+    reg beat_err_reg;
+    reg [`BRQ_AXI_DW-1:0] beat_data_reg;
 
     // BURST SIZE
     wire [4:0] words_left = IMAGE_WORDS[4:0] - issued_reg;
@@ -120,10 +126,13 @@ module brq_code_load (
     wire [4:0] burst_beats = page_short ? beats_to_page[4:0] : burst_by_count;
     wire [BEAT_W:0] beat_sum = {1'b0, addr_beat_reg} + {{(BEAT_W - 3) {1'b0}}, len_reg} + BEAT_ONE;
 
-    wire unused_bits = ^{code_load_addr[ALIGN_W-1:0], burst_beats[4]};
+    wire unused_bits = ^{load_addr_reg[ALIGN_W-1:0], burst_beats[4]};
     wire req_fire = rd_req_valid & rd_req_ready;
-    wire beat_fire = rd_valid & rd_ready;
-    wire beat_good = beat_fire & ~rd_err & ~error_reg & (word_reg < IMAGE_WORDS[4:0]);
+    wire [AW-PAGE_W-1:0] plan_page = addr_page_reg + {{(AW - PAGE_W - 1) {1'b0}}, page_carry_reg};
+    wire [3:0] plan_len = burst_beats[3:0] - 4'd1;
+
+    wire beat_good = beat_reg & ~beat_err_reg & ~error_reg & (word_reg < IMAGE_WORDS[4:0]);
+    wire beat_chip = beat_good & (word_reg >= FIRST_CHIP_WORD[4:0]);
     wire chip_fire = chip_wr_valid & chip_wr_ready;
 
     always @(*) begin
@@ -144,33 +153,29 @@ module brq_code_load (
         ev_refused_next = 1'b0;
         ev_error_next   = 1'b0;
         inval_next      = 1'b0;
-        chip_valid_next = chip_valid_reg;
-        chip_word_next  = chip_word_reg;
-        chip_data_next  = chip_data_reg;
-
-        if (chip_fire) begin
-            chip_valid_next = 1'b0;
-        end
+        chip_valid_next = chip_wr_valid & ~chip_fire;
+        chip_word_next  = chip_wr_word;
 
         case (state_reg)
             LOAD_IDLE: begin
-                if (code_load_go) begin
-                    code_next                  = code_load_idx;
-                    addr_page_next             = code_load_addr[AW-1:PAGE_W];
-                    addr_beat_next             = code_load_addr[PAGE_W-1:ALIGN_W];
-                    page_carry_next            = 1'b0;
-                    issued_next                = 5'd0;
-                    word_next                  = 5'd0;
-                    error_next                 = 1'b0;
-                    was_loaded_next            = loaded_reg[code_load_idx];
-                    loaded_next[code_load_idx] = 1'b0;
-                    status_next                = 3'b000;
-                    wait_next                  = 1'b0;
-                    state_next                 = LOAD_WAIT;
+                if (go_reg) begin
+                    code_next            = idx_reg;
+                    addr_page_next       = load_addr_reg[AW-1:PAGE_W];
+                    addr_beat_next       = load_addr_reg[PAGE_W-1:ALIGN_W];
+                    page_carry_next      = 1'b0;
+                    issued_next          = 5'd0;
+                    word_next            = 5'd0;
+                    error_next           = 1'b0;
+                    was_loaded_next      = loaded_reg[idx_reg];
+                    loaded_next[idx_reg] = 1'b0;
+                    status_next          = 3'b000;
+                    wait_next            = 1'b0;
+                    state_next           = LOAD_WAIT;
                 end
             end
 
-            // Two cycles with the loaded bit low before the in-use check
+            // The loaded bit is seen low from the cycle of go_reg on. code_in_use of the second
+            // cycle after that is the one that reaches in_use_reg for the check.
             LOAD_WAIT: begin
                 wait_next = 1'b1;
                 if (wait_reg) begin
@@ -179,26 +184,22 @@ module brq_code_load (
             end
 
             LOAD_CHECK: begin
-                if (code_in_use[code_reg]) begin
+                if (in_use_reg[code_reg]) begin
                     loaded_next[code_reg]       = was_loaded_reg;
                     status_next[STATUS_REFUSED] = 1'b1;
                     ev_refused_next             = 1'b1;
                     state_next                  = LOAD_IDLE;
                 end else begin
-                    inval_next = 1'b1;
-                    state_next = LOAD_PLAN;
+                    inval_next      = 1'b1;
+                    addr_page_next  = plan_page;
+                    page_carry_next = 1'b0;
+                    len_next        = plan_len;
+                    state_next      = LOAD_REQ;
                 end
             end
 
-            LOAD_PLAN: begin
-                addr_page_next  = addr_page_reg + {{(AW - PAGE_W - 1) {1'b0}}, page_carry_reg};
-                page_carry_next = 1'b0;
-                len_next        = burst_beats[3:0] - 4'd1;
-                state_next      = LOAD_REQ;
-            end
-
             LOAD_REQ: begin
-                if (req_fire) begin
+                if (req_sent_reg) begin
                     issued_next     = issued_reg + {1'b0, len_reg} + 5'd1;
                     addr_beat_next  = beat_sum[BEAT_W-1:0];
                     page_carry_next = beat_sum[BEAT_W];
@@ -207,28 +208,26 @@ module brq_code_load (
             end
 
             LOAD_DATA: begin
-                if (beat_fire) begin
+                if (beat_reg) begin
                     word_next = word_reg + 5'd1;
-                    if (rd_err) begin
+                    if (beat_err_reg) begin
                         error_next = 1'b1;
                     end
-                    if (beat_good && word_reg >= FIRST_CHIP_WORD[4:0]) begin
-                        chip_valid_next = 1'b1;
-                        chip_word_next  = word_reg[WORD_W-1:0] - FIRST_CHIP_WORD[WORD_W-1:0];
-                        chip_data_next  = rd_data;
-                    end
-                    if (rd_last) begin
-                        if (error_reg || rd_err || issued_reg == IMAGE_WORDS[4:0]) begin
+                    if (beat_last_reg) begin
+                        if (error_reg || beat_err_reg || issued_reg == IMAGE_WORDS[4:0]) begin
                             state_next = LOAD_END;
                         end else begin
-                            state_next = LOAD_PLAN;
+                            addr_page_next  = plan_page;
+                            page_carry_next = 1'b0;
+                            len_next        = plan_len;
+                            state_next      = LOAD_REQ;
                         end
                     end
                 end
             end
 
             LOAD_END: begin
-                if (!chip_valid_reg) begin
+                if (!chip_wr_valid) begin
                     if (error_reg) begin
                         status_next[STATUS_ERROR] = 1'b1;
                         ev_error_next             = 1'b1;
@@ -291,55 +290,97 @@ module brq_code_load (
         end
     end
 
-    // Chip data is not reset
-    always @(posedge clk) begin
-        chip_data_reg <= chip_data_next;
-    end
-
-    // TABLE WRITES
-    // The sign table words are written a cycle after their beat, so that the read channel
-    // drives only registers and not the enables of the whole table. The load goes on for
-    // many cycles after the last table word.
-    reg [            2:0] table_we_reg;  // base, low signs, high signs
-    reg [`BRQ_AXI_DW-1:0] table_data_reg;
-
+    // COMMAND REGISTERS
+    // The load command and code_in_use are taken into registers as they arrive. The
+    // command is started from them a cycle later, but the busy flag, the cleared status and
+    // the dropped loaded bit are shown from go_reg, so they are seen as early as before.
     always @(posedge clk) begin
         if (!rst_n) begin
-            table_we_reg <= 3'b000;
+            go_reg <= 1'b0;
         end else begin
-            table_we_reg <= {3{beat_good}} & {word_reg == 5'd2, word_reg == 5'd1, word_reg == 5'd0};
+            go_reg <= code_load_go;
         end
     end
 
     always @(posedge clk) begin
-        table_data_reg <= rd_data;
+        idx_reg       <= code_load_idx;
+        load_addr_reg <= code_load_addr;
+        in_use_reg    <= code_in_use;
     end
 
+    // REQUEST HANDSHAKE
+    // The transfer of the request is taken into a register, which ends rd_req_valid and moves
+    // the address on in the next cycle.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            req_sent_reg <= 1'b0;
+        end else begin
+            req_sent_reg <= req_fire;
+        end
+    end
+
+    // BEAT REGISTERS
+    // Each beat is taken into registers as it arrives and counted in the next cycle. A chip
+    // beat is offered to the chip memory from these registers in that cycle, and held in
+    // chip_valid_reg while it waits, so beats are taken in the same cycles as if they were
+    // decoded on arrival. The data is taken whenever a beat may arrive and holds while rd_ready
+    // is low.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            beat_reg <= 1'b0;
+        end else begin
+            beat_reg <= rd_valid && rd_ready;
+        end
+    end
+
+    always @(posedge clk) begin
+        beat_last_reg <= rd_last;
+        beat_err_reg  <= rd_err;
+        if (rd_ready) begin
+            beat_data_reg <= rd_data;
+        end
+    end
+
+    // TABLE WRITES
+    // The sign table words are written from the beat registers, so that the read channel
+    // drives only registers and not the enables of the whole table.
+    wire [2:0] table_we = {3{beat_good}} & {word_reg == 5'd2, word_reg == 5'd1, word_reg == 5'd0};
+
     // OUTPUTS
-    assign code_busy        = (state_reg != LOAD_IDLE);
-    assign code_status      = status_reg;
-    assign code_loaded      = loaded_reg;
-    assign ev_code_done     = ev_done_reg;
-    assign ev_code_refused  = ev_refused_reg;
-    assign ev_code_error    = ev_error_reg;
+    reg [`BRQ_NCODE-1:0] drop_mask;
+    integer code;
 
-    assign rd_req_valid     = (state_reg == LOAD_REQ);
-    assign rd_req_addr      = {addr_page_reg, addr_beat_reg, {ALIGN_W{1'b0}}};
-    assign rd_req_len       = len_reg;
-    assign rd_ready         = (state_reg == LOAD_DATA) & ~chip_valid_reg;
+    always @(*) begin
+        for (code = 0; code < `BRQ_NCODE; code = code + 1) begin
+            drop_mask[code] = go_reg && idx_reg == code[`BRQ_CODE_W-1:0];
+        end
+    end
 
-    assign inval_valid      = inval_reg;
-    assign inval_code       = code_reg;
+    assign code_busy = go_reg || (state_reg != LOAD_IDLE);
+    assign code_status = go_reg ? 3'b000 : status_reg;
+    assign code_loaded = loaded_reg & ~drop_mask;
+    assign ev_code_done = ev_done_reg;
+    assign ev_code_refused = ev_refused_reg;
+    assign ev_code_error = ev_error_reg;
 
-    assign table_base_we    = table_we_reg[0];
-    assign table_sign_lo_we = table_we_reg[1];
-    assign table_sign_hi_we = table_we_reg[2];
-    assign table_code       = code_reg;
-    assign table_data       = table_data_reg;
+    assign rd_req_valid = (state_reg == LOAD_REQ) & ~req_sent_reg;
+    assign rd_req_addr = {addr_page_reg, addr_beat_reg, {ALIGN_W{1'b0}}};
+    assign rd_req_len = len_reg;
+    assign rd_ready = (state_reg == LOAD_DATA) & ~chip_wr_valid & ~(beat_reg & beat_last_reg);
 
-    assign chip_wr_valid    = chip_valid_reg;
-    assign chip_wr_code     = code_reg;
-    assign chip_wr_word     = chip_word_reg;
-    assign chip_wr_data     = chip_data_reg;
+    assign inval_valid = inval_reg;
+    assign inval_code = code_reg;
+
+    assign table_base_we = table_we[0];
+    assign table_sign_lo_we = table_we[1];
+    assign table_sign_hi_we = table_we[2];
+    assign table_code = code_reg;
+    assign table_data = beat_data_reg;
+
+    assign chip_wr_valid = chip_valid_reg | beat_chip;
+    assign chip_wr_code = code_reg;
+    assign chip_wr_word     = chip_valid_reg ? chip_word_reg
+        : word_reg[WORD_W-1:0] - FIRST_CHIP_WORD[WORD_W-1:0];
+    assign chip_wr_data = beat_data_reg;
 
 endmodule

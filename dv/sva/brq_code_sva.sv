@@ -301,10 +301,12 @@ module brq_code_sva (
         chip_wr_valid && $stable(chip_wr_word) && $stable(chip_wr_data));
 
     // LOAD OUTCOME
-    // The in-use check samples code_in_use three cycles after go, two after the drop.
+    // The in-use check samples code_in_use three cycles after go, two after the drop, and
+    // its outcome leaves two cycles later.
     a_load_bit_low: assert property (code_busy |-> !code_loaded[load_code]);
-    a_load_refused: assert property (code_load_go ##3 code_in_use[load_code] |=> ev_code_refused);
-    a_load_goes_ahead: assert property (code_load_go ##3 !code_in_use[load_code] |=>
+    a_load_refused: assert property (code_load_go ##3 code_in_use[load_code] |=> ##1
+        ev_code_refused);
+    a_load_goes_ahead: assert property (code_load_go ##3 !code_in_use[load_code] |=> ##1
         inval_valid && inval_code == load_code && !ev_code_refused);
     a_load_events_single: assert property (
         $onehot0({ev_code_done, ev_code_refused, ev_code_error}));
@@ -418,7 +420,7 @@ bind brq_code brq_code_sva u_sva (
     .ev_code_done     (ev_code_done),
     .ev_code_refused  (ev_code_refused),
     .ev_code_error    (ev_code_error),
-    .load_code        (u_load.code_reg),
+    .load_code        (u_load.go_reg ? u_load.idx_reg : u_load.code_reg),
     .rd_req_valid     (rd_req_valid),
     .rd_req_ready     (rd_req_ready),
     .rd_req_addr      (rd_req_addr),
