@@ -55,21 +55,77 @@ module brq_code_cache (
     reg     [     CW*NENTRY-1:0] tag_code_reg;
     reg     [     RW*NENTRY-1:0] tag_rate_reg;
 
-    // RELEASE DECODE
-    // Releases are decoded into a register and applied in the next cycle, where the
-    // count and the release order of an entry change together.
-    reg     [        NENTRY-1:0] rel_mul_reg;
-    reg     [        NENTRY-1:0] rel_sched_reg;
+    // INPUT REGISTERS
+    // Releases, fill grants and fill ends are taken into registers as they arrive and decoded
+    // in the next cycle. A release is applied in that cycle, where the count and the release
+    // order of an entry change together. Fill grants and fill ends are applied as the fix-up
+    // of the state below.
+    reg                          rel_mul_valid_reg;
+    reg     [            EW-1:0] rel_mul_entry_reg;
+    reg                          rel_sched_valid_reg;
+    reg     [            EW-1:0] rel_sched_entry_reg;
+    reg                          grant_valid_reg;
+    reg     [            EW-1:0] grant_entry_reg;
+    reg                          done_valid_reg;
+    reg     [            EW-1:0] done_entry_reg;
     integer                      e;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            rel_mul_reg   <= {NENTRY{1'b0}};
-            rel_sched_reg <= {NENTRY{1'b0}};
+            rel_mul_valid_reg   <= 1'b0;
+            rel_sched_valid_reg <= 1'b0;
+            grant_valid_reg     <= 1'b0;
+            done_valid_reg      <= 1'b0;
         end else begin
-            for (e = 0; e < NENTRY; e = e + 1) begin
-                rel_mul_reg[e]   <= rel_mul_valid && rel_mul_entry == e[EW-1:0];
-                rel_sched_reg[e] <= rel_sched_valid && rel_sched_entry == e[EW-1:0];
+            rel_mul_valid_reg   <= rel_mul_valid;
+            rel_sched_valid_reg <= rel_sched_valid;
+            grant_valid_reg     <= fill_grant_valid;
+            done_valid_reg      <= fill_done_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        rel_mul_entry_reg   <= rel_mul_entry;
+        rel_sched_entry_reg <= rel_sched_entry;
+        grant_entry_reg     <= fill_grant_entry;
+        done_entry_reg      <= fill_done_entry;
+    end
+
+    reg [NENTRY-1:0] rel_mul_hit;
+    reg [NENTRY-1:0] rel_sched_hit;
+    reg [NENTRY-1:0] grant_hit;
+    reg [NENTRY-1:0] done_hit;
+
+    always @(*) begin
+        for (e = 0; e < NENTRY; e = e + 1) begin
+            rel_mul_hit[e]   = rel_mul_valid_reg && rel_mul_entry_reg == e[EW-1:0];
+            rel_sched_hit[e] = rel_sched_valid_reg && rel_sched_entry_reg == e[EW-1:0];
+            grant_hit[e]     = grant_valid_reg && grant_entry_reg == e[EW-1:0];
+            done_hit[e]      = done_valid_reg && done_entry_reg == e[EW-1:0];
+        end
+    end
+
+    // STATE FIX-UP
+    // state_reg holds the state as the last cycle left it without its fill grant and fill
+    // end. The state of this cycle applies them here, from the state and kill of that cycle,
+    // exactly as the update below would have done in order. A grant meets a pending entry
+    // and an end meets a granted or dead one, so at most one of them applies to an entry.
+    reg [3*NENTRY-1:0] state_before_reg;  // state of the last cycle
+    reg [  NENTRY-1:0] kill_before_reg;  // invalidation of the last cycle
+    reg [3*NENTRY-1:0] state_now;
+    reg [         2:0] last_state;
+
+    always @(*) begin
+        for (e = 0; e < NENTRY; e = e + 1) begin
+            last_state = state_before_reg[3*e+:3];
+            if (done_hit[e] && last_state == ENTRY_GRANT) begin
+                state_now[3*e+:3] = kill_before_reg[e] ? ENTRY_FREE : ENTRY_VALID;
+            end else if (done_hit[e] && last_state == ENTRY_DEAD) begin
+                state_now[3*e+:3] = ENTRY_FREE;
+            end else if (grant_hit[e] && last_state == ENTRY_PEND) begin
+                state_now[3*e+:3] = kill_before_reg[e] ? ENTRY_DEAD : ENTRY_GRANT;
+            end else begin
+                state_now[3*e+:3] = state_reg[3*e+:3];
             end
         end
     end
@@ -84,10 +140,10 @@ module brq_code_cache (
 
     always @(*) begin
         for (e = 0; e < NENTRY; e = e + 1) begin
-            is_free[e]    = state_reg[3*e+:3] == ENTRY_FREE;
-            is_pend[e]    = state_reg[3*e+:3] == ENTRY_PEND;
-            is_valid[e]   = state_reg[3*e+:3] == ENTRY_VALID;
-            is_live[e]    = is_pend[e] | is_valid[e] | (state_reg[3*e+:3] == ENTRY_GRANT);
+            is_free[e]    = state_now[3*e+:3] == ENTRY_FREE;
+            is_pend[e]    = state_now[3*e+:3] == ENTRY_PEND;
+            is_valid[e]   = state_now[3*e+:3] == ENTRY_VALID;
+            is_live[e]    = is_pend[e] | is_valid[e] | (state_now[3*e+:3] == ENTRY_GRANT);
             is_held[e]    = count_reg[COUNT_W*e+:COUNT_W] != {COUNT_W{1'b0}};
             code_match[e] = tag_code_reg[CW*e+:CW] == inval_code;
         end
@@ -101,7 +157,9 @@ module brq_code_cache (
     reg               pick_reg;
     reg               commit_reg;
     reg               rsp_valid_reg;
-    reg  [    CW-1:0] req_code_reg;
+    reg  [    CW-1:0] ask_code_reg;  // request in the port, taken in every cycle
+    reg  [    RW-1:0] ask_rate_reg;
+    reg  [    CW-1:0] req_code_reg;  // request taken, from the compare on
     reg  [    RW-1:0] req_rate_reg;
     reg  [NENTRY-1:0] low_equal_reg;
     reg  [NENTRY-1:0] high_equal_reg;
@@ -131,9 +189,11 @@ module brq_code_cache (
     end
 
     always @(posedge clk) begin
-        if (res_take) begin
-            req_code_reg <= res_req_code;
-            req_rate_reg <= res_req_rate;
+        ask_code_reg <= res_req_code;
+        ask_rate_reg <= res_req_rate;
+        if (look_reg) begin
+            req_code_reg <= ask_code_reg;
+            req_rate_reg <= ask_rate_reg;
         end
     end
 
@@ -181,14 +241,14 @@ module brq_code_cache (
                 count_next[COUNT_W*e+:COUNT_W] = {{COUNT_W - 1{1'b0}}, 1'b1};
             end else begin
                 count_next[COUNT_W*e+:COUNT_W] = count_reg[COUNT_W*e+:COUNT_W]
-                    - {{COUNT_W - 1{1'b0}}, rel_mul_reg[e]}
-                    - {{COUNT_W - 1{1'b0}}, rel_sched_reg[e]}
+                    - {{COUNT_W - 1{1'b0}}, rel_mul_hit[e]}
+                    - {{COUNT_W - 1{1'b0}}, rel_sched_hit[e]}
                     + {{COUNT_W - 1{1'b0}}, take_hit[e]};
             end
             one_left = count_reg[COUNT_W*e+:COUNT_W] == {{COUNT_W - 1{1'b0}}, 1'b1};
             two_left = count_reg[COUNT_W*e+:COUNT_W] == {{COUNT_W - 2{1'b0}}, 2'd2};
-            released[e]  = !take_hit[e] && ((one_left && (rel_mul_reg[e] || rel_sched_reg[e]))
-                || (two_left && rel_mul_reg[e] && rel_sched_reg[e]));
+            released[e]  = !take_hit[e] && ((one_left && (rel_mul_hit[e] || rel_sched_hit[e]))
+                || (two_left && rel_mul_hit[e] && rel_sched_hit[e]));
             held_next[e] = take_new[e] || take_hit[e] || (is_held[e] && !released[e]);
         end
     end
@@ -215,9 +275,9 @@ module brq_code_cache (
     // The 37-bit compare is split into two halves that are joined in the next stage.
     always @(posedge clk) begin
         for (e = 0; e < NENTRY; e = e + 1) begin
-            low_equal_reg[e] <= tag_code_reg[CW*e+:CW] == req_code_reg
-                && tag_rate_reg[RW*e+:HALF_W] == req_rate_reg[HALF_W-1:0];
-            high_equal_reg[e] <= tag_rate_reg[RW*e+HALF_W+:HALF_W] == req_rate_reg[RW-1:HALF_W];
+            low_equal_reg[e] <= tag_code_reg[CW*e+:CW] == ask_code_reg
+                && tag_rate_reg[RW*e+:HALF_W] == ask_rate_reg[HALF_W-1:0];
+            high_equal_reg[e] <= tag_rate_reg[RW*e+HALF_W+:HALF_W] == ask_rate_reg[RW-1:HALF_W];
         end
     end
 
@@ -270,27 +330,17 @@ module brq_code_cache (
     end
 
     // ENTRY STATE UPDATE
-    reg [2:0] entry_state;
+    reg [       2:0] entry_state;
+    reg [NENTRY-1:0] kill;
 
     always @(*) begin
-        state_next = state_reg;
+        state_next = state_now;
         for (e = 0; e < NENTRY; e = e + 1) begin
-            entry_state = state_reg[3*e+:3];
-
-            if (fill_done_valid && fill_done_entry == e[EW-1:0]) begin
-                if (entry_state == ENTRY_GRANT) begin
-                    entry_state = ENTRY_VALID;
-                end else if (entry_state == ENTRY_DEAD) begin
-                    entry_state = ENTRY_FREE;
-                end
-            end
-
-            if (fill_grant_valid && fill_grant_entry == e[EW-1:0] && entry_state == ENTRY_PEND) begin
-                entry_state = ENTRY_GRANT;
-            end
+            entry_state = state_now[3*e+:3];
 
             // A running fill cannot be stopped, so its entry is dropped when the fill ends
-            if ((inval_valid && code_match[e] && !held_next[e]) || (released[e] && stale_reg[e])) begin
+            kill[e] = (inval_valid && code_match[e] && !held_next[e]) || (released[e] && stale_reg[e]);
+            if (kill[e]) begin
                 if (entry_state == ENTRY_VALID || entry_state == ENTRY_PEND) begin
                     entry_state = ENTRY_FREE;
                 end else if (entry_state == ENTRY_GRANT) begin
@@ -318,11 +368,15 @@ module brq_code_cache (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg <= {3 * NENTRY{1'b0}};
-            count_reg <= {COUNT_W * NENTRY{1'b0}};
+            state_reg        <= {3 * NENTRY{1'b0}};
+            state_before_reg <= {3 * NENTRY{1'b0}};
+            kill_before_reg  <= {NENTRY{1'b0}};
+            count_reg        <= {COUNT_W * NENTRY{1'b0}};
         end else begin
-            state_reg <= state_next;
-            count_reg <= count_next;
+            state_reg        <= state_next;
+            state_before_reg <= state_now;
+            kill_before_reg  <= kill;
+            count_reg        <= count_next;
         end
     end
 

@@ -187,7 +187,7 @@ module brq_code_cache_formal (
 
     // INDUCTION INVARIANTS
     // These tie the cache to the harness. Each count is the harness count plus the releases
-    // still in the decode registers and an answer in its response cycle. A referenced entry
+    // still in the input registers and an answer in its response cycle. A referenced entry
     // is live, a pending or stale entry is referenced, and no count nears its limit. Live
     // entries that are not stale have distinct tags, and the release order is transitive.
     // The watched entry holds the tag of its satellite and is stale after a reload of its
@@ -199,6 +199,7 @@ module brq_code_cache_formal (
     logic [NENTRY-1:0] referenced_live;
     logic [NENTRY-1:0] filling_state;
     logic [TW-1:0]     req_held;
+    logic              ask_match;
     logic [NENTRY-1:0] compare_match;
     logic              tags_unique;
     logic              order_total;
@@ -229,22 +230,24 @@ module brq_code_cache_formal (
                     && tag_of[e] == tag_of[f]) tags_unique = 1'b0;
             end
         end
-        req_held = take_pipe[0] ? tag_pipe[0] : take_pipe[1] ? tag_pipe[1] : tag_pipe[2];
+        req_held = take_pipe[1] ? tag_pipe[1] : tag_pipe[2];
+        ask_match = {dut.ask_code_reg, dut.ask_rate_reg} == tag_pipe[0];
         for (int e = 0; e < NENTRY; e++) begin
-            filling_state[e] = dut.state_reg[3*e+:3] == GRANT || dut.state_reg[3*e+:3] == DEAD;
+            filling_state[e] = dut.state_now[3*e+:3] == GRANT || dut.state_now[3*e+:3] == DEAD;
             count_match[e] = dut.count_reg[6*e+:6] == refs[e]
-                + 6'(dut.rel_mul_reg[e]) + 6'(dut.rel_sched_reg[e])
+                + 6'(dut.rel_mul_hit[e]) + 6'(dut.rel_sched_hit[e])
                 + 6'(res_rsp_valid && res_rsp_entry == EW'(e));
             referenced_live[e] = (dut.count_reg[6*e+:6] == 6'd0 || dut.is_live[e])
                 && (dut.count_reg[6*e+:6] != 6'd0 || !dut.is_pend[e] && !dut.stale_reg[e])
-                && dut.state_reg[3*e+:3] <= DEAD
+                && dut.state_now[3*e+:3] <= DEAD
                 && 7'(refs[e]) + 7'(in_flight) <= 7'(REF_LIMIT + 1);
         end
     end
 
     a_pipeline : assert property (@(posedge clk) !rst_n || ({dut.rsp_valid_reg, dut.commit_reg,
-        dut.pick_reg, dut.look_reg} == take_pipe && (take_pipe[2:0] == '0
-        || {dut.req_code_reg, dut.req_rate_reg} == req_held)));
+        dut.pick_reg, dut.look_reg} == take_pipe
+        && (!take_pipe[0] || ask_match)
+        && (take_pipe[2:1] == '0 || {dut.req_code_reg, dut.req_rate_reg} == req_held)));
     a_compare : assert property (@(posedge clk) !rst_n || !dut.pick_reg || compare_match == '1);
     a_tags_unique : assert property (@(posedge clk) !rst_n || tags_unique);
     a_order_total : assert property (@(posedge clk) !rst_n || order_total);
