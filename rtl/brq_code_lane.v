@@ -1,21 +1,17 @@
 // One lane of the code NCO with its two-word chip window
 `include "brq_defs.vh"
 
-module brq_code_lane #(
-    parameter LANE = 0
-) (
+module brq_code_lane (
     input wire clk,
     input wire rst_n,
 
     // SLOT START
-    input wire                          init_low_valid,
-    input wire [     `BRQ_RATE_W/2-1:0] init_low,
-    input wire                          init_high_valid,
-    input wire [     `BRQ_RATE_W/2-1:0] init_high,
-    input wire                          init_chip_valid,
-    input wire                          init_next_valid,    // copy of init_chip_valid
+    input wire                          init_phase_valid,
+    input wire [       `BRQ_RATE_W/2:0] init_low,           // carry and low half of sample 1
+    input wire [     `BRQ_RATE_W/2-1:0] init_high,          // high half of sample 0
+    input wire                          init_first_valid,
     input wire [$clog2(`BRQ_CHIPS)-1:0] init_chip,
-    input wire                          start_valid,
+    input wire                          init_next_valid,
     input wire [     `BRQ_RATE_W/2-1:0] rate_low,
     input wire [     `BRQ_RATE_W/2-1:0] rate_high,
     input wire                          select_active,
@@ -35,10 +31,6 @@ module brq_code_lane #(
     localparam CHIP_W = $clog2(`BRQ_CHIPS);
     localparam BIT_W = $clog2(`BRQ_AXI_DW);  // chip within a word
     localparam WORD_W = CHIP_W - BIT_W;
-    localparam WORDS = 1 << WORD_W;
-    localparam BANK_WORDS = WORDS / `BRQ_LANES;
-    localparam integer START_INDEX = (BANK_WORDS * LANE + WORDS - 1) % WORDS;
-    localparam [WORD_W-1:0] START_WORD = START_INDEX[WORD_W-1:0];
     localparam [WORD_W-1:0] WORD_ONE = 1;
     localparam [CHIP_W-1:0] CHIP_ONE = 1;
     localparam [CHIP_W-1:0] LAST_CHIP = `BRQ_CHIPS - 1;
@@ -48,7 +40,6 @@ module brq_code_lane #(
     reg [HALF_W-1:0] high_reg;
     reg high_carry_reg;
     reg [CHIP_W-1:0] chip_reg;
-    reg [`BRQ_AXI_DW-1:0] stage_reg;
     reg [`BRQ_AXI_DW-1:0] current_reg;
     reg [`BRQ_AXI_DW-1:0] next_reg;
     reg [WORD_W-1:0] word_reg;
@@ -58,6 +49,8 @@ module brq_code_lane #(
     // PHASE ACCUMULATOR
     // The fraction is added in two halves with a registered carry, so the
     // high half trails the low half by one cycle and the chip index by two.
+    // At a start both halves are loaded in one cycle, the low half with its
+    // first step already added.
     wire [HALF_W:0] low_sum = {1'b0, low_reg} + {1'b0, rate_low};
     wire [         HALF_W:0] high_sum = {1'b0, high_reg} + {1'b0, rate_high} + {{HALF_W{1'b0}}, low_carry_reg};
     wire [CHIP_W-1:0] chip_step = (chip_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_reg + CHIP_ONE;
@@ -70,15 +63,15 @@ module brq_code_lane #(
             high_carry_reg <= 1'b0;
             chip_reg       <= {CHIP_W{1'b0}};
         end else begin
-            if (init_low_valid) begin
-                low_reg       <= init_low;
-                low_carry_reg <= 1'b0;
+            if (init_phase_valid) begin
+                low_reg       <= init_low[HALF_W-1:0];
+                low_carry_reg <= init_low[HALF_W];
             end else begin
                 low_reg       <= low_sum[HALF_W-1:0];
                 low_carry_reg <= low_sum[HALF_W];
             end
 
-            if (init_high_valid) begin
+            if (init_phase_valid) begin
                 high_reg       <= init_high;
                 high_carry_reg <= 1'b0;
             end else begin
@@ -86,7 +79,7 @@ module brq_code_lane #(
                 high_carry_reg <= high_sum[HALF_W];
             end
 
-            if (init_chip_valid) begin
+            if (init_first_valid) begin
                 chip_reg <= init_chip;
             end else if (high_carry_reg) begin
                 chip_reg <= chip_step;
@@ -103,9 +96,9 @@ module brq_code_lane #(
     // The advance is found a cycle early from the next chip index and word, because
     // it selects the load of all 128 window bits and a compare in front of that
     // select misses the clock.
-    wire [WORD_W-1:0] chip_word_next = init_chip_valid ? init_chip[CHIP_W-1:BIT_W]
+    wire [WORD_W-1:0] chip_word_next = init_first_valid ? init_chip[CHIP_W-1:BIT_W]
         : (high_carry_reg ? chip_step[CHIP_W-1:BIT_W] : chip_reg[CHIP_W-1:BIT_W]);
-    wire [WORD_W-1:0] word_next = init_chip_valid ? START_WORD
+    wire [WORD_W-1:0] word_next = init_first_valid ? init_chip[CHIP_W-1:BIT_W]
         : (advance_reg ? word_reg + WORD_ONE : word_reg);
 
     always @(posedge clk) begin
@@ -119,20 +112,20 @@ module brq_code_lane #(
     // WINDOW
     // The lane holds the word of its current chip and the word after it. When the
     // chip index enters the next word, that word becomes current and the one after
-    // it is fetched. At a start the own bank delivers words 4l-1, 4l and 4l+1 in the
-    // three cycles after launch. The first two form the window, and the third is
-    // taken as the next word when the first chip already lies in word 4l.
+    // it is fetched. At a start the own bank delivers the word of the first chip
+    // with the first chip index, and the word after it a cycle later. The chip
+    // stays in its first word for that cycle.
     always @(posedge clk) begin
         if (!rst_n) begin
             word_reg    <= {WORD_W{1'b0}};
             request_reg <= 1'b0;
         end else begin
-            if (init_chip_valid) begin
-                word_reg    <= START_WORD;
+            if (init_first_valid) begin
+                word_reg    <= init_chip[CHIP_W-1:BIT_W];
                 request_reg <= 1'b0;
             end else if (advance_reg) begin
                 word_reg    <= word_reg + WORD_ONE;
-                request_reg <= ~start_valid;
+                request_reg <= 1'b1;
             end else if (fetch_grant || !select_active) begin
                 request_reg <= 1'b0;
             end
@@ -141,22 +134,15 @@ module brq_code_lane #(
 
     // Window words are data and are not reset
     always @(posedge clk) begin
-        if (init_high_valid) begin
-            stage_reg <= fetch_data;
-        end
-        if (init_chip_valid) begin
-            current_reg <= stage_reg;
+        if (init_first_valid) begin
+            current_reg <= fetch_data;
         end else if (advance_reg) begin
             current_reg <= next_reg;
         end
 
         if (init_next_valid) begin
             next_reg <= fetch_data;
-        end else if (advance_reg) begin
-            if (start_valid) begin
-                next_reg <= fetch_data;
-            end
-        end else if (fetch_data_valid) begin
+        end else if (fetch_data_valid && !advance_reg) begin
             next_reg <= fetch_data;
         end
     end

@@ -30,7 +30,8 @@ module brq_code_nco (
     localparam RW = `BRQ_RATE_W;
     localparam HALF_W = RW / 2;
     localparam CHIP_W = $clog2(`BRQ_CHIPS);
-    localparam WORD_W = CHIP_W - $clog2(DW);  // chip word of a code
+    localparam BIT_W = $clog2(DW);  // chip within a word
+    localparam WORD_W = CHIP_W - BIT_W;  // chip word of a code
     localparam SHIFT = $clog2(`BRQ_NPHASE / LANES);  // lane l starts at sample l << SHIFT
     localparam KEEP = HALF_W - SHIFT;  // rate bits that stay in the low half after the shift
     localparam BANK_W = $clog2(LANES);
@@ -43,79 +44,82 @@ module brq_code_nco (
     localparam [ROW_W-1:0] ROW_TWO = 2;
     localparam [`BRQ_SLOT_W-1:0] LAST_CYCLE = {`BRQ_SLOT_W{1'b1}};
 
-    wire fill_launch = launch_valid & (launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL);
     wire unused_tag = ^launch_tag[`BRQ_TAG_W-1:2];
 
     reg start1_reg;
     reg start2_reg;
     reg start3_reg;
+    reg [CW-1:0] launch_code_reg;  // launch port, taken in every cycle
+    reg [RW-1:0] launch_rate_reg;
     reg [CW-1:0] code_reg;
-    reg [`BRQ_RATE_W-1:0] rate_reg;
-    reg [HALF_W-1:KEEP] triple_low_reg;
-    reg triple_low_carry_reg;
-    reg [HALF_W-1:KEEP] triple_mid_reg;
-    reg triple_mid_carry_reg;
+    reg [RW-1:0] rate_reg;
+    reg [CHIP_W*LANES-1:0] start_chip_reg;
     reg active_reg;
     reg [`BRQ_SLOT_W-1:0] cycle_reg;
     reg out_valid_reg;
     reg out_first_reg;
     reg [LANES-1:0] out_chips_reg;
 
+    // LAUNCH REGISTERS
+    // The launch port is taken into registers as it arrives, and the slot is set up from
+    // them in the two cycles that follow.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            start1_reg <= 1'b0;
+            start2_reg <= 1'b0;
+            start3_reg <= 1'b0;
+        end else begin
+            start1_reg <= launch_valid && launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_FILL;
+            start2_reg <= start1_reg;
+            start3_reg <= start2_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        launch_code_reg <= launch_code;
+        launch_rate_reg <= launch_rate;
+    end
+
     // LANE START VALUES
-    // Lane l starts at sample 512 l, whose phase is 512 l R. Only lane 3 needs
-    // an add (3 R), which is split over the three start cycles. In the rate range
-    // that the bank map serves, every start chip is below 1,023 and needs no wrap.
-    wire [HALF_W:0] triple_low = {1'b0, launch_rate[HALF_W-1:0]}
-        + {1'b0, launch_rate[HALF_W-2:0], 1'b0};
-    wire [HALF_W:0] triple_mid = {1'b0, rate_reg[RW-1:HALF_W]} + {1'b0, rate_reg[RW-2:HALF_W-1]}
-        + {{HALF_W{1'b0}}, triple_low_carry_reg};
-
-    wire [HALF_W*LANES-1:0] init_low;
-    wire [HALF_W*LANES-1:0] init_high;
-    wire [CHIP_W*LANES-1:0] init_chip;
-
-    assign init_low[0+:HALF_W] = {HALF_W{1'b0}};
-    assign init_low[HALF_W+:HALF_W] = {launch_rate[KEEP-1:0], {SHIFT{1'b0}}};
-    assign init_low[2*HALF_W+:HALF_W] = {launch_rate[KEEP-2:0], {(SHIFT + 1) {1'b0}}};
-    assign init_low[3*HALF_W+:HALF_W] = {triple_low[KEEP-1:0], {SHIFT{1'b0}}};
-
-    assign init_high[0+:HALF_W] = {HALF_W{1'b0}};
-    assign init_high[HALF_W+:HALF_W] = rate_reg[RW-SHIFT-1:KEEP];
-    assign init_high[2*HALF_W+:HALF_W] = rate_reg[RW-SHIFT-2:KEEP-1];
-    assign init_high[3*HALF_W+:HALF_W] = {triple_mid[KEEP-1:0], triple_low_reg[HALF_W-1:KEEP]};
-
-    assign init_chip[0+:CHIP_W] = {CHIP_W{1'b0}};
-    assign init_chip[CHIP_W+:CHIP_W] = {1'b0, rate_reg[RW-1:RW-SHIFT]};
-    assign init_chip[2*CHIP_W+:CHIP_W] = rate_reg[RW-1:RW-SHIFT-1];
-    assign init_chip[3*CHIP_W+:CHIP_W] = {
-        rate_reg[RW-1] ^ triple_mid_carry_reg, triple_mid_reg[HALF_W-1:KEEP]
+    // Lane l starts at sample 512 l, whose phase is 512 l R: the chip index is bits 32:23
+    // of l R, the high half of the fraction bits 22:7 and the low half bits 6:0 followed by
+    // nine zeros. In the rate range that the bank map serves, every start chip is below
+    // 1,023 and needs no wrap. The low half is loaded a sample later than the high half, so
+    // one rate step is added to it here.
+    wire [(RW+2)*LANES-1:0] lane_phase = {
+        {2'b00, launch_rate_reg} + {1'b0, launch_rate_reg, 1'b0},
+        {1'b0, launch_rate_reg, 1'b0},
+        {2'b00, launch_rate_reg},
+        {(RW + 2) {1'b0}}
     };
+
+    wire [(HALF_W+1)*LANES-1:0] init_low;
+    wire [HALF_W*LANES-1:0] init_high;
+    wire [CHIP_W*LANES-1:0] start_chip;
+
+    genvar lane;
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_start
+            wire [RW+1:0] phase = lane_phase[(RW+2)*lane+:RW+2];
+
+            assign init_low[(HALF_W+1)*lane+:HALF_W+1] = {1'b0, phase[KEEP-1:0], {SHIFT{1'b0}}}
+                + {1'b0, launch_rate_reg[HALF_W-1:0]};
+            assign init_high[HALF_W*lane+:HALF_W] = phase[KEEP+HALF_W-1:KEEP];
+            assign start_chip[CHIP_W*lane+:CHIP_W] = phase[KEEP+HALF_W+CHIP_W-1:KEEP+HALF_W];
+
+            wire unused_phase = ^phase[RW+1:KEEP+HALF_W+CHIP_W];
+        end
+    endgenerate
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            start1_reg           <= 1'b0;
-            start2_reg           <= 1'b0;
-            start3_reg           <= 1'b0;
-            code_reg             <= {CW{1'b0}};
-            rate_reg             <= {`BRQ_RATE_W{1'b0}};
-            triple_low_reg       <= {SHIFT{1'b0}};
-            triple_low_carry_reg <= 1'b0;
-            triple_mid_reg       <= {SHIFT{1'b0}};
-            triple_mid_carry_reg <= 1'b0;
-        end else begin
-            start1_reg <= fill_launch;
-            start2_reg <= start1_reg;
-            start3_reg <= start2_reg;
-            if (fill_launch) begin
-                code_reg             <= launch_code;
-                rate_reg             <= launch_rate;
-                triple_low_reg       <= triple_low[HALF_W-1:KEEP];
-                triple_low_carry_reg <= triple_low[HALF_W];
-            end
-            if (start1_reg) begin
-                triple_mid_reg       <= triple_mid[HALF_W-1:KEEP];
-                triple_mid_carry_reg <= triple_mid[HALF_W];
-            end
+            code_reg       <= {CW{1'b0}};
+            rate_reg       <= {RW{1'b0}};
+            start_chip_reg <= {CHIP_W * LANES{1'b0}};
+        end else if (start1_reg) begin
+            code_reg       <= launch_code_reg;
+            rate_reg       <= launch_rate_reg;
+            start_chip_reg <= start_chip;
         end
     end
 
@@ -150,30 +154,27 @@ module brq_code_nco (
     reg  [   LANES-1:0] lane_wait_reg;
     reg  [BANK_W*LANES-1:0] lane_bank_reg;
 
-    genvar lane;
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
             localparam [BANK_W-1:0] OWN_BANK = lane;
 
-            // Each lane takes its start read select and its chip start from registers of its
-            // own, a cycle ahead of start1_reg to start3_reg, so that no register drives the
-            // word registers of more than one lane. The next word takes a further copy of
-            // the chip start. The block is marked keep so that synthesis does not merge the
-            // copies.
+            // Each lane takes its start read select and its window loads from registers of its
+            // own, so that no register drives the word registers of more than one lane. The
+            // block is marked keep so that synthesis does not merge the copies.
             reg start_read_reg;  // start read data arrives in this cycle
-            reg start_chip_reg;  // start2_reg
-            reg start_next_reg;  // start2_reg
+            reg start_first_reg;  // start2_reg
+            reg start_next_reg;  // start3_reg
 
             (* keep *)
             always @(posedge clk) begin
                 if (!rst_n) begin
-                    start_read_reg <= 1'b0;
-                    start_chip_reg <= 1'b0;
-                    start_next_reg <= 1'b0;
+                    start_read_reg  <= 1'b0;
+                    start_first_reg <= 1'b0;
+                    start_next_reg  <= 1'b0;
                 end else begin
-                    start_read_reg <= fill_launch | start1_reg | start2_reg;
-                    start_chip_reg <= start1_reg;
-                    start_next_reg <= start1_reg;
+                    start_read_reg  <= start1_reg | start2_reg;
+                    start_first_reg <= start1_reg;
+                    start_next_reg  <= start2_reg;
                 end
             end
 
@@ -183,19 +184,15 @@ module brq_code_nco (
             assign lane_data_valid[lane]  = lane_wait_reg[lane];
             assign lane_data[DW*lane+:DW] = bank_rdata[DW*data_bank+:DW];
 
-            brq_code_lane #(
-                .LANE(lane)
-            ) u_lane (
+            brq_code_lane u_lane (
                 .clk               (clk),
                 .rst_n             (rst_n),
-                .init_low_valid    (fill_launch),
-                .init_low          (init_low[HALF_W*lane+:HALF_W]),
-                .init_high_valid   (start1_reg),
+                .init_phase_valid  (start1_reg),
+                .init_low          (init_low[(HALF_W+1)*lane+:HALF_W+1]),
                 .init_high         (init_high[HALF_W*lane+:HALF_W]),
-                .init_chip_valid   (start_chip_reg),
+                .init_first_valid  (start_first_reg),
+                .init_chip         (start_chip_reg[CHIP_W*lane+:CHIP_W]),
                 .init_next_valid   (start_next_reg),
-                .init_chip         (init_chip[CHIP_W*lane+:CHIP_W]),
-                .start_valid       (start3_reg),
                 .rate_low          (rate_reg[HALF_W-1:0]),
                 .rate_high         (rate_reg[RW-1:HALF_W]),
                 .select_active     (active_reg),
@@ -211,16 +208,33 @@ module brq_code_nco (
     endgenerate
 
     // BANK MAP
-    // Bank b holds chip words 4b-1 to 4b+2 of every code, so each lane reads
-    // its first three words from its own bank in the three cycles after launch.
-    // This needs the first chip of lane l in word 4l-1 or 4l, which holds for
-    // rate words from 0x75555556 to 0x8AAAAAAA (nominal 0x7FE00000 plus or minus 8 %).
+    // Bank b holds chip words 4b-1 to 4b+2 of every code, at rows 0 to 3. The first chip of
+    // lane l lies in word 4l-1 or 4l for rate words from 0x75555556 to 0x8AAAAAAA (nominal
+    // 0x7FE00000 plus or minus 8 %), so each lane reads the word of its first chip and the
+    // word after it from its own bank in the two cycles after the launch registers.
     wire [WORD_W*LANES-1:0] lane_slot;
     wire [WORD_W-1:0] load_slot = chip_wr_word + WORD_ONE;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_slot
             assign lane_slot[WORD_W*lane+:WORD_W] = lane_word[WORD_W*lane+:WORD_W] + WORD_ONE;
+        end
+    endgenerate
+
+    // START ROWS
+    wire [ROW_W*LANES-1:0] first_row;
+    wire [ROW_W*LANES-1:0] second_row;
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_row
+            wire [CHIP_W-1:0] first_chip = start_chip[CHIP_W*lane+:CHIP_W];
+            wire [CHIP_W-1:0] held_chip = start_chip_reg[CHIP_W*lane+:CHIP_W];
+
+            assign first_row[ROW_W*lane+:ROW_W]  = first_chip[BIT_W+:ROW_W] + ROW_ONE;
+            assign second_row[ROW_W*lane+:ROW_W] = held_chip[BIT_W+:ROW_W] + ROW_TWO;
+
+            wire unused_chip = ^{first_chip[CHIP_W-1:BIT_W+ROW_W], first_chip[BIT_W-1:0],
+                held_chip[CHIP_W-1:BIT_W+ROW_W], held_chip[BIT_W-1:0]};
         end
     endgenerate
 
@@ -233,13 +247,9 @@ module brq_code_nco (
     reg     [  LANES*LANES-1:0] grant_matrix;
     reg     [        LANES-1:0] load_grant;
     reg                         bank_taken;
-    reg     [        ROW_W-1:0] start_row;
-    reg     [           CW-1:0] start_code;
     integer                     b;
     integer                     l;
     always @(*) begin
-        start_row = start2_reg ? ROW_TWO : (start1_reg ? ROW_ONE : {ROW_W{1'b0}});
-        start_code = fill_launch ? launch_code : code_reg;
         grant_matrix = {LANES * LANES{1'b0}};
         load_grant = {LANES{1'b0}};
         bank_en = {LANES{1'b0}};
@@ -247,9 +257,12 @@ module brq_code_nco (
         bank_addr = {BANK_AW * LANES{1'b0}};
         for (b = 0; b < LANES; b = b + 1) begin
             bank_taken = 1'b0;
-            if (start1_reg || start2_reg) begin
+            if (start1_reg) begin
                 bank_taken = 1'b1;
-                bank_addr[BANK_AW*b+:BANK_AW] = {start_code, start_row};
+                bank_addr[BANK_AW*b+:BANK_AW] = {launch_code_reg, first_row[ROW_W*b+:ROW_W]};
+            end else if (start2_reg) begin
+                bank_taken = 1'b1;
+                bank_addr[BANK_AW*b+:BANK_AW] = {code_reg, second_row[ROW_W*b+:ROW_W]};
             end
             for (l = 0; l < LANES; l = l + 1) begin
                 if (!bank_taken && lane_request[l] && lane_slot[WORD_W*l+ROW_W+:BANK_W] == b[BANK_W-1:0]) begin
@@ -263,14 +276,6 @@ module brq_code_nco (
                 load_grant[b] = 1'b1;
                 bank_we[b] = 1'b1;
                 bank_addr[BANK_AW*b+:BANK_AW] = {chip_wr_code, load_slot[ROW_W-1:0]};
-            end
-            // The launch arrives late in the cycle, so its start read overrides the rest last
-            if (fill_launch) begin
-                bank_taken                    = 1'b1;
-                grant_matrix[LANES*b+:LANES]  = {LANES{1'b0}};
-                load_grant[b]                 = 1'b0;
-                bank_we[b]                    = 1'b0;
-                bank_addr[BANK_AW*b+:BANK_AW] = {start_code, start_row};
             end
             bank_en[b] = bank_taken;
         end
