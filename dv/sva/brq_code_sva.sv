@@ -1,7 +1,8 @@
 // Protocol and invariant checks on the code unit
 module brq_code_sva (
     input logic          clk,
-    input logic          rst_n,
+    input logic          block_rst_n,
+    input logic          rst_n,                // the unit's own reset, a cycle behind
 
     // LOAD
     input logic          code_load_go,
@@ -315,6 +316,19 @@ module brq_code_sva (
     a_load_bit_rise: assert property (settle > 1 && (code_loaded & ~$past(code_loaded)) != 32'd0
         |-> ev_code_done || ev_code_refused);
 
+    // LOCAL RESET
+    // The unit leaves reset a cycle after the block, so no request may arrive in that cycle,
+    // and its status and valid outputs stay low while its own reset is asserted.
+    a_reset_quiet: assert property (@(posedge clk) disable iff (1'b0)
+        block_rst_n === 1'b1 && rst_n === 1'b0 |-> !(code_load_go || rd_valid || sign_req_valid
+        || sgn_chk_valid || res_req_valid || fill_grant_valid || fill_done_valid || rel_mul_valid
+        || rel_sched_valid || launch_valid || spec_en));
+    a_reset_outputs: assert property (@(posedge clk) disable iff (1'b0) rst_n === 1'b0 |->
+        !(code_busy || ev_code_done || ev_code_refused || ev_code_error || rd_req_valid
+        || rd_ready || sign_rsp_valid || sgn_chk_rsp_valid || res_req_ready || res_rsp_valid
+        || entry_valid != 32'd0 || entry_fillable != 32'd0 || m_fill_first || m_fill_valid)
+        && code_loaded == 32'd0);
+
     // SIGNS
     a_sign_latency: assert property (settle > 2 |-> sign_rsp_valid == $past(sign_req_valid, 2));
     a_check_latency: assert property (settle > 2 |->
@@ -412,7 +426,8 @@ endmodule
 
 bind brq_code brq_code_sva u_sva (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .block_rst_n      (rst_n),
+    .rst_n            (reset_n_reg),
     .code_load_go     (code_load_go),
     .code_busy        (code_busy),
     .code_loaded      (code_loaded),
