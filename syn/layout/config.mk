@@ -30,6 +30,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # that the die edge holds every pin.
 LAYOUT_UTILIZATION_brq_regs = 30
 LAYOUT_UTILIZATION_brq_axim = 20
+# The code unit is almost all macros. A smaller die shortens the clock tree and the wires from
+# the spectrum macros to spec_rdata, which has little time left after the macro access.
+LAYOUT_UTILIZATION_brq_code = 60
 LAYOUT_UTILIZATION_DEFAULT = 40
 
 export CORE_UTILIZATION = $(or $(LAYOUT_UTILIZATION_$(LAYOUT_TOP)),$(LAYOUT_UTILIZATION_DEFAULT))
