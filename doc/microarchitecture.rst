@@ -231,8 +231,8 @@ satellite it is granting and for its granted slots that have not passed the
 multiply, so a count stays far below 63. The checker asserts that no count wraps
 and that a miss finds a free or unreferenced valid entry.
 
-Release order. Each release is decoded into a register and applied in the next
-cycle, where the count and the entry's place in the release order change at the same
+Release order. Each release is taken into a register, then decoded and applied in the
+next cycle, where the count and the entry's place in the release order change at the same
 clock edge. When the count reaches zero the entry becomes the most recently released
 one. It stays valid if it was valid, and a pending entry is freed so that no fill is
 spent on it. The order is a matrix of one bit per pair of entries, so the oldest
@@ -944,8 +944,9 @@ Register stages
 
 Netlist timing at the slow corner, for sched alone and in both full builds, found the
 sched paths below short of 600 MHz. Each now has a register stage. The row after them is
-det's, whose kill input had little margin left into the result queue, and the last two are
-cd's scan, which missed in the CD build:
+det's, whose kill input had little margin left into the result queue, the next two are
+cd's scan, which missed in the CD build, and the last seven are code's, which missed after
+the layout of the unit alone:
 
 .. list-table::
    :header-rows: 1
@@ -1041,6 +1042,43 @@ cd's scan, which missed in the CD build:
    * - fine rho extent ``FRN FRSTEP``
      - summed from its partial terms in two stages
      - 1 cycle on the fine rho start, which is first read in cycle 40
+   * - ``rst_n`` into the reset of every register of code
+     - a register of the unit's own drives its reset, and the status and valid outputs
+       are held low while it is asserted
+     - the unit enters and leaves reset 1 cycle after the block
+   * - sign lookup and sign check operands
+     - taken into registers in every cycle, with the table reads and all arithmetic in
+       the second cycle
+     - none
+   * - reservation request, releases, fill grants and fill ends
+     - taken into registers in every cycle and decoded in the next, where a grant or an
+       end is applied to the state that the update of its own cycle left
+     - none
+   * - load command and ``code_in_use``
+     - taken into registers, with busy, the cleared status and the dropped loaded bit
+       shown from the command register
+     - 1 cycle on the refusal or invalidation of a load
+   * - read request and beats of a code load
+     - the transfer of the request and each beat are taken into registers and acted on
+       in the next cycle, a chip beat is offered to the chip memory from them, and each
+       burst is planned in the state before its request
+     - none on the read channel, 1 cycle on the end of a load after a bus error
+   * - fill launch into the code NCO
+     - the launch port is taken into registers, and the lane phases and the first two
+       words of each window are set up in the two cycles after it
+     - none, the chips still start ``BRQ_SRC_LAT`` cycles after the launch
+   * - spectrum read word into ``spec_rdata``
+     - the one-hot group select is registered in the read cycle of the macros
+     - none
+
+The reset of code is safe in both directions. Every request input of code (``code_load_go``,
+``rd_valid``, ``sign_req_valid``, ``sgn_chk_valid``, ``res_req_valid``, ``fill_grant_valid``,
+``fill_done_valid``, the two releases, ``launch_valid`` and ``spec_en``) comes from a register
+of a unit that rst_n resets, or from its reset state, so every one of them is low in the
+first cycle after reset, when code is still in reset. After a reset of a single cycle, code
+runs one more cycle and is reset in the first cycle of the other units. Its status and valid
+outputs are held low in that cycle, so no unit sees a transfer or an event from it. The
+checker of code asserts both rules in every top-level test.
 
 A cell load takes about 15 cycles with its reservation, most of it the span
 multiply, and runs between grant decisions. Decisions stay one slot ahead of the

@@ -1477,7 +1477,8 @@ Checkers
      - span-check and ring-read handshakes, prefetch queue, capture
    * - ``brq_code_sva.sv``
      - code loads and their outcome, sign lookups, reservation, cache entry states,
-       spectrum port, fill stream
+       spectrum port, fill stream, no request and no output event while the unit's own
+       reset lags the block's
    * - ``brq_fold_sva.sv``
      - commands, head block, slot timing, ring reads and signs, fold buffers
    * - ``brq_fft_sva.sv``
