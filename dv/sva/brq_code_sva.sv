@@ -1,7 +1,8 @@
 // Protocol and invariant checks on the code unit
 module brq_code_sva (
     input logic          clk,
-    input logic          rst_n,
+    input logic          block_rst_n,
+    input logic          rst_n,                // the unit's own reset, a cycle behind
 
     // LOAD
     input logic          code_load_go,
@@ -301,10 +302,12 @@ module brq_code_sva (
         chip_wr_valid && $stable(chip_wr_word) && $stable(chip_wr_data));
 
     // LOAD OUTCOME
-    // The in-use check samples code_in_use three cycles after go, two after the drop.
+    // The in-use check samples code_in_use three cycles after go, two after the drop, and
+    // its outcome leaves two cycles later.
     a_load_bit_low: assert property (code_busy |-> !code_loaded[load_code]);
-    a_load_refused: assert property (code_load_go ##3 code_in_use[load_code] |=> ev_code_refused);
-    a_load_goes_ahead: assert property (code_load_go ##3 !code_in_use[load_code] |=>
+    a_load_refused: assert property (code_load_go ##3 code_in_use[load_code] |=> ##1
+        ev_code_refused);
+    a_load_goes_ahead: assert property (code_load_go ##3 !code_in_use[load_code] |=> ##1
         inval_valid && inval_code == load_code && !ev_code_refused);
     a_load_events_single: assert property (
         $onehot0({ev_code_done, ev_code_refused, ev_code_error}));
@@ -312,6 +315,19 @@ module brq_code_sva (
         !code_busy && $past(code_busy));
     a_load_bit_rise: assert property (settle > 1 && (code_loaded & ~$past(code_loaded)) != 32'd0
         |-> ev_code_done || ev_code_refused);
+
+    // LOCAL RESET
+    // The unit leaves reset a cycle after the block, so no request may arrive in that cycle,
+    // and its status and valid outputs stay low while its own reset is asserted.
+    a_reset_quiet: assert property (@(posedge clk) disable iff (1'b0)
+        block_rst_n === 1'b1 && rst_n === 1'b0 |-> !(code_load_go || rd_valid || sign_req_valid
+        || sgn_chk_valid || res_req_valid || fill_grant_valid || fill_done_valid || rel_mul_valid
+        || rel_sched_valid || launch_valid || spec_en));
+    a_reset_outputs: assert property (@(posedge clk) disable iff (1'b0) rst_n === 1'b0 |->
+        !(code_busy || ev_code_done || ev_code_refused || ev_code_error || rd_req_valid
+        || rd_ready || sign_rsp_valid || sgn_chk_rsp_valid || res_req_ready || res_rsp_valid
+        || entry_valid != 32'd0 || entry_fillable != 32'd0 || m_fill_first || m_fill_valid)
+        && code_loaded == 32'd0);
 
     // SIGNS
     a_sign_latency: assert property (settle > 2 |-> sign_rsp_valid == $past(sign_req_valid, 2));
@@ -410,7 +426,8 @@ endmodule
 
 bind brq_code brq_code_sva u_sva (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .block_rst_n      (rst_n),
+    .rst_n            (reset_n_reg),
     .code_load_go     (code_load_go),
     .code_busy        (code_busy),
     .code_loaded      (code_loaded),
@@ -418,7 +435,7 @@ bind brq_code brq_code_sva u_sva (
     .ev_code_done     (ev_code_done),
     .ev_code_refused  (ev_code_refused),
     .ev_code_error    (ev_code_error),
-    .load_code        (u_load.code_reg),
+    .load_code        (u_load.go_reg ? u_load.idx_reg : u_load.code_reg),
     .rd_req_valid     (rd_req_valid),
     .rd_req_ready     (rd_req_ready),
     .rd_req_addr      (rd_req_addr),
@@ -448,7 +465,7 @@ bind brq_code brq_code_sva u_sva (
     .rel_mul_entry    (rel_mul_entry),
     .rel_sched_valid  (rel_sched_valid),
     .rel_sched_entry  (rel_sched_entry),
-    .entry_state      (u_cache.state_reg),
+    .entry_state      (u_cache.state_now),
     .tag_code         (u_cache.tag_code_reg),
     .tag_rate         (u_cache.tag_rate_reg),
     .count            (u_cache.count_reg),
@@ -463,8 +480,8 @@ bind brq_code brq_code_sva u_sva (
     .hit_onehot       (u_cache.hit_onehot),
     .candidates       (u_cache.candidates),
     .oldest_onehot    (u_cache.oldest_onehot),
-    .rel_mul_onehot   (u_cache.rel_mul_reg),
-    .rel_sched_onehot (u_cache.rel_sched_reg),
+    .rel_mul_onehot   (u_cache.rel_mul_hit),
+    .rel_sched_onehot (u_cache.rel_sched_hit),
     .take_hit         (u_cache.take_hit),
     .take_new         (u_cache.take_new),
     .spec_en          (spec_en),
