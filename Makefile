@@ -44,6 +44,8 @@ help:
 	@echo "make elab             synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make synth            synthesis of the base build at the slow corner, with a timing report in build/synth"
 	@echo "make synth-unit UNIT=brq_fft   the same for one unit"
+	@echo "make pnr              layout of every unit with its checks and equivalence, then make gates and make gates-cd"
+	@echo "make pnr-fft          one layout (names in LAYOUT_UNITS)"
 	@echo "make gates            the base netlist of make synth in the simulator: one job test and a reset check from X"
 	@echo "make gates-cd         the same for the CD netlist of make synth-cd"
 	@echo "make filelists        rewrite rtl/brq_base.f and rtl/brq_cd.f from the files in rtl/"
