@@ -2027,8 +2027,11 @@ M02 left the table later, when the detection result queue rewrote its line in
 The abort test of the sched unit kills it.
 
 In the last full run every row passed. The tests kill 25 rows, each one with its
-recorded case alone, and the proofs cover the other five: the checker proves M01, M27
-and M29, eqy proves M25 and the miter proves M22. No row is waived. On two cores
+recorded case alone, and the proofs cover the other five: the checker proves M27
+and M29, eqy proves M01 and M25 and the miter proves M22. Since code took its launch
+inputs into registers, the checker found no relation for M01's netlist of
+``brq_code_nco`` within its 1,800 s budget, while eqy, which compares the two RTL trees,
+proves it in about a minute. No row is waived. On two cores
 ``make mutants MUTANT_JOBS=2`` took 27 minutes, of which the baseline took 9, the rows
 16 and the proofs 3.
 
@@ -2071,7 +2074,7 @@ row would fail ``make mutants`` on every run.
      - brq_code
      - control
      - equivalent
-     - checker proof of ``brq_code_nco``
+     - eqy proof of ``brq_code_nco``
    * - M03
      - brq_sched
      - control
