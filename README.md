@@ -189,12 +189,13 @@ in `tools/README.rst`.
   quota computation has no proof.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
-- `.ci/run` does not meet the 60-minute aim on two cores. A run on a clean clone with
-  eight cores, shared with other work, took 42 minutes of wall time. The test builds took
-  11,902 CPU seconds (the two six-start fairness builds about 1,740 each on the shared
-  machine), the formal proofs 1,103 seconds in one worker (`record_clean` 617 and
-  `check_window` 180) and M22's proof 184, so two cores would need about two hours. A run
-  on a two-core machine has not been made.
+- `.ci/run` does not meet the 60-minute aim on two cores. The last run on a clean clone
+  with eight cores ran its test builds in about 57 minutes of wall time, the two six-start
+  fairness builds taking about 2,800 CPU seconds each (about 1,740 before code and ncacc
+  took their inputs into registers), and it spent over 20 minutes more on the formal
+  proofs and on M01's proof by the equivalence checker, which gave no answer and is now
+  proved by eqy. Two cores would need well over two hours. A run on a two-core machine
+  has not been made.
 - Two margins rest on timing that no test or checker isolates. cd writes the means of a
   job that waits for a scan state into that state's weight rows while the running job
   still holds it, which is safe only because the scheduler grants the next job's blocks
