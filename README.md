@@ -220,4 +220,8 @@ in `tools/README.rst`.
   setup margin (+32.9 ps), and the hold margin at the fast corner is smallest in brq_fft
   (+1.8 ps). The results of a layout are repeatable for the same netlist, but a change to
   a unit's RTL can move them by tens of picoseconds.
+- code and ncacc leave reset a cycle after `rst_n`, so after a reset of a single cycle
+  code runs one more cycle with its outputs held low. Their checkers assert that no
+  request arrives and no output is raised in that cycle, in every test, but no test drives
+  a reset of a single cycle, so the second rule has not been exercised.
 - Line and branch coverage is not run yet.
