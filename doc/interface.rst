@@ -506,10 +506,11 @@ results and records while later jobs take slots. Each fetched descriptor takes t
 next job number of its context (0 to 7, in fetch order modulo 8), which names its
 slots in the chain until its record is written. Records are written in ring order.
 
-Commit point. A job reaches its commit point when detection hands its result over,
-or for a CD job when cd hands its collective result over.
-From then on it completes normally even if aborted. An abort that reaches the
-scheduler in the cycle of the hand-over comes first, and the job ends aborted.
+Commit point. A job reaches its commit point when detection hands its result over.
+A CD job reaches it when the scheduler's record writer takes up cd's offer of the
+collective result, before the first word is transferred. From then on the job
+completes normally even if aborted. An abort that reaches the scheduler in the cycle
+of the commit point comes first, and the job ends aborted.
 
 Results. After the commit point the engine writes the result block (``NSAT`` times 4
 peaks of two words) to ``RESADDR``, waits for every write response, then writes the
@@ -1033,10 +1034,11 @@ The record is written after the whole block has been written, as for every job.
 Commit, geometry reads and errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The commit point of a CD job is cd's hand-off of the collective result after the
-fine grid. Det's hand-off of the job's peaks is not a commit point, and the peaks
-may be written before it. If the job then ends without completing, the result block
-holds whatever was written and the record tells the outcome.
+The commit point of a CD job is the record writer's take-up of cd's offer of the
+collective result after the fine grid. Det's hand-off of the job's peaks is not a
+commit point, and the peaks may be written before it. If the job then ends without
+completing, the result block holds whatever was written and the record tells the
+outcome.
 
 Each context has two scan states, which its CD jobs use in turn in acceptance order.
 A state stays with its job until the job's hand-off or end. Once the job's first
@@ -1064,7 +1066,7 @@ fall behind the chain, and it ends at most one host read after that hand-off.
        job gets one record as in `Errors`_
    * - context disabled or draining during the scan
      - no effect; the job keeps its quota and completes
-   * - abort in the cycle of cd's hand-off
+   * - abort in the cycle in which the writer takes up cd's offer
      - the abort comes first and the job ends aborted
 
 Abort and drain

@@ -368,7 +368,7 @@ det
 * ``m_res_cd`` is set with every word of a CD job's peaks. That hand-off is not the
   commit point, so det never marks the job committed, and a kill stops its words in
   the kill's own cycle, with ``m_res_valid`` low from the next. Sched takes the
-  commit point from cd's hand-off.
+  commit point from cd's offer.
 
 cd
 ~~
@@ -1135,9 +1135,12 @@ the base build has none of it, so it rejects a CD job with cause CD.
   of a job that has ended leaves the launch queue at its slot boundary, and an idle slot is
   launched in its place.
 * Results. Det's peaks of a CD job are written at det's hand-off, but that is not the commit
-  point. cd's words are taken only after the job's peaks have been written, and the first
-  take is the commit point. They go to ``RESADDR + 64 NSAT``, and the record follows their
-  last write response. An abort in the cycle of that take comes first.
+  point. The writer takes up cd's offer in its idle state, and that take-up is the commit
+  point. The first take follows six cycles later, after the collective offset, address and
+  burst request steps, and later still while the address channel stalls. cd's words are
+  taken only after the job's peaks have been written. They go to ``RESADDR + 64 NSAT``, and
+  the record follows their last write response. An abort in the cycle of the take-up comes
+  first.
 * Ends. A bus error on a write of the peaks fails the job like a refused span, with cause
   RESULT. A bus error on the geometry read fails it with cause GEOMETRY and kills it at once.
   That error comes before the job's last grant, and the cursor moves on only after the kill,

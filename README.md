@@ -140,13 +140,6 @@ in `tools/README.rst`.
   ps). The requirements allow the layout unit by unit past 40,000 cells, and every unit
   laid out alone meets the clock at both corners (`make pnr`), but the whole top has not
   been laid out.
-- An abort that reaches the scheduler a few cycles before cd's first collective word of
-  a CD job is taken does not end that job. The writer takes the job's commit point when
-  it chooses the collective result in its idle state, and the first word follows some
-  cycles later, so the job is left out of the kill and completes, where the
-  specification places the commit point at the first take (`abort_of_chain_over_hand_off`
-  and `abort_beside_queued_hand_off` of `test_cd_kills`, listed in
-  `dv/known_failures.txt`).
 - The fairness target holds in every counted window of the two-context, many-satellite,
   disable-and-drain and CD cases, but not in windows that begin while a start-up debt is
   repaid. Contexts become grantable one at a time at start-up, and a context that wins
