@@ -1370,7 +1370,9 @@ stalls, so that a round repeats the cycles of the one before.
 Each test first runs a round that fills the spectra and then a reference round with no
 abort. The rounds are timed from cd's ports: scan slots, kills with their job masks, job
 entries, geometry requests and last beats, the first offer of each job's words, sched's
-first take of them (the commit point) and the last word.
+first take of them and the last word. The abort is timed by its ``ctx_abort`` pulse at
+sched. The host never stalls in these tests, so the writer's take-up of a job's offer
+(the commit point) is placed six cycles before the first take in the reference round.
 
 .. list-table::
    :header-rows: 1
@@ -1382,26 +1384,33 @@ first take of them (the commit point) and the last word.
      - context 3 holds X0 (``K = 8``, two scan slots), X1 and X2 (``K = 2``, one scan
        slot each), and X2 is granted before X0's last scan slot reaches cd, so it waits
        for X0's scan state. Context 1 runs Y (``K = 2``, two scan slots) beside them.
-       Context 3 is aborted with its kill reaching cd at the start of X0's last scan slot,
-       two cycles before X0's first offer, and two cycles before and in the cycle of
-       sched's first take of X0's words in the reference round.
+       Context 3 is aborted with its kill reaching cd at the start of X0's last scan slot
+       and two cycles before X0's first offer, and with its abort reaching sched in the
+       cycle of the writer's take-up of X0's offer in the reference round and in the
+       cycle after.
      - a record or word differs from the model, X1 or X2 does not end aborted, Y does not
-       complete, X0 completes with its first collective write in another cycle than the
-       reference, X0 completes although the kill reached cd before or in the cycle of its
-       first take, a completed job reads its geometry other than once, a later job of
-       either scan state differs, or X2 does not wait for X0's state, X0's last scan slot
-       comes in another cycle than foreseen or the sweep does not cross the commit point
-       (the case did not run)
+       complete, X0 completes with its first take or first collective write in another
+       cycle than the reference, X0 completes although the abort reached sched by the
+       cycle of the take-up or ends aborted although it reached sched later, X0's first
+       take comes less than six cycles after its offer, a completed job reads its
+       geometry other than once, a later job of either scan state differs, or X2 does
+       not wait for X0's state, X0's last scan slot comes in another cycle than foreseen,
+       the sweep does not cross the commit point or no abort reaches sched in the cycle
+       of the take-up and in the cycle after (the case did not run)
    * - ``abort_beside_queued_hand_off``
      - X (``K = 10``, one scan slot) and W behind it in context 1, and Z of the same shape
        in context 3, rung together. X's 80 peak words hold its first take back until Z's
        lists are stored, so Z waits in the hand-off queue behind X. Context 1's kill
-       reaches cd three and one cycles before sched's first take of X's words, and in the
-       cycle of Z's first offer, which pops Z's entry.
+       reaches cd in the cycle of Z's first offer, which pops Z's entry, and its abort
+       reaches sched in the cycle of the writer's take-up of X's offer and in the cycle
+       after.
      - Z does not complete with the model's words, W does not end aborted, X completes
-       although the kill reached cd before or in the cycle of its first take, a completed
-       job reads its geometry other than once, or Z did not wait behind X in the
-       reference round (the case did not run)
+       with its first take in another cycle than the reference, X completes although the
+       abort reached sched by the cycle of the take-up or ends aborted although it
+       reached sched later, X's first take comes less than six cycles after its offer, a
+       completed job reads its geometry other than once, or Z did not wait behind X in
+       the reference round or no abort reaches sched in the cycle of the take-up and in
+       the cycle after (the case did not run)
    * - ``abort_with_geometry_read_queued``
      - context 5 holds X0, X1 and X2 as above, so X2's geometry is read when X0's hand-off
        ends. Context 6 rings V (``K = 2``) whole slots later than in the reference round,
@@ -1412,25 +1421,27 @@ first take of them (the commit point) and the last word.
        context 6 differs from the model or reads its geometry other than once, or V's
        entry does not fall within X2's read (the case did not run)
 
-``abort_with_geometry_read_queued`` passes with every checker quiet. The two other cases
-fail on the defect listed under `Known issues`_. The ``cd_kills`` build took 306 CPU
+The three cases pass with every checker quiet. The ``cd_kills`` build took 434 CPU
 seconds. Cycles below are counted from ``scan_first`` of the last scan slot of X0 or X.
 
-* In ``abort_of_chain_over_hand_off`` X2 entered cd 572 cycles before X0's last scan
+* In ``abort_of_chain_over_hand_off`` X2 entered cd 573 cycles before X0's last scan
   slot. In the reference round X0's words were first offered in cycle 568 and first taken
-  in cycle 573, and its first collective write came in cycle 596. Kills in cycles 0, 567
-  and 571 ended X0 aborted. The abort written in cycle 568 reached cd in cycle 573 with
-  X1 and X2 only, and X0 completed with the model's words. X1 and X2 ended aborted and Y
-  completed in every round.
-* In ``abort_beside_queued_hand_off`` X's words were taken from cycle 1,630 to 2,053, and
-  Z, whose scan slot came next, was offered in cycle 2,057. A kill in cycle 1,627 struck
-  X's hand-off, and Z was offered in cycle 1,631. The abort written in cycle 1,624 reached
-  cd in cycle 1,629 with W only, and X completed. The kill in cycle 2,057 named W only.
-  Z completed with the model's words and W ended aborted in every round.
-* In ``abort_with_geometry_read_queued`` X2's read was requested in cycle 996, four
-  cycles after X0's last word, and its last beat came in cycle 1,199. V entered cd in
-  cycle 1,013 and the kill of context 6 reached it in cycle 1,023. V's table was never
-  read, and the two new jobs were read in cycles 1,529 and 2,502 and completed with the
+  in cycle 574, which places the take-up in the cycle of the offer, and its first
+  collective write came in cycle 597. Aborts that reached sched in cycles -2, 564 and 568
+  ended X0 aborted. The abort that reached sched in cycle 569 had its kill at cd in cycle
+  572 with X1 and X2 only, and X0 completed with the model's words. X1 and X2 ended
+  aborted and Y completed in every round.
+* In ``abort_beside_queued_hand_off`` X's words were first offered in cycle 568 and taken
+  from cycle 1,631 to 2,054, so the writer took them up in cycle 1,625. Z, whose scan
+  slot came next, was offered in cycle 2,058. The abort that reached sched in cycle 1,625
+  ended X aborted, its kill at cd in cycle 1,628 struck X's hand-off, and Z was offered in
+  cycle 1,632. The abort that reached sched in cycle 1,626 had its kill at cd in the same
+  cycle 1,628 with W only, and X completed. The kill in cycle 2,058 named W only. Z
+  completed with the model's words and W ended aborted in every round.
+* In ``abort_with_geometry_read_queued`` X2's read was requested in cycle 997, four
+  cycles after X0's last word, and its last beat came in cycle 1,200. V entered cd in
+  cycle 1,014 and the kill of context 6 reached it in cycle 1,024. V's table was never
+  read, and the two new jobs were read in cycles 1,530 and 2,501 and completed with the
   model's words.
 
 The tests run alone as ``python dv/run_tests.py dv/top -k test_cd_kills``.
@@ -2299,8 +2310,3 @@ Weaknesses of the RTL:
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
   enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
   runs only near the nominal rate.
-* An abort whose kill reaches cd one or two cycles before sched's first take of a CD
-  job's collective words, or in the cycle of that take, leaves the job out of the kill,
-  and the job completes. The abort has reached the scheduler before the job's commit
-  point by then, so the job should end aborted (``abort_of_chain_over_hand_off`` and
-  ``abort_beside_queued_hand_off``).

@@ -684,8 +684,8 @@ SWEPT_JOB_GRID = cd.CdParams(ntop=8, thlog=2, nrho=8, rstep=24, bstep=1, nbias=1
 TAG_SLAST = 66
 
 
-def find_cd(dut):
-    """The brq_cd instance, which may sit inside a generate block of the top."""
+def find_unit(dut, ports, unit):
+    """The instance of the top with these ports, which may sit inside a generate block."""
     def scopes(handle, depth):
         for child in handle:
             if isinstance(child, HierarchyObject):
@@ -695,9 +695,13 @@ def find_cd(dut):
 
     for scope in scopes(dut, 1):
         names = {child._name for child in scope}
-        if {"scan_first", "kill_jobs", "m_res_valid"} <= names:
+        if ports <= names:
             return scope
-    raise AttributeError("no instance of brq_top has cd's ports")
+    raise AttributeError(f"no instance of brq_top has {unit}'s ports")
+
+
+def find_cd(dut):
+    return find_unit(dut, {"scan_first", "kill_jobs", "m_res_valid"}, "cd")
 
 
 class CdPortLog:
@@ -933,8 +937,8 @@ async def abort_at_slot_change_spares_next_context(dut):
 
 
 # Abort writes from this many cycles before cd's first offer of the job's words in the
-# reference run to this many after it. The job commits at the hand-off, and its first
-# collective write lands about 28 cycles after the offer.
+# reference run to this many after it. The job commits when sched's writer takes up the
+# offer, and its first collective write lands about 28 cycles after the offer.
 OFFER_SWEEP = range(-16, 7)
 
 

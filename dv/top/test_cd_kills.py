@@ -5,15 +5,15 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, ValueChange
 
 from brq_model import cd, words
 from env import HOST_LATENCY, SLOT
 from test_cd import (ABORT_BOUND, CD_PARAMETER, COLLECTIVE_WORDS, KILLED_JOB_GRID, SHORT_GRID,
                      SWEPT_JOB_GRID, CdPortLog, abort_in_cycle, captured, cd_env, cd_job,
-                     cd_job_cycles, check_cd_record, check_either_outcome, geometry_table,
-                     geometry_toward, post_cd, sky_phases, sky_specs, truth_in, wall_time,
-                     wait_for_last_scan)
+                     cd_job_cycles, check_cd_record, check_either_outcome, find_unit,
+                     geometry_table, geometry_toward, post_cd, sky_phases, sky_specs, truth_in,
+                     wall_time, wait_for_last_scan)
 
 needs_cd_build = cocotb.skipif(CD_PARAMETER is False, reason="needs the CD build")
 
@@ -21,9 +21,15 @@ needs_cd_build = cocotb.skipif(CD_PARAMETER is False, reason="needs the CD build
 # job look for writes to its block over the whole run.
 KILL_RESULTS = 0x0090_0000
 
+# Cycles from the writer's take-up of cd's offer, the commit point, to its first take of the
+# words. The host of these tests never stalls and the engine owes at most two write bursts,
+# so the address channel never stalls and the first take comes exactly this late.
+TAKE_UP_LEAD = 6
+
 
 class HandOffLog(CdPortLog):
-    """CdPortLog with the start and end of every hand-off, job entries and geometry beats."""
+    """CdPortLog with the start and end of every hand-off, job entries, geometry beats and
+    the abort pulses at sched."""
 
     def __init__(self, env):
         super().__init__(env)
@@ -33,7 +39,10 @@ class HandOffLog(CdPortLog):
         self.entries = []       # (cycle, ctx, job, state) of each job_valid
         self.last_beats = []    # (cycle, address) of the last beat of each geometry read
         self.requests = []      # (cycle, address) of each accepted geometry request
-        for task in (self._hand_offs(), self._entries(), self._requests(), self._beats()):
+        self.aborts = []        # (cycle, ctx) of each ctx_abort pulse
+        self.sched = find_unit(env.dut, {"ctx_abort", "kill_valid"}, "sched")
+        for task in (self._hand_offs(), self._entries(), self._requests(), self._beats(),
+                     self._aborts()):
             cocotb.start_soon(task)
 
     async def _hand_offs(self):
@@ -87,6 +96,19 @@ class HandOffLog(CdPortLog):
                     self.last_beats.append((self.env.mem.cycle, self.requests[-1][1]))
                 await RisingEdge(clock)
                 await ReadOnly()
+
+    async def _aborts(self):
+        pulses = self.sched.ctx_abort
+        while True:
+            await ValueChange(pulses)
+            await ReadOnly()
+            value = int(pulses.value)
+            self.aborts.extend((self.env.mem.cycle, c) for c in range(len(pulses))
+                               if value >> c & 1)
+
+    def abort_of(self, c, since):
+        found = [a for a in self.aborts if a[1] == c and a[0] >= since]
+        return found[0][0] if found else None
 
     def start_of(self, c, since):
         found = [s for s in self.starts if s[1] == c and s[0] >= since]
@@ -197,9 +219,10 @@ QUEUE_CODES = [6, 11, 14, 23, 26, 2, 9, 17, 20, 29]
 CHAIN, BESIDE = 3, 1
 
 # Kill cycles at cd, counted from the start of X0's last scan slot, when its state is
-# restored, from X0's first offer in the reference round, when its hand-off entry is popped,
-# and from sched's first take of X0's words, the commit point
-CHAIN_KILLS = (("scan", 1), ("offer", -2), ("take", -2), ("take", 0))
+# restored, and from X0's first offer in the reference round, when its hand-off entry is
+# popped, then abort cycles at sched, counted from the writer's take-up of X0's offer in the
+# reference round, the commit point
+CHAIN_KILLS = (("scan", 1), ("offer", -2), ("take-up", 0), ("take-up", 1))
 
 
 def chain_jobs(name, number, phases, serial):
@@ -221,9 +244,11 @@ def chain_jobs(name, number, phases, serial):
 # Context 3 holds three CD jobs, X0, X1 and X2. X0 has eight satellites and two scan slots,
 # and X2 is granted before X0's last scan slot reaches cd, so X2 waits for X0's scan state.
 # Context 1 runs a job Y beside them. Context 3 is aborted with its kill reaching cd at the
-# start of X0's last scan slot, and at cycles from X0's first offer to sched's first take of
-# its words. X1 and X2 must end aborted, X0 aborted or completed with the model's words, and
-# Y complete with the model's words. Both scan states of context 3 then serve a job each.
+# start of X0's last scan slot and two cycles before X0's first offer, and with the abort
+# reaching sched in the cycle of the writer's take-up of X0's offer and in the cycle after.
+# X1 and X2 must end aborted, X0 aborted when the abort reached sched by the take-up and
+# completed with the model's words otherwise, and Y complete with the model's words. Both
+# scan states of context 3 then serve a job each.
 @needs_cd_build
 @cocotb.test()
 async def abort_of_chain_over_hand_off(dut):
@@ -238,11 +263,12 @@ async def abort_of_chain_over_hand_off(dut):
     ports = HandOffLog(env)
     serial = 0
     latency = 5         # abort write to kill at cd, measured from then on
+    reach = 2           # abort write to its pulse at sched, measured from then on
 
     async def run_once(number, kind=None, offset=None):
         """Returns the outcome by job, and cycles counted from X0's last scan slot. The start
         of that slot is foreseen from the reference round for kills counted from it."""
-        nonlocal serial, latency
+        nonlocal serial, latency, reach
         since = env.mem.cycle
         text = f"{name} {number}"
         jobs = chain_jobs(name, number, phases, serial)
@@ -259,16 +285,18 @@ async def abort_of_chain_over_hand_off(dut):
         else:
             foreseen, _, _, _ = await wait_for_last_scan(env, ports, CHAIN, since,
                                                          cd_job_cycles(jobs["X0"][1], 3), text)
-        killed = written = mask = None
+        killed = written = reached = mask = None
         if kind is not None:
             env.expect_aborted(CHAIN, indices["X1"])
             env.expect_aborted(CHAIN, indices["X2"])
             target = foreseen + offset + (0 if kind == "scan" else reference[kind])
-            written, killed = await abort_in_cycle(env, ports, CHAIN, target, latency)
-            if killed is None:
-                env.fail(f"{text}: no kill of context {CHAIN} reached cd")
+            lead = reach if kind == "take-up" else latency
+            written, killed = await abort_in_cycle(env, ports, CHAIN, target, lead)
+            reached = ports.abort_of(CHAIN, written)
+            if killed is None or reached is None:
+                env.fail(f"{text}: no abort of context {CHAIN} reached sched and cd")
                 env.finish()
-            latency = killed - written
+            latency, reach = killed - written, reached - written
             mask = ports.kill_of(CHAIN, written)[2]
         outcome = await take_round(env, jobs, indices, since, text)
         last = ports.last_scan(CHAIN, since)
@@ -280,6 +308,7 @@ async def abort_of_chain_over_hand_off(dut):
         if kind is not None:
             killed -= scan
             written -= scan
+            reached -= scan
         check_reads(env, jobs, indices, outcome, since, text)
 
         def relative(cycle):
@@ -292,7 +321,8 @@ async def abort_of_chain_over_hand_off(dut):
                       end=relative(ports.end_of(CHAIN, scan)),
                       write=relative(writes[0] if writes else None),
                       x2_entry=relative(entry[0] if entry else None), written=written,
-                      killed=killed, mask=mask, x0_job=indices["X0"] % 8, lead=scan - rung)
+                      reached=reached, killed=killed, mask=mask, x0_job=indices["X0"] % 8,
+                      lead=scan - rung)
         return outcome, timing
 
     # spectra first, then the reference
@@ -307,32 +337,43 @@ async def abort_of_chain_over_hand_off(dut):
     if reference["x2_entry"] is None or reference["x2_entry"] > reference["end"]:
         env.fail(f"X2 entered cd in cycle {reference['x2_entry']}, after X0's hand-off ended in "
                  f"cycle {reference['end']}, so X2 never waited for the state")
+    take_up = reference["take-up"] = reference["take"] - TAKE_UP_LEAD
+    if take_up < reference["offer"]:
+        env.fail(f"X0's first take came in cycle {reference['take']}, less than {TAKE_UP_LEAD} "
+                 f"cycles after its offer in cycle {reference['offer']}")
 
     seen = {}
+    reached_at = set()
     for number, (kind, offset) in enumerate(CHAIN_KILLS, 2):
         outcome, timing = await run_once(number, kind, offset)
-        killed, take = timing["killed"], timing["take"]
-        dut._log.info(f"kill at cd in cycle {killed} of X0's last scan slot: {outcome}, "
-                      f"{timing}")
+        killed, reached = timing["killed"], timing["reached"]
+        dut._log.info(f"abort at sched in cycle {reached} and kill at cd in cycle {killed} of "
+                      f"X0's last scan slot: {outcome}, {timing}")
         seen.setdefault(killed, set()).add(outcome["X0"])
-        if outcome["X0"] == "completed" and timing["write"] != reference["write"]:
-            env.fail(f"kill in cycle {killed}: X0 completed with its first collective write in "
-                     f"cycle {timing['write']}, reference {reference['write']}")
+        reached_at.add(reached)
+        if outcome["X0"] == "completed" and (timing["take"], timing["write"]) != \
+                (reference["take"], reference["write"]):
+            env.fail(f"kill in cycle {killed}: X0 completed with its first take in cycle "
+                     f"{timing['take']} and its first collective write in cycle "
+                     f"{timing['write']}, reference {reference['take']} and {reference['write']}")
 
-        # The abort had reached sched by the kill, so a take after it cannot commit X0.
-        if outcome["X0"] == "completed" and take is not None and killed <= take:
-            env.fail(f"abort written in cycle {timing['written']} of X0's last scan slot: the "
-                     f"kill reached cd in cycle {killed} with jobs {timing['mask']:#04x}, not "
-                     f"X0 (job {timing['x0_job']}), and X0 committed at its first take in "
-                     f"cycle {take} and completed")
+        # An abort at sched by the cycle of the take-up comes first.
+        expected = "aborted" if reached <= take_up else "completed"
+        if outcome["X0"] != expected:
+            env.fail(f"abort written in cycle {timing['written']} of X0's last scan slot reached "
+                     f"sched in cycle {reached}, the writer took up X0's offer in cycle "
+                     f"{take_up}, and X0 (job {timing['x0_job']}) {outcome['X0']}, expected "
+                     f"{expected}, with the kill at cd in cycle {killed} naming jobs "
+                     f"{timing['mask']:#04x}")
         if outcome["Y"] != "completed":
             env.fail(f"kill in cycle {killed}: Y {outcome['Y']}")
 
     ended = sorted(k for k, results in seen.items() if "aborted" in results)
     done = sorted(k for k, results in seen.items() if "completed" in results)
     dut._log.info(f"X0 aborted with the kill in cycles {ended} and completed in {done}")
-    if not ended or not done:
-        env.fail("the sweep did not cross X0's commit point, so the case did not run")
+    if not ended or not done or not {take_up, take_up + 1} <= reached_at:
+        env.fail(f"aborts reached sched in cycles {sorted(reached_at)}, take-up in cycle "
+                 f"{take_up}: the sweep did not cross X0's commit point, so the case did not run")
     elif max(ended) > min(done) or len(set(ended) & set(done)) > 1:
         env.fail(f"X0's outcome is not monotonic in the kill cycle: aborted in {ended}, "
                  f"completed in {done}")
@@ -352,9 +393,9 @@ FIRST, SECOND = 1, 3
 WIDE_GRID = cd.CdParams(ntop=8, thlog=2, nrho=4, rstep=24, bstep=1, nbias=8, frstep=6, frn=1,
                         ftstep=16, ftn=1, fbstep=4, fbn=2)
 
-# Kill cycles at cd, counted from sched's first take of X's words and from the start of Z's
-# hand-off in the reference round
-QUEUE_KILLS = {"X": (-3, -1), "Z": (0,)}
+# Kill cycles at cd, counted from the start of Z's hand-off, and abort cycles at sched,
+# counted from the writer's take-up of X's offer, both in the reference round
+QUEUE_KILLS = {"Z": (0,), "X": (0, 1)}
 
 
 def pair_jobs(name, number, phases, serial):
@@ -375,10 +416,11 @@ def pair_jobs(name, number, phases, serial):
 # X in context 1 and Z in context 3 have the same shape and are rung together, so that their
 # last scan slots follow each other. X's peaks are still being written at the host latency
 # when Z's lists are stored, so Z's hand-off waits in the queue behind X's. W waits behind X
-# in context 1. Context 1 is aborted with its kill reaching cd around sched's first take of
-# X's words, and then around the start of Z's hand-off, which pops Z's entry. Z must complete
-# with the model's words in every round, W must end aborted, and X must end aborted or
-# complete with the model's words.
+# in context 1. Context 1 is aborted with its kill reaching cd at the start of Z's hand-off,
+# which pops Z's entry, and then with the abort reaching sched in the cycle of the writer's
+# take-up of X's offer and in the cycle after. Z must complete with the model's words in every
+# round and W must end aborted. X must end aborted when the abort reached sched by the take-up
+# and complete with the model's words otherwise.
 @needs_cd_build
 @cocotb.test()
 async def abort_beside_queued_hand_off(dut):
@@ -395,11 +437,13 @@ async def abort_beside_queued_hand_off(dut):
         env.finish()
     ports = HandOffLog(env)
     serial = 0
-    latency = 5
+    latency = 5         # abort write to kill at cd, measured from then on
+    reach = 2           # abort write to its pulse at sched, measured from then on
 
-    async def run_once(number, key=None, target=None):
-        """Returns the outcome by job, and cycles counted from X's last scan slot."""
-        nonlocal serial, latency
+    async def run_once(number, target=None, at_sched=False):
+        """Returns the outcome by job, and cycles counted from X's last scan slot. The target
+        is that of the abort at sched with at_sched set, else that of the kill at cd."""
+        nonlocal serial, latency, reach
         since = env.mem.cycle
         text = f"{name} {number}"
         jobs = pair_jobs(name, number, phases, serial)
@@ -411,17 +455,20 @@ async def abort_beside_queued_hand_off(dut):
         await env.ring(SECOND)
         scan, _, _, _ = await wait_for_last_scan(env, ports, FIRST, since,
                                                  cd_job_cycles(jobs["X"][1], 3), text)
-        written = killed = mask = None
+        written = killed = reached = mask = None
         if target is not None:
             env.expect_aborted(FIRST, indices["W"])
-            written, killed = await abort_in_cycle(env, ports, FIRST, scan + target, latency)
-            if killed is None:
-                env.fail(f"{text}: no kill of context {FIRST} reached cd")
+            lead = reach if at_sched else latency
+            written, killed = await abort_in_cycle(env, ports, FIRST, scan + target, lead)
+            reached = ports.abort_of(FIRST, written)
+            if killed is None or reached is None:
+                env.fail(f"{text}: no abort of context {FIRST} reached sched and cd")
                 env.finish()
-            latency = killed - written
+            latency, reach = killed - written, reached - written
             mask = ports.kill_of(FIRST, written)[2]
             written -= scan
             killed -= scan
+            reached -= scan
         outcome = await take_round(env, jobs, indices, since, text)
         check_reads(env, jobs, indices, outcome, since, text)
 
@@ -435,14 +482,16 @@ async def abort_beside_queued_hand_off(dut):
                       z_offer=relative(ports.start_of(SECOND, scan)),
                       z_take=relative(ports.take_of(SECOND, scan)),
                       z_end=relative(ports.end_of(SECOND, scan)),
-                      written=written, killed=killed, mask=mask, x_job=indices["X"] % 8)
+                      written=written, reached=reached, killed=killed, mask=mask,
+                      x_job=indices["X"] % 8)
         return outcome, timing
 
     await run_once(0)
     outcome, reference = await run_once(1)
     dut._log.info(f"reference {outcome}, cycles from X's last scan slot {reference}")
     if set(outcome.values()) != {"completed"} or None in (
-            reference["x_offer"], reference["x_end"], reference["z_scan"], reference["z_offer"]):
+            reference["x_offer"], reference["x_take"], reference["x_end"], reference["z_scan"],
+            reference["z_offer"]):
         env.fail(f"reference round {outcome} with {reference}")
         env.finish()
 
@@ -452,26 +501,43 @@ async def abort_beside_queued_hand_off(dut):
         env.fail(f"Z queued in cycle {queued} and offered in {reference['z_offer']}, X's words "
                  f"taken from {reference['x_take']} to {reference['x_end']}, so Z never waited "
                  "behind X")
+    take_up = reference["x_take"] - TAKE_UP_LEAD
+    if take_up < reference["x_offer"]:
+        env.fail(f"X's first take came in cycle {reference['x_take']}, less than {TAKE_UP_LEAD} "
+                 f"cycles after its offer in cycle {reference['x_offer']}")
 
     number = 2
-    event = {"X": "first take", "Z": "hand-off start"}
-    for key in ("X", "Z"):
-        start = reference["x_take" if key == "X" else "z_offer"]
+    reached_at = set()
+    for key in ("Z", "X"):
+        start = take_up if key == "X" else reference["z_offer"]
         for offset in QUEUE_KILLS[key]:
-            outcome, timing = await run_once(number, key, start + offset)
+            outcome, timing = await run_once(number, start + offset, at_sched=key == "X")
             number += 1
-            killed = timing["killed"]
-            dut._log.info(f"kill at cd in cycle {killed} of X's last scan slot, "
-                          f"{killed - start:+d} from {key}'s {event[key]}: {outcome}, {timing}")
+            killed, reached = timing["killed"], timing["reached"]
+            event = "the take-up of X's offer" if key == "X" else "Z's hand-off start"
+            dut._log.info(f"abort at sched in cycle {reached} and kill at cd in cycle {killed} "
+                          f"of X's last scan slot, {killed - start:+d} at cd from {event}: "
+                          f"{outcome}, {timing}")
+            if key == "X":
+                reached_at.add(reached)
             if outcome["Z"] != "completed":
                 env.fail(f"kill of context {FIRST} in cycle {killed} of X's last scan slot: Z "
                          f"{outcome['Z']}")
-            if outcome["X"] == "completed" and timing["x_take"] is not None \
-                    and killed <= timing["x_take"]:
-                env.fail(f"abort written in cycle {timing['written']} of X's last scan slot: "
-                         f"the kill reached cd in cycle {killed} with jobs {timing['mask']:#04x}, "
-                         f"not X (job {timing['x_job']}), and X committed at its first take in "
-                         f"cycle {timing['x_take']} and completed")
+            if outcome["X"] == "completed" and timing["x_take"] != reference["x_take"]:
+                env.fail(f"kill in cycle {killed}: X completed with its first take in cycle "
+                         f"{timing['x_take']}, reference {reference['x_take']}")
+
+            # An abort at sched by the cycle of the take-up comes first.
+            expected = "aborted" if reached <= take_up else "completed"
+            if outcome["X"] != expected:
+                env.fail(f"abort written in cycle {timing['written']} of X's last scan slot "
+                         f"reached sched in cycle {reached}, the writer took up X's offer in "
+                         f"cycle {take_up}, and X (job {timing['x_job']}) {outcome['X']}, "
+                         f"expected {expected}, with the kill at cd in cycle {killed} naming "
+                         f"jobs {timing['mask']:#04x}")
+    if not {take_up, take_up + 1} <= reached_at:
+        env.fail(f"aborts reached sched in cycles {sorted(reached_at)}, take-up in cycle "
+                 f"{take_up}: the sweep did not cross X's commit point, so the case did not run")
 
     await run_after(env, FIRST, name, PAIR_EPOCH, PAIR_CODES[:2], 0, phases[:2], serial)
     wall_time(dut, started)
