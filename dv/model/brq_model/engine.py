@@ -13,6 +13,10 @@ BEATS_PER_MS = 512
 EPOCH_MASK = 0xFFFF
 COUNTER_MAX = 0xFFFFFFFF
 
+# Code rate words within 8 % of the nominal rate
+RATE_MIN = 0x75555556
+RATE_MAX = 0x8AAAAAAA
+
 
 def epoch_in_window(epoch, start, length):
     return ((epoch - start) & EPOCH_MASK) < length
@@ -204,6 +208,8 @@ def validate(desc, config, capture, codes, cd_build=False):
     span, count, nsat, ncell = desc.span, desc.nc, desc.nsat, desc.ncell
     if not (1 <= span <= 20 and count >= 1 and 1 <= ncell <= 32 and 1 <= nsat <= 16
             and count * span <= 128):
+        return COUNT
+    if not all(RATE_MIN <= s.rate <= RATE_MAX for s in desc.sats):
         return COUNT
     if collective.validate_cd(desc, cd_build, COUNT) != NONE:
         return COUNT

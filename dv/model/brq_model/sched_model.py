@@ -1,14 +1,9 @@
 from dataclasses import dataclass, field
 
-from .engine import validate as engine_validate
+from .engine import RATE_MAX, RATE_MIN, validate  # for the unit benches
 from .fixed import bitlen, slide
-from .words import COUNT
 
 FRAME = 256
-
-# Code rate words within 8 % of the nominal rate
-RATE_MIN = 0x75555556
-RATE_MAX = 0x8AAAAAAA
 
 # SLOT TAG FIELDS (low bit, width), read from the shared definitions of the RTL
 def _tag_fields():
@@ -38,18 +33,6 @@ def tag_encode(fields):
         low, width = TAG_FIELDS[name]
         tag |= (value & ((1 << width) - 1)) << low
     return tag
-
-
-# VALIDATION
-
-def rates_ok(desc):
-    return all(RATE_MIN <= sat.rate <= RATE_MAX for sat in desc.sats)
-
-
-def validate(desc, config, capture, codes, cd_build=False):
-    """Cause of a rejection with the rate bound, which belongs to the COUNT check."""
-    cause = engine_validate(desc, config, capture, codes, cd_build)
-    return COUNT if not rates_ok(desc) else cause
 
 
 # RECORD RING
