@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from brq_model import Cell, Descriptor, Satellite, snapshot
+from brq_model import Cell, Descriptor, Satellite, fixed, snapshot
 from seeds import named_numpy
 
 SAMPLE_RATE = 2.048e6
@@ -39,6 +39,33 @@ def make_scene(name, milliseconds, specs, noise=1.0):
     signals = [snapshot.Signal(chips[s.code], s.delay, fcw_of(s.doppler), s.amplitude,
                                signs=s.signs) for s in specs]
     return Scene(snapshot.make_beats(rng, milliseconds, signals, noise), chips)
+
+
+# CODES AT A RATE WORD
+# Every millisecond repeats the 2,048 code samples of the rate word, turned by a whole number of
+# samples, so the circular correlation against the spectrum at that rate peaks at the delay
+# whatever the rate.
+
+@dataclass
+class RateSpec:
+    code: int
+    rate: int
+    delay: int                  # samples
+    amplitude: float = 0.3
+
+
+def make_rate_scene(name, milliseconds, specs, noise=1.0, chips=None):
+    rng = named_numpy(name)
+    chips = chips or {spec.code: snapshot.random_code(rng) for spec in specs}
+    count = milliseconds * snapshot.SAMPLES_PER_MS
+    total = noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count)) / np.sqrt(2)
+    for spec in specs:
+        block = 1.0 - 2.0 * chips[spec.code][fixed.code_chip_index(spec.rate)]
+        total = total + spec.amplitude * np.tile(np.roll(block, spec.delay), milliseconds)
+    threshold = noise / np.sqrt(2)
+    beats = fixed.encode_samples(snapshot.quantize(total.real, threshold),
+                                 snapshot.quantize(total.imag, threshold))
+    return Scene(beats, chips)
 
 
 def doppler_cells(sat_index, first_cell, centre, count, spacing):

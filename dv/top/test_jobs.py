@@ -6,9 +6,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import cocotb
 
 import regmap as rm
-from brq_model import Cell, Descriptor, Satellite
-from env import Env
-from scenes import SatelliteSpec, doppler_cells, fcw_of, make_scene
+from brq_model import Cell, Descriptor, Satellite, snapshot, words
+from env import Env, job_cycles
+from scenes import RateSpec, SatelliteSpec, doppler_cells, fcw_of, make_rate_scene, make_scene
+from seeds import named_numpy
 
 
 async def captured_scene(env, name, epoch, milliseconds, specs):
@@ -118,4 +119,84 @@ async def many_satellites_one_rate(dut):
         cells += doppler_cells(index, 3 * index, -1000.0 + 400 * index, 1 + index % 2, 500.0)
     desc = Descriptor(epoch=50, span=1, nc=2, sats=sats, cells=cells, threshold=36)
     await env.run_jobs(3, [desc])
+    env.finish()
+
+
+# RATE WORDS AT THE EDGES
+
+# Below 0x80000000 lanes 1 to 3 of a fill start in chip words 3, 7 and 11, from there in words
+# 4, 8 and 12. At the range ends lane 3 starts on chip 704, the first of word 11, and on chip
+# 831, the last of word 12.
+EDGE_RATES = [0x75555556, 0x75555557, 0x7FFFFFFF, 0x80000000, 0x8AAAAAA9, 0x8AAAAAAA]
+LANE_SAMPLES = 512
+
+
+def lane_start_chips(rate):
+    return [(LANE_SAMPLES * lane * rate) >> 32 for lane in range(4)]
+
+
+def marked_lane_starts(chips, rate):
+    """The code with the first chip of lanes 1 to 3 unlike the chips next to it and a word
+    away. Near 0x80000000 a lane reads its first chip for one or two samples only, so a lane
+    that starts in the wrong word must read another value there."""
+    chips = chips.copy()
+    for start in lane_start_chips(rate)[1:]:
+        value = chips[start]
+        for other in (start - 64, start - 1, start + 1, start + 64):
+            chips[other % 1023] = 1 - value
+    return chips
+
+
+@cocotb.test()
+async def rate_words_at_range_ends(dut):
+    env = Env(dut, "jobs/rate words at range ends")
+    await env.start()
+    specs = [RateSpec(code=1 + k, rate=rate, delay=150 + 317 * k)
+             for k, rate in enumerate(EDGE_RATES)]
+    rng = named_numpy("jobs/rate words codes")
+    chips = {s.code: marked_lane_starts(snapshot.random_code(rng), s.rate) for s in specs}
+    scene = make_rate_scene("jobs/rate words scene", 2, specs, chips=chips)
+    await env.capture(600, scene.beats, count=2)
+    for code, code_chips in scene.chips.items():
+        await env.load_code(code, code_chips)
+    await env.setup_context(1, region=(0, 8), window=(600, 2))
+
+    first_words = {rate: [chip // 64 for chip in lane_start_chips(rate)] for rate in EDGE_RATES}
+    dut._log.info("first chip word of lanes 0 to 3: " + ", ".join(
+        f"{rate:#010x} {first}" for rate, first in first_words.items()))
+    if {tuple(first[1:]) for first in first_words.values()} != {(3, 7, 11), (4, 8, 12)}:
+        env.fail(f"first chip words {first_words} do not fall on both sides of the change")
+
+    inside = Descriptor(epoch=600, span=1, nc=1, sats=[Satellite(s.code, s.rate) for s in specs],
+                        cells=[Cell(k, k) for k in range(len(specs))], threshold=40)
+    outside = [Descriptor(epoch=600, span=1, nc=1, sats=[Satellite(1, 0x75555555)],
+                          cells=[Cell(0, 6)]),
+               Descriptor(epoch=601, span=1, nc=1, sats=[Satellite(6, 0x8AAAAAAB)],
+                          cells=[Cell(0, 7)]),
+               Descriptor(epoch=600, span=1, nc=1,
+                          sats=[Satellite(2, 0x75555557), Satellite(5, 0x8AAAAAAB)],
+                          cells=[Cell(0, 6), Cell(1, 7)])]
+
+    # the model must find every satellite at its delay, and refuse the rates outside
+    index = env.post(1, inside)
+    result = env.posted[1][index][2]
+    for k, spec in enumerate(specs):
+        peak = words.decode_peak(result[8 * k:8 * k + 2])
+        if not peak["detected"] or abs(peak["phase"] - 64 * spec.delay) > 32:
+            env.fail(f"rate {spec.rate:#010x}: the model's strongest peak {peak} is not a "
+                     f"detection at phase {spec.delay}, so a wrong fill would not show")
+    for desc in outside:
+        index = env.post(1, desc)
+        if words.decode_record(env.posted[1][index][1])["cause"] != words.COUNT:
+            env.fail(f"the model accepts rates {[hex(s.rate) for s in desc.sats]}")
+
+    await env.ring(1)
+    await env.wait_records(1, 4, job_cycles(inside) + 3 * job_cycles(outside[0]))
+    for expected in [words.NONE] + [words.COUNT] * len(outside):
+        record = await env.take_record(1)
+        seen = words.decode_record(record)
+        if seen["cause"] != expected:
+            env.fail(f"job {seen['index']}: cause {words.CAUSE_NAMES.get(seen['cause'])}, "
+                     f"expected {words.CAUSE_NAMES[expected]}")
+        env.check_record(1, record)
     env.finish()
