@@ -8,7 +8,8 @@ import numpy as np
 
 import regmap as rm
 from brq_model import Cell, Descriptor, Satellite, words
-from env import Env
+from env import Env, job_cycles
+from scenes import SatelliteSpec, make_scene
 
 
 def base(**changes):
@@ -98,4 +99,73 @@ async def capture_restart_over_named_epoch(dut):
     await env.ring(0)
     await env.wait_records(0, 1, 20000)
     env.check_record(0, await env.take_record(0))
+    env.finish()
+
+
+# SIGN SEQUENCE EDGES
+
+# The snapshot runs across the wrap of the epoch counter. Each case has a code of its own whose
+# sign base lies the given offset below the first epoch, taken modulo 2**16.
+SIGN_EPOCH = 0xFFF8
+SIGN_MS = 16
+SIGN_CASES = [
+    # name, first epoch, span, blocks, offset, cause
+    ("offset 0 across the wrap", 0xFFFE, 2, 2, 0, words.NONE),
+    ("offset 127", 0x0003, 1, 1, 127, words.NONE),
+    ("offset 128", 0x0003, 1, 1, 128, words.SIGN),
+    ("offset and length 128 across the wrap", 0xFFFE, 2, 2, 124, words.NONE),
+    ("offset and length 129 across the wrap", 0xFFFE, 2, 2, 125, words.SIGN),
+    ("offset and length 128 over two blocks", 0xFFFA, 4, 2, 120, words.NONE),
+    ("offset and length 129 over two blocks", 0xFFFA, 4, 2, 121, words.SIGN),
+    ("first epoch one below the base", 0xFFFF, 1, 2, -1, words.SIGN),
+    ("span ending one below the base", 0x0000, 2, 2, -4, words.SIGN),
+    ("first epoch 128 below the base", 0xFFF8, 1, 1, -128, words.SIGN),
+]
+
+
+@cocotb.test()
+async def sign_sequence_edges(dut):
+    env = Env(dut, "rejects/sign sequence edges")
+    await env.start()
+    bases = [(epoch - offset) & 0xFFFF for _, epoch, _, _, offset, _ in SIGN_CASES]
+    bits = [list(env.np_rng.integers(0, 2, 128)) for _ in SIGN_CASES]
+
+    # accepted cases carry their data signs, so the fold is coherent
+    specs = []
+    for code, (base, case) in enumerate(zip(bases, SIGN_CASES)):
+        if case[5] != words.NONE:
+            continue
+        signs = {m: bits[code][(SIGN_EPOCH + m - base) & 0xFFFF] for m in range(SIGN_MS)
+                 if (SIGN_EPOCH + m - base) & 0xFFFF < 128}
+        specs.append(SatelliteSpec(code=code, delay=140.0 + 190.5 * code, amplitude=0.3,
+                                   signs=signs))
+    scene = make_scene("rejects/sign sequence edges scene", SIGN_MS, specs)
+    await env.capture(SIGN_EPOCH, scene.beats, count=SIGN_MS)
+    for code, base in enumerate(bases):
+        chips = scene.chips.get(code, env.np_rng.integers(0, 2, 1023))
+        await env.load_code(code, chips, sign_base=base, sign_bits=bits[code])
+    await env.setup_context(2, region=(0, 16), window=(SIGN_EPOCH, SIGN_MS), dring_log2=4,
+                            rring_log2=4)
+
+    cases = [(name, Descriptor(epoch=epoch, span=span, nc=blocks, sats=[Satellite(code)],
+                               cells=[Cell(0, code)], sign=True, threshold=40), cause)
+             for code, (name, epoch, span, blocks, _, cause) in enumerate(SIGN_CASES)]
+    cases.append(("second satellite at offset 128",
+                  Descriptor(epoch=0x0003, span=1, nc=1, sats=[Satellite(1), Satellite(2)],
+                             cells=[Cell(0, 10), Cell(1, 11)], sign=True, threshold=40),
+                  words.SIGN))
+    for name, desc, cause in cases:
+        index = env.post(2, desc)
+        expected = words.decode_record(env.posted[2][index][1])["cause"]
+        if expected != cause:
+            env.fail(f"model gives cause {expected} for '{name}', the case expects {cause}")
+    await env.ring(2)
+    await env.wait_records(2, len(cases), sum(job_cycles(desc) for _, desc, _ in cases))
+    for name, desc, cause in cases:
+        record = await env.take_record(2)
+        seen = words.decode_record(record)
+        if seen["cause"] != cause:
+            env.fail(f"'{name}': cause {words.CAUSE_NAMES.get(seen['cause'])}, "
+                     f"expected {words.CAUSE_NAMES[cause]}")
+        env.check_record(2, record)
     env.finish()
