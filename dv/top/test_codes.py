@@ -8,7 +8,7 @@ import cocotb
 import regmap as rm
 from brq_model import Cell, Descriptor, Satellite, words
 from env import SLOT, Env, job_cycles
-from scenes import SatelliteSpec, doppler_cells, make_scene
+from scenes import SatelliteSpec, doppler_cells, fcw_of, make_scene
 
 
 async def job_with_code_six(env, name):
@@ -156,4 +156,108 @@ async def load_bus_error_and_busy(dut):
     await env.expect_read(rm.CODE_CMD, 5, 0x1F)
     await env.poll(rm.CODE_STATUS, rm.CODEST_BUSY, 0, 4000)
     await env.expect_read(rm.CODE_LOADED, 1 << 5, (1 << 5) | (1 << 7))
+    env.finish()
+
+
+# LOADS ACROSS 4 KB BOUNDARIES
+
+IMAGE_WORDS = 19
+PAGE = 0x1000
+SPLIT_PAGES = 0x0028_0000
+TOP_OF_MEMORY = 1 << 32
+
+
+def split_address(words_below, page=0):
+    """An image in a page of its own with the given number of words below the next 4 KB
+    boundary; 0 starts it on a boundary."""
+    return SPLIT_PAGES + PAGE * (page + words_below + 1) - 8 * words_below
+
+
+def check_load_reads(env, code, address, reads):
+    """Every word of the image read exactly once, and nothing else."""
+    counts = [0] * IMAGE_WORDS
+    for _, start, beats, _ in reads:
+        first = (start - address) // 8
+        if (start - address) % 8 or first < 0 or first + beats > IMAGE_WORDS:
+            env.fail(f"code {code} at {address:#x}: read burst at {start:#x} of {beats} beats "
+                     "leaves the image")
+            continue
+        for word in range(first, first + beats):
+            counts[word] += 1
+    if counts != [1] * IMAGE_WORDS:
+        env.fail(f"code {code} at {address:#x}: bursts {[(hex(a), n) for _, a, n, _ in reads]} "
+                 f"read the words {counts} times")
+
+
+async def placed_load(env, code, image, address, written=None, outcome="done"):
+    """Load an image from an address, with CODE_ADDR written as given."""
+    env.mem.write_words(address, image)
+    await env.write(rm.CODE_ADDR, address if written is None else written)
+    await env.expect_read(rm.CODE_ADDR, address)
+    first = len(env.mem.read_log)
+    await env.write(rm.CODE_CMD, rm.CODE_GO | code)
+    status = await env.poll(rm.CODE_STATUS, rm.CODEST_BUSY, 0, 4000)
+    expected = {"done": rm.CODEST_DONE, "error": rm.CODEST_ERROR}[outcome]
+    if status & 0xE != expected:
+        env.fail(f"code {code} at {address:#x}: CODE_STATUS {status:#x}, expected {expected:#x}")
+    env.model.codes.load(code, image, bus_error=outcome == "error")
+    loaded = await env.read(rm.CODE_LOADED)
+    if bool(loaded >> code & 1) != (outcome == "done"):
+        env.fail(f"code {code} at {address:#x} ({outcome}): CODE_LOADED {loaded:#x}")
+    reads = env.mem.read_log[first:]
+    env.dut._log.info(f"code {code} at {address:#x} {outcome}: bursts of "
+                      f"{[beats for _, _, beats, _ in reads]} beats")
+    if outcome == "done":
+        check_load_reads(env, code, address, reads)
+
+
+# The boundary falls after every word count from 0 to 19. One image is named with bits 2:0 of
+# CODE_ADDR set, one ends at the top of the address space, and one load fails on the burst
+# below its boundary and is issued again at once. Jobs on every code then check the words
+# through the spectrum and the two sign words.
+@cocotb.test()
+async def loads_across_4k_boundaries(dut):
+    env = Env(dut, "codes/loads across 4 KB boundaries", latency=(24, 48))
+    await env.start()
+    placements = [(split_address(k), None) for k in range(20)]
+    placements[5] = (split_address(5), split_address(5) | 5)
+    placements.append((TOP_OF_MEMORY - 8 * IMAGE_WORDS, None))
+    retried = len(placements)
+    placements.append((split_address(3, page=32), None))
+
+    epoch = 300
+    codes = range(len(placements))
+    bits = {code: list(env.np_rng.integers(0, 2, 128)) for code in codes}
+    specs = [SatelliteSpec(code=code, delay=37.0 + 91.25 * code, doppler=250.0 * (code % 3 - 1),
+                           amplitude=0.15, signs={0: bits[code][63], 1: bits[code][64]})
+             for code in codes]
+    scene = make_scene("codes/loads across 4 KB boundaries scene", 2, specs)
+    await env.capture(epoch, scene.beats, count=2)
+
+    # the spans read sign bit 63 of word 1 and bit 0 of word 2
+    base = epoch - 63
+    for code, (address, written) in zip(codes, placements):
+        image = words.code_image_words(scene.chips[code], base, bits[code])
+        if code == retried:
+            env.mem.inject("read", address, address + 8, count=1)
+            await placed_load(env, code, image, address, outcome="error")
+        await placed_load(env, code, image, address, written)
+    await env.expect_read(rm.CODE_LOADED, (1 << len(placements)) - 1)
+
+    await env.setup_context(2, region=(0, 16), window=(epoch, 2))
+    jobs = []
+    for first in range(0, len(placements), 16):
+        group = list(codes)[first:first + 16]
+        jobs.append(Descriptor(epoch=epoch, span=2, nc=1, sats=[Satellite(c) for c in group],
+                               cells=[Cell(k, k, fcw_of(specs[c].doppler))
+                                      for k, c in enumerate(group)],
+                               sign=True, threshold=40))
+    for desc in jobs:
+        index = env.post(2, desc)
+        if env.posted[2][index][2] is None:
+            env.fail(f"the model rejects the job on codes {[s.code for s in desc.sats]}")
+    await env.ring(2)
+    await env.wait_records(2, len(jobs), sum(job_cycles(desc) for desc in jobs))
+    for _ in jobs:
+        env.check_record(2, await env.take_record(2))
     env.finish()
