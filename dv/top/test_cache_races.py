@@ -591,3 +591,145 @@ async def load_against_validation(dut):
     dut._log.info(f"first refused load {first_refused} cycles after the last descriptor beat")
     report_time(env, started)
     env.finish()
+
+
+# ENTRY CHOICE ON A MISS
+
+SLOW = 0x7FA00000
+PROBE_BLOCKS = 2
+HOLD_CELLS = 4
+
+
+class EntryModel:
+    """Spectrum entries under the reservation rule of code: a hit keeps its entry, and a miss
+    takes the lowest free entry, or else the unreferenced valid entry released longest ago."""
+
+    def __init__(self, count=32):
+        self.tags = [None] * count
+        self.order = []             # valid entries, released longest ago first
+        self.held = set()
+
+    def reserve(self, tag):
+        """Reference the entry of a tag; returns whether it missed and the tag it replaced."""
+        if tag in self.tags:
+            entry = self.tags.index(tag)
+            self.held.add(entry)
+            return False, None
+        if None in self.tags:
+            entry = self.tags.index(None)
+        else:
+            entry = next(e for e in self.order if e not in self.held)
+            self.order.remove(entry)
+        replaced, self.tags[entry] = self.tags[entry], tag
+        self.held.add(entry)
+        return True, replaced
+
+    def release(self, tag):
+        entry = self.tags.index(tag)
+        self.held.discard(entry)
+        if entry in self.order:
+            self.order.remove(entry)
+        self.order.append(entry)
+
+    def use(self, tag):
+        miss, replaced = self.reserve(tag)
+        self.release(tag)
+        return miss, replaced
+
+    def oldest(self):
+        return self.tags[self.order[0]]
+
+
+def check_gaps(env, text, records, slots):
+    """Records of back-to-back jobs of one shape lie as many slots apart as the later job takes."""
+    gaps = [later - earlier for earlier, later in zip(records, records[1:])]
+    env.dut._log.info(f"{text}: record gaps {[round(g / SLOT, 2) for g in gaps]} slots, "
+                      f"expected {slots[1:]}")
+    for k, (gap, expected) in enumerate(zip(gaps, slots[1:]), 1):
+        if abs(gap - expected * SLOT) > SLOT // 4:
+            env.fail(f"{text}: job {k} {gap} cycles after the one before, expected {expected} "
+                     "slots")
+
+
+# Two jobs fill 31 entries with codes 0 to 15 at the nominal rate and 0 to 14 at a faster one.
+# One-satellite probes of one context then run back to back, each taking one slot more when it
+# misses: a 32nd tag must take the free entry, and from then on a miss must replace the entry
+# released longest ago. At last a job of another context holds the oldest entry while a probe
+# misses, and the next entry must go instead.
+@cocotb.test()
+async def miss_takes_free_then_oldest_released(dut):
+    started = time.monotonic()
+    env = Env(dut, "cache races/entry choice on a miss")
+    await env.start()
+    specs = [SatelliteSpec(code=k, delay=57.5 * k + 11.0, doppler=250.0 * (k % 5 - 2),
+                           amplitude=0.3 if k % 4 == 0 else 0.12) for k in range(16)]
+    await prepared(env, "cache races/entry choice on a miss scene", 100, 2, specs)
+    dopplers = {s.code: s.doppler for s in specs}
+    prober, holder = 0, 1
+    await env.setup_context(prober, region=(0, 16), window=(100, 2), dring_log2=4, rring_log2=4)
+    await env.setup_context(holder, region=(16, HOLD_CELLS), window=(100, 2))
+    entries = EntryModel()
+
+    def job(tags, blocks=1, first_cell=0):
+        return Descriptor(epoch=100, span=1, nc=blocks, sats=[Satellite(*t) for t in tags],
+                          cells=[Cell(k, first_cell + k, fcw_of(dopplers[t[0]]))
+                                 for k, t in enumerate(tags)], threshold=40)
+
+    def probes(tags, first_cell=0):
+        descs, slots = [], []
+        for k, tag in enumerate(tags):
+            descs.append(job([tag], PROBE_BLOCKS, (first_cell + k) % 16))
+            slots.append(PROBE_BLOCKS + entries.use(tag)[0])
+        return descs, slots
+
+    # 31 entries filled, then the free one, hits and misses by release order
+    fill = [job([(k, NOMINAL) for k in range(16)]), job([(k, FAST) for k in range(15)])]
+    for desc in fill:
+        if not all(entries.use((s.code, s.rate))[0] for s in desc.sats):
+            env.fail("the filling jobs find a cached tag")
+    order = [(15, NOMINAL), (15, FAST), (0, NOMINAL), (0, SLOW), (0, NOMINAL), (1, NOMINAL),
+             (3, NOMINAL), (1, NOMINAL), (2, NOMINAL)]
+    first_probes, first_slots = probes(order)
+    dut._log.info(f"probe slots {first_slots}")
+    if first_slots[1] != PROBE_BLOCKS + 1 or entries.tags.count(None):
+        env.fail("the probes do not take the last free entry, so the case did not run")
+    for desc in fill + first_probes:
+        env.post(prober, desc)
+    await env.ring(prober)
+    await env.collect(prober, len(fill) + len(first_probes),
+                      sum(job_cycles(d) for d in fill + first_probes))
+    check_gaps(env, "probes", env.record_cycles(prober)[len(fill):], first_slots)
+
+    # the oldest entry held by another context across a miss
+    held = entries.oldest()
+    entries.reserve(held)
+    miss, replaced = entries.reserve((1, SLOW))
+    entries.release((1, SLOW))
+    dut._log.info(f"oldest entry, code {held[0]} at {held[1]:#010x}, held while code 1 at "
+                  f"{SLOW:#010x} replaces code {replaced[0]} at {replaced[1]:#010x}")
+    holding = Descriptor(epoch=100, span=1, nc=2, sats=[Satellite(*held)],
+                         cells=doppler_cells(0, 16, dopplers[held[0]], HOLD_CELLS, 500.0),
+                         threshold=40)
+    env.post(holder, holding)
+    await env.ring(holder)
+    await accepted(env, holder, 1, SLOT)
+    await env.cycles(2 * SLOT)
+    missing = job([(1, SLOW)], PROBE_BLOCKS, 8)
+    env.post(prober, missing)
+    await env.ring(prober)
+    limit = job_cycles(holding) + job_cycles(missing)
+    await env.collect(prober, 1, limit)
+    await env.collect(holder, 1, limit)
+    entries.release(held)
+    if env.record_cycles(holder)[-1] < env.record_cycles(prober)[-1]:
+        env.fail("the holding job ended before the probe that missed, so the case did not run")
+
+    # the replaced tag misses, the held one hits
+    last_probes, last_slots = probes([(0, NOMINAL), replaced, held], 9)
+    if last_slots[1:] != [PROBE_BLOCKS + 1, PROBE_BLOCKS]:
+        env.fail(f"probe slots {last_slots} do not show the replaced and the held entry")
+    before = len(env.record_cycles(prober))
+    await env.run_jobs(prober, last_probes)
+    check_gaps(env, "probes after the held entry", env.record_cycles(prober)[before:], last_slots)
+    report_time(env, started)
+    env.finish()
