@@ -1189,6 +1189,48 @@ Corner cases
        after the error and expects its record as well. The third clears and sets
        enable before the records of the jobs behind are written and posts one more
        job at once.
+   * - fill slots at the rate words 0x75555556, 0x75555557, 0x7FFFFFFF, 0x80000000,
+       0x8AAAAAA9 and 0x8AAAAAAA, and rates just outside the range
+     - ``rate_words_at_range_ends`` in ``test_jobs.py``. One job names six codes, each at
+       one of these rates, on a snapshot in which every millisecond repeats the code's
+       2,048 samples at that rate, so each satellite peaks at its own delay. Lanes 1 to 3
+       start in chip words 3, 7 and 11 below 0x80000000 and in words 4, 8 and 12 from
+       there, and at the range ends lane 3 starts on the first chip of word 11 and on the
+       last of word 12. The first chip of each lane differs from its neighbours and from
+       the chips a word away, so a lane that starts one word off reads another value in
+       its first sample. Three descriptors at 0x75555555 or 0x8AAAAAAB, one of them on its
+       second satellite, must be rejected with cause COUNT.
+   * - the SIGN check at offsets 0, 127 and 128 from the sign base, offset plus length 128
+       and 129 within a block and over two blocks, and first epochs below the base, across
+       the wrap of the epoch counter
+     - ``sign_sequence_edges`` in ``test_rejects.py``. 16 ms are captured from epoch
+       0xFFF8, and every case has a code of its own whose base sits the case's offset
+       below the first epoch. A job whose second satellite lies at offset 128 is rejected
+       as well. The accepted jobs carry the data signs of their codes and are compared
+       with the model.
+   * - code loads with the 4 KB boundary after each of 0 to 19 words of the image,
+       ``CODE_ADDR`` written with bits 2:0 set, an image that ends at the top of the
+       address space, and a bus error on the first burst of a split load followed at once
+       by the same load
+     - ``loads_across_4k_boundaries`` in ``test_codes.py``, at a host latency of 24 to 48
+       cycles. Each load that goes ahead must read every word of its image exactly once
+       and no other address. Two jobs with sign wipe-off then use all 22 codes, with
+       spans over sign bit 63 of word 1 and bit 0 of word 2.
+   * - the entry that a miss takes: the last free one beside 31 valid entries, the one
+       released longest ago, and the next one while another context holds the oldest
+     - ``miss_takes_free_then_oldest_released`` in ``test_cache_races.py``. Two jobs
+       fill 31 entries, and one-satellite probes of two blocks then run back to back in
+       one context, so a miss shows as a record one slot later than a hit. The hits and
+       misses follow from the reservation rule of code in the microarchitecture
+       description. A job of another context then holds the oldest entry across a probe's
+       miss, which must replace the next entry, and later probes must miss on that one and
+       hit on the held one.
+
+The last four cases run together in the ``code_edges`` build, which took 181 CPU seconds,
+so that a change to the arithmetic of code is checked at the ports by
+``python dv/run_tests.py 'dv/top[code_edges]'``. In the load test the engine ended a burst
+at every boundary and at 16 beats, so it read an image in three bursts when 1, 2, 17 or 18
+of its words lay below the boundary and in two otherwise.
 
 Job ends beside register stages
 -------------------------------
@@ -2297,8 +2339,8 @@ Weaknesses of the RTL:
   (about 8,450 bits over the eight contexts), not in a RAM behind ``brq_ram_sp``.
 * No coverage run has been made yet.
 * The code NCO is exact only for rate words within 8 % of nominal, which validation
-  enforces (cause COUNT, ``test_rate_bounds`` in the sched unit). At the top the NCO
-  runs only near the nominal rate.
+  enforces (cause COUNT, ``test_rate_bounds`` in the sched unit and
+  ``rate_words_at_range_ends`` at the top).
 * An abort whose kill reaches cd one or two cycles before sched's first take of a CD
   job's collective words, or in the cycle of that take, leaves the job out of the kill,
   and the job completes. The abort has reached the scheduler before the job's commit
