@@ -1083,8 +1083,10 @@ in series with logic:
        burst is planned in the state before its request
      - none on the read channel, 1 cycle on the end of a load after a bus error
    * - fill launch into the code NCO
-     - the launch port is taken into registers, and the lane phases and the first two
-       words of each window are set up in the two cycles after it
+     - the launch port is taken into registers. In the next cycle the start phase of
+       every lane is added into registers of its own, with the upper bits of each long
+       sum for both carries, and the lanes load it with the first word of their window
+       a cycle later. The two start reads take their bank row from rate bit 31 alone
      - none, the chips still start ``BRQ_SRC_LAT`` cycles after the launch
    * - spectrum read word into ``spec_rdata``
      - the one-hot group select is registered in the read cycle of the macros

@@ -7,8 +7,8 @@ module brq_code_lane (
 
     // SLOT START
     input wire                          init_phase_valid,
-    input wire [       `BRQ_RATE_W/2:0] init_low,           // carry and low half of sample 1
-    input wire [     `BRQ_RATE_W/2-1:0] init_high,          // high half of sample 0
+    input wire [       `BRQ_RATE_W/2:0] init_low,           // carry and low half of sample 2
+    input wire [       `BRQ_RATE_W/2:0] init_high,          // carry and high half of sample 1
     input wire                          init_first_valid,
     input wire [$clog2(`BRQ_CHIPS)-1:0] init_chip,
     input wire                          init_next_valid,
@@ -49,8 +49,8 @@ module brq_code_lane (
     // PHASE ACCUMULATOR
     // The fraction is added in two halves with a registered carry, so the
     // high half trails the low half by one cycle and the chip index by two.
-    // At a start both halves are loaded in one cycle, the low half with its
-    // first step already added.
+    // At a start both halves are loaded with the chip index, as they stand in
+    // the first active cycle.
     wire [HALF_W:0] low_sum = {1'b0, low_reg} + {1'b0, rate_low};
     wire [         HALF_W:0] high_sum = {1'b0, high_reg} + {1'b0, rate_high} + {{HALF_W{1'b0}}, low_carry_reg};
     wire [CHIP_W-1:0] chip_step = (chip_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_reg + CHIP_ONE;
@@ -72,8 +72,8 @@ module brq_code_lane (
             end
 
             if (init_phase_valid) begin
-                high_reg       <= init_high;
-                high_carry_reg <= 1'b0;
+                high_reg       <= init_high[HALF_W-1:0];
+                high_carry_reg <= init_high[HALF_W];
             end else begin
                 high_reg       <= high_sum[HALF_W-1:0];
                 high_carry_reg <= high_sum[HALF_W];
@@ -95,17 +95,17 @@ module brq_code_lane (
     // WINDOW ADVANCE
     // The advance is found a cycle early from the next chip index and word, because
     // it selects the load of all 128 window bits and a compare in front of that
-    // select misses the clock.
-    wire [WORD_W-1:0] chip_word_next = init_first_valid ? init_chip[CHIP_W-1:BIT_W]
-        : (high_carry_reg ? chip_step[CHIP_W-1:BIT_W] : chip_reg[CHIP_W-1:BIT_W]);
-    wire [WORD_W-1:0] word_next = init_first_valid ? init_chip[CHIP_W-1:BIT_W]
-        : (advance_reg ? word_reg + WORD_ONE : word_reg);
+    // select misses the clock. A start loads the chip and the word from the same
+    // index, so there is no advance after it and init_chip stays out of the compare.
+    wire [WORD_W-1:0] chip_word_next = high_carry_reg ? chip_step[CHIP_W-1:BIT_W]
+        : chip_reg[CHIP_W-1:BIT_W];
+    wire [WORD_W-1:0] word_next = advance_reg ? word_reg + WORD_ONE : word_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             advance_reg <= 1'b0;
         end else begin
-            advance_reg <= select_active_next && chip_word_next != word_next;
+            advance_reg <= select_active_next && !init_first_valid && chip_word_next != word_next;
         end
     end
 
