@@ -246,16 +246,25 @@ module brq_ncacc_rows #(
     end
 
     // ACCUMULATE, HIGH HALVES AND SATURATION
-    wire [LANES*ACC_W-1:0] result;
-    wire [      LANES-1:0] over;
-    wire [      LANES-1:0] clamp;
+    wire [     LANES*ACC_W-1:0] result;
+    wire [WAYS*LANES*ACC_W-1:0] way_result;
+    wire [           LANES-1:0] over;
+    wire [           LANES-1:0] clamp;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_high
-            wire [HALF_W-1:0] high_old = high_forward_reg[lane] ?
-                t_result_reg[lane*ACC_W+HALF_W+:HALF_W] : high_old_reg[lane];
-            wire [HALF_W:0] high_sum = {1'b0, high_old} + {1'b0, s_high_reg[lane*HALF_W+:HALF_W]} +
-                {{HALF_W{1'b0}}, s_carry_reg[lane]};
+            wire [HALF_W:0] high_in = {1'b0, s_high_reg[lane*HALF_W+:HALF_W]};
+            wire [HALF_W:0] carry_in = {{HALF_W{1'b0}}, s_carry_reg[lane]};
+
+            // The forwarded and the stored high half are each summed, and the forward select
+            // follows the two carry chains, which keeps its register off their heads. The sums
+            // are kept so that synthesis does not share one adder under the select.
+            (* keep *)
+            wire [HALF_W:0] forward_sum =
+                {1'b0, t_result_reg[lane*ACC_W+HALF_W+:HALF_W]} + high_in + carry_in;
+            (* keep *)
+            wire [HALF_W:0] stored_sum = {1'b0, high_old_reg[lane]} + high_in + carry_in;
+            wire [HALF_W:0] high_sum = high_forward_reg[lane] ? forward_sum : stored_sum;
             wire was_full = high_forward_reg[lane] && t_over_reg[lane];
 
             assign over[lane] = s_over_reg[lane] || was_full || high_sum[HALF_W];
@@ -263,6 +272,17 @@ module brq_ncacc_rows #(
                 (was_full ? s_nonzero_reg[lane] : high_sum[HALF_W]);
             assign result[lane*ACC_W+:ACC_W] = over[lane] ? ACC_MAX :
                 {high_sum[HALF_W-1:0], s_sum_low_reg[lane*HALF_W+:HALF_W]};
+
+            // Every way writes its entries from its own copy of the saturated result, so no
+            // result bit drives all 24 entries of the lane. The copies are marked dont_touch
+            // because synthesis would otherwise merge them.
+            for (way = 0; way < WAYS; way = way + 1) begin : g_copy
+                (* dont_touch *)
+                wire [ACC_W-1:0] copy = over[lane] ? ACC_MAX :
+                    {high_sum[HALF_W-1:0], s_sum_low_reg[lane*HALF_W+:HALF_W]};
+
+                assign way_result[(way*LANES+lane)*ACC_W+:ACC_W] = copy;
+            end
         end
     endgenerate
 
@@ -376,7 +396,7 @@ module brq_ncacc_rows #(
                             value_reg <= ld_data[BASE+:ACC_W];
                         end else if (s_valid_reg && write_way_reg[lane] == way
                             && write_entry_reg[lane] == entry) begin
-                            value_reg <= result[lane*ACC_W+:ACC_W];
+                            value_reg <= way_result[(way*LANES+lane)*ACC_W+:ACC_W];
                         end
                     end
 
