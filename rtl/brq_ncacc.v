@@ -318,6 +318,20 @@ module brq_ncacc (
     end
 
     // LANE POWER
+    // Every lane takes the shift from registers of its own, loaded beside stage SHIFT_STAGE of
+    // the control, which cuts the load on each shift bit. The block is kept so that synthesis
+    // does not merge the copies.
+    reg              lane_left_reg  [0:LANES-1];
+    reg [AEXP_W-1:0] lane_amount_reg[0:LANES-1];
+
+    (* keep *)
+    always @(posedge clk) begin
+        for (index = 0; index < LANES; index = index + 1) begin
+            lane_left_reg[index]   <= ctl_left_reg[SHIFT_STAGE-1];
+            lane_amount_reg[index] <= ctl_amount_reg[SHIFT_STAGE-1];
+        end
+    end
+
     wire [`BRQ_LANE_ACC_W-1:0] lane_value;
     wire [          LANES-1:0] lane_round;
     wire [          LANES-1:0] lane_over;
@@ -327,8 +341,8 @@ module brq_ncacc (
             brq_ncacc_power u_power (
                 .clk         (clk),
                 .s_data      (data_reg[DELAY][lane*CPLX_W+:CPLX_W]),
-                .shift_left  (ctl_left_reg[SHIFT_STAGE]),
-                .shift_amount(ctl_amount_reg[SHIFT_STAGE]),
+                .shift_left  (lane_left_reg[lane]),
+                .shift_amount(lane_amount_reg[lane]),
                 .m_value     (lane_value[lane*ACC_W+:ACC_W]),
                 .m_round     (lane_round[lane]),
                 .m_over      (lane_over[lane])
