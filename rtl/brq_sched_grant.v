@@ -720,10 +720,22 @@ module brq_sched_grant (
     end
 
     // CURSOR UPDATE
+    // The next-cell compare and the start epoch are formed for every cursor from its own job
+    // and then selected by the loader's context, so the job select sits off the loader path.
     wire [JW-1:0] l_jid = {l_ctx_reg, cur_own_reg[l_ctx_reg]};
     wire [4:0] l_ord = cur_ord_reg[l_ctx_reg*5+:5];
-    wire [5:0] l_ncell = job_ncell[l_jid*6+:6];
-    wire l_has_next = ({1'b0, l_ord} + 6'd1 < l_ncell);
+    reg [NCTX-1:0] own_has_next;
+    reg [NCTX*16-1:0] own_epoch;
+    reg [JW-1:0] own_jid;
+    always @(*) begin
+        for (c = 0; c < NCTX; c = c + 1) begin
+            own_jid = {c[CW-1:0], cur_own_reg[c]};
+            own_has_next[c] = {1'b0, cur_ord_reg[c*5+:5]} + 6'd1 < job_ncell[own_jid*6+:6];
+            own_epoch[c*16+:16] = job_epoch[own_jid*16+:16];
+        end
+    end
+
+    wire l_has_next = own_has_next[l_ctx_reg];
 
     // CELL WORD OF EACH CURSOR
     // The words load every cycle, without reset, and the loader reads them a cycle later. A load
@@ -805,7 +817,11 @@ module brq_sched_grant (
                 cur_fcw_reg[l_ctx_reg*32+:32] <= l_fcw_reg;
                 cur_sd_reg[l_ctx_reg*AW+:AW] <= l_sd_reg;
                 cur_acc_reg[l_ctx_reg*AW+:AW] <= 23'd2048;
-                cur_epoch_reg[l_ctx_reg*16+:16] <= job_epoch[l_jid*16+:16];
+                for (c = 0; c < NCTX; c = c + 1) begin
+                    if (l_ctx_reg == c[CW-1:0]) begin
+                        cur_epoch_reg[c*16+:16] <= own_epoch[c*16+:16];
+                    end
+                end
             end
 
             // KILLED JOB
