@@ -449,7 +449,23 @@ module brq_ncacc (
     // SCAN SLOTS
     // Every slot start goes to cd with its tag, and cd counts its budget from this cycle. A scan
     // slot is neither a block nor a pass, so it writes nothing here.
-    assign scan_first = new_slot;
+    // cd takes the slot start from input copies of its own, which keeps the load of new_slot
+    // inside this unit off cd's budget and scan paths.
+    reg scan_valid_reg;
+    reg scan_start_reg;
+
+    (* keep *)
+    always @(posedge clk) begin
+        if (!reset_n_reg) begin
+            scan_valid_reg <= 1'b0;
+            scan_start_reg <= 1'b0;
+        end else begin
+            scan_valid_reg <= s_valid;
+            scan_start_reg <= s_first;
+        end
+    end
+
+    assign scan_first = scan_valid_reg && scan_start_reg;
     assign scan_tag   = in_tag_reg;
 
     // FINAL PASS AND SATURATION
