@@ -1066,8 +1066,11 @@ in series with logic:
        are held low while it is asserted
      - the unit enters and leaves reset 1 cycle after the block
    * - sign lookup and sign check operands
-     - taken into registers in every cycle, with the table reads and all arithmetic in
-       the second cycle
+     - taken into registers in every cycle, with the table reads in the second cycle.
+       The lookup offset is formed for every code beside the code select, and each
+       group of 32 signs reads with copies of the code of its own. The check is split at
+       bit 7, where the borrow of the low bits picks between the high epoch bits and
+       these bits less one, formed beside the table read
      - none
    * - reservation request, releases, fill grants and fill ends
      - taken into registers in every cycle and decoded in the next, where a grant or an
