@@ -76,6 +76,7 @@ module brq_code_load (
     reg wait_next;
     reg [`BRQ_CODE_W-1:0] code_reg;
     reg [`BRQ_CODE_W-1:0] code_next;
+    reg [`BRQ_CODE_W-1:0] table_code_reg;  // copy of code_reg for the sign tables
     reg go_reg;
     reg [`BRQ_CODE_W-1:0] idx_reg;
     reg [AW-1:0] load_addr_reg;
@@ -86,6 +87,7 @@ module brq_code_load (
     reg [BEAT_W-1:0] addr_beat_next;
     reg page_carry_reg;
     reg page_carry_next;
+    reg [AW-PAGE_W-1:0] page_up_reg;  // next page, a cycle behind addr_page_reg
     reg req_sent_reg;
     reg [3:0] len_reg;
     reg [3:0] len_next;
@@ -128,7 +130,7 @@ module brq_code_load (
 
     wire unused_bits = ^{load_addr_reg[ALIGN_W-1:0], burst_beats[4]};
     wire req_fire = rd_req_valid & rd_req_ready;
-    wire [AW-PAGE_W-1:0] plan_page = addr_page_reg + {{(AW - PAGE_W - 1) {1'b0}}, page_carry_reg};
+    wire [AW-PAGE_W-1:0] plan_page = page_carry_reg ? page_up_reg : addr_page_reg;
     wire [3:0] plan_len = burst_beats[3:0] - 4'd1;
 
     wire beat_good = beat_reg & ~beat_err_reg & ~error_reg & (word_reg < IMAGE_WORDS[4:0]);
@@ -190,11 +192,9 @@ module brq_code_load (
                     ev_refused_next             = 1'b1;
                     state_next                  = LOAD_IDLE;
                 end else begin
-                    inval_next      = 1'b1;
-                    addr_page_next  = plan_page;
-                    page_carry_next = 1'b0;
-                    len_next        = plan_len;
-                    state_next      = LOAD_REQ;
+                    inval_next = 1'b1;
+                    len_next   = plan_len;
+                    state_next = LOAD_REQ;
                 end
             end
 
@@ -290,6 +290,18 @@ module brq_code_load (
         end
     end
 
+    // TABLE CODE
+    // The sign tables decode their write enables from a copy of code_reg, which has a large
+    // fanout of its own. The copy is marked keep so that synthesis does not merge it.
+    (* keep *)
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            table_code_reg <= {`BRQ_CODE_W{1'b0}};
+        end else begin
+            table_code_reg <= code_next;
+        end
+    end
+
     // COMMAND REGISTERS
     // The load command and code_in_use are taken into registers as they arrive. The
     // command is started from them a cycle later, but the busy flag, the cleared status and
@@ -306,6 +318,14 @@ module brq_code_load (
         idx_reg       <= code_load_idx;
         load_addr_reg <= code_load_addr;
         in_use_reg    <= code_in_use;
+    end
+
+    // NEXT PAGE
+    // The page after the current one is formed a cycle ahead, so that the plan of a burst
+    // only selects it. The page changes only as a request is planned, and a request takes
+    // two cycles at least, so the next page is always in place when the plan reads it.
+    always @(posedge clk) begin
+        page_up_reg <= addr_page_reg + {{(AW - PAGE_W - 1) {1'b0}}, 1'b1};
     end
 
     // REQUEST HANDSHAKE
@@ -374,7 +394,7 @@ module brq_code_load (
     assign table_base_we = table_we[0];
     assign table_sign_lo_we = table_we[1];
     assign table_sign_hi_we = table_we[2];
-    assign table_code = code_reg;
+    assign table_code = table_code_reg;
     assign table_data = beat_data_reg;
 
     assign chip_wr_valid = chip_valid_reg | beat_chip;
