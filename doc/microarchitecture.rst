@@ -954,7 +954,7 @@ Register stages
 Netlist timing at the slow corner, for sched alone and in both full builds, found the
 sched paths below short of 600 MHz. Each now has a register stage. The row after them is
 det's, whose kill input had little margin left into the result queue, the next two are
-cd's scan, which missed in the CD build, the next two are ncacc's and the last seven are
+cd's scan, which missed in the CD build, the next two are ncacc's and the last eight are
 code's. Laid out alone, ncacc and code missed setup on paths from their inputs, because every
 input port carries hold buffers against the clock tree's insertion delay and these buffers sat
 in series with logic:
@@ -1075,6 +1075,11 @@ in series with logic:
    * - reservation request, releases, fill grants and fill ends
      - taken into registers in every cycle and decoded in the next, where a grant or an
        end is applied to the state that the update of its own cycle left
+     - none
+   * - fill grant and fill end into the new entry of a miss
+     - the free pick is a prefix in doubling steps, and the commit chooses between the
+       registered free and oldest picks by two flags that the pick registers in a copy
+       for each quarter of the entries
      - none
    * - load command and ``code_in_use``
      - taken into registers, with busy, the cleared status and the dropped loaded bit

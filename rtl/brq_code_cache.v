@@ -170,7 +170,6 @@ module brq_code_cache (
     reg  [NENTRY-1:0] old_onehot_reg;
     reg  [    EW-1:0] rsp_entry_reg;
     reg  [NENTRY-1:0] take_hit_reg;
-    reg  [NENTRY-1:0] take_new_reg;
 
     wire              res_take = res_req_valid && res_req_ready;
 
@@ -200,7 +199,7 @@ module brq_code_cache (
     // COMMIT
     wire [NENTRY-1:0] victim_onehot = free_any_reg ? free_onehot_reg : old_onehot_reg;
     wire [NENTRY-1:0] take_hit = take_hit_reg;
-    wire [NENTRY-1:0] take_new = take_new_reg;
+    reg  [NENTRY-1:0] take_new;
     wire [NENTRY-1:0] target = hit_any_reg ? hit_onehot_reg : victim_onehot;
     reg  [    EW-1:0] target_entry;
 
@@ -286,16 +285,33 @@ module brq_code_cache (
     // the unreferenced valid entry released longest ago is taken.
     wire [NENTRY-1:0] hit_onehot = low_equal_reg & high_equal_reg & is_live & ~stale_reg;
     wire [NENTRY-1:0] candidates = is_valid & ~is_held;
-    wire [NENTRY-1:0] free_below;
     wire [NENTRY-1:0] oldest_onehot;
 
-    assign free_below[0] = 1'b0;
-    genvar below;
+    // Whether an entry at or below each index is free, formed in doubling steps rather than
+    // along the entries, which keeps the free pick short.
+    localparam STEPS = $clog2(NENTRY);
+
+    wire [NENTRY*(STEPS+1)-1:0] free_up;
+
+    assign free_up[NENTRY-1:0] = is_free;
+
+    genvar step;
+    genvar index;
     generate
-        for (below = 1; below < NENTRY; below = below + 1) begin : g_free_below
-            assign free_below[below] = free_below[below-1] | is_free[below-1];
+        for (step = 0; step < STEPS; step = step + 1) begin : g_free_step
+            for (index = 0; index < NENTRY; index = index + 1) begin : g_free_index
+                if (index < (1 << step)) begin : g_keep
+                    assign free_up[NENTRY*(step+1)+index] = free_up[NENTRY*step+index];
+                end else begin : g_join
+                    assign free_up[NENTRY*(step+1)+index] = free_up[NENTRY*step+index]
+                        | free_up[NENTRY*step+index-(1<<step)];
+                end
+            end
         end
     endgenerate
+
+    wire [NENTRY-1:0] free_below = {free_up[NENTRY*(STEPS+1)-2-:NENTRY-1], 1'b0};
+    wire              free_any = free_up[NENTRY*(STEPS+1)-1];
 
     brq_code_lru u_lru (
         .clk          (clk),
@@ -306,26 +322,50 @@ module brq_code_cache (
     );
 
     wire [NENTRY-1:0] free_onehot = is_free & ~free_below;
-    wire [NENTRY-1:0] victim_next = |is_free ? free_onehot : oldest_onehot;
 
     always @(posedge clk) begin
         hit_onehot_reg  <= hit_onehot;
         hit_any_reg     <= |hit_onehot;
         free_onehot_reg <= free_onehot;
-        free_any_reg    <= |is_free;
+        free_any_reg    <= free_any;
         old_onehot_reg  <= oldest_onehot;
     end
 
     // COMMIT MASKS
-    // The masks are registered in the pick cycle, because gating every entry with the hit
-    // flag in the commit cycle missed the clock in front of the state update.
+    // The hit mask is registered in the pick cycle, because gating every entry with the hit
+    // flag in the commit cycle missed the clock in front of the state update. A miss takes
+    // the registered free or oldest pick in the commit cycle instead, chosen by two flags
+    // that the pick cycle registers once for each quarter of the entries. The late hit and
+    // free flags then drive only these registers, and no flag register drives more than
+    // eight entries. The copies are marked keep so that synthesis does not merge them.
+    localparam QUARTER = NENTRY / 4;
+
+    reg [3:0] new_free_reg;  // miss, into the lowest free entry
+    reg [3:0] new_old_reg;  // miss, into the oldest candidate
+
+    (* keep *)
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            new_free_reg <= 4'd0;
+            new_old_reg  <= 4'd0;
+        end else begin
+            new_free_reg <= {4{pick_reg & ~|hit_onehot & free_any}};
+            new_old_reg  <= {4{pick_reg & ~|hit_onehot & ~free_any}};
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             take_hit_reg <= {NENTRY{1'b0}};
-            take_new_reg <= {NENTRY{1'b0}};
         end else begin
             take_hit_reg <= {NENTRY{pick_reg}} & hit_onehot;
-            take_new_reg <= {NENTRY{pick_reg & ~|hit_onehot}} & victim_next;
+        end
+    end
+
+    always @(*) begin
+        for (e = 0; e < NENTRY; e = e + 1) begin
+            take_new[e] = (new_free_reg[e/QUARTER] && free_onehot_reg[e])
+                || (new_old_reg[e/QUARTER] && old_onehot_reg[e]);
         end
     end
 
