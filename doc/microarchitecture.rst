@@ -1089,8 +1089,9 @@ in series with logic:
      - the transfer of the request and each beat are taken into registers and acted on
        in the next cycle, a chip beat is offered to the chip memory from them, and each
        burst is planned in the state before its request, from a next page formed a cycle
-       ahead. The check of ``code_in_use`` leaves the address alone, and the sign tables
-       take the code from a copy of their own
+       ahead. The beat data is taken in every cycle and a waiting chip beat is held apart,
+       so ``rd_ready`` drives no data enable. The check of ``code_in_use`` leaves the
+       address alone, and the sign tables take the code from a copy of their own
      - none on the read channel, 1 cycle on the end of a load after a bus error
    * - fill launch into the code NCO
      - the launch port is taken into registers, and the lane phases and the first two

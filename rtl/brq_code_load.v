@@ -57,6 +57,8 @@ module brq_code_load (
     localparam WORD_W = $clog2(`BRQ_CHIPS) - $clog2(`BRQ_AXI_DW);  // chip word of a code
     localparam [BEAT_W:0] PAGE_BEATS = 1 << BEAT_W;
     localparam [BEAT_W:0] BEAT_ONE = 1;
+    localparam HOLD_COPIES = 4;
+    localparam HOLD_BITS = `BRQ_AXI_DW / HOLD_COPIES;
 
     localparam [2:0] LOAD_IDLE = 3'd0;
     localparam [2:0] LOAD_WAIT = 3'd1;
@@ -95,6 +97,8 @@ module brq_code_load (
     reg [4:0] issued_next;
     reg [4:0] word_reg;
     reg [4:0] word_next;
+    reg word_image_reg;  // word_reg is a word of the image
+    reg word_chip_reg;  // word_reg is a chip word of the image
     reg error_reg;
     reg error_next;
     reg was_loaded_reg;
@@ -115,6 +119,9 @@ module brq_code_load (
     reg chip_valid_next;
     reg [WORD_W-1:0] chip_word_reg;
     reg [WORD_W-1:0] chip_word_next;
+    reg [`BRQ_AXI_DW-1:0] chip_data_reg;
+    reg [HOLD_COPIES-1:0] chip_hold_reg;  // copies of chip_valid_reg for the data select
+    reg [`BRQ_AXI_DW-1:0] chip_data;
     reg beat_reg;
     reg beat_last_reg;
     reg beat_err_reg;
@@ -133,8 +140,8 @@ module brq_code_load (
     wire [AW-PAGE_W-1:0] plan_page = page_carry_reg ? page_up_reg : addr_page_reg;
     wire [3:0] plan_len = burst_beats[3:0] - 4'd1;
 
-    wire beat_good = beat_reg & ~beat_err_reg & ~error_reg & (word_reg < IMAGE_WORDS[4:0]);
-    wire beat_chip = beat_good & (word_reg >= FIRST_CHIP_WORD[4:0]);
+    wire beat_good = beat_reg & ~beat_err_reg & ~error_reg & word_image_reg;
+    wire beat_chip = beat_reg & ~beat_err_reg & ~error_reg & word_chip_reg;
     wire chip_fire = chip_wr_valid & chip_wr_ready;
 
     always @(*) begin
@@ -257,6 +264,8 @@ module brq_code_load (
             len_reg        <= 4'd0;
             issued_reg     <= 5'd0;
             word_reg       <= 5'd0;
+            word_image_reg <= 1'b1;
+            word_chip_reg  <= 1'b0;
             error_reg      <= 1'b0;
             was_loaded_reg <= 1'b0;
             loaded_reg     <= {`BRQ_NCODE{1'b0}};
@@ -277,6 +286,8 @@ module brq_code_load (
             len_reg        <= len_next;
             issued_reg     <= issued_next;
             word_reg       <= word_next;
+            word_image_reg <= word_next < IMAGE_WORDS[4:0];
+            word_chip_reg  <= word_next >= FIRST_CHIP_WORD[4:0] && word_next < IMAGE_WORDS[4:0];
             error_reg      <= error_next;
             was_loaded_reg <= was_loaded_next;
             loaded_reg     <= loaded_next;
@@ -342,9 +353,10 @@ module brq_code_load (
     // BEAT REGISTERS
     // Each beat is taken into registers as it arrives and counted in the next cycle. A chip
     // beat is offered to the chip memory from these registers in that cycle, and held in
-    // chip_valid_reg while it waits, so beats are taken in the same cycles as if they were
-    // decoded on arrival. The data is taken whenever a beat may arrive and holds while rd_ready
-    // is low.
+    // chip_valid_reg and chip_data_reg while it waits, so beats are taken in the same cycles
+    // as if they were decoded on arrival. The data is taken in every cycle, so that rd_ready
+    // drives no enable of the 64 data bits. The kind of each word is decoded as it is
+    // counted, to keep the count compares off rd_ready.
     always @(posedge clk) begin
         if (!rst_n) begin
             beat_reg <= 1'b0;
@@ -356,8 +368,30 @@ module brq_code_load (
     always @(posedge clk) begin
         beat_last_reg <= rd_last;
         beat_err_reg  <= rd_err;
-        if (rd_ready) begin
-            beat_data_reg <= rd_data;
+        beat_data_reg <= rd_data;
+        chip_data_reg <= chip_wr_data;
+    end
+
+    // CHIP BEAT HOLD
+    // The data select of a waiting chip beat takes copies of chip_valid_reg, one for each 16
+    // bits, so that the register behind rd_ready drives no data bit. The copies are marked
+    // keep so that synthesis does not merge them.
+    (* keep *)
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            chip_hold_reg <= {HOLD_COPIES{1'b0}};
+        end else begin
+            chip_hold_reg <= {HOLD_COPIES{chip_valid_next}};
+        end
+    end
+
+    integer part;
+
+    always @(*) begin
+        for (part = 0; part < HOLD_COPIES; part = part + 1) begin
+            chip_data[HOLD_BITS*part+:HOLD_BITS] = chip_hold_reg[part]
+                ? chip_data_reg[HOLD_BITS*part+:HOLD_BITS]
+                : beat_data_reg[HOLD_BITS*part+:HOLD_BITS];
         end
     end
 
@@ -401,6 +435,6 @@ module brq_code_load (
     assign chip_wr_code = code_reg;
     assign chip_wr_word     = chip_valid_reg ? chip_word_reg
         : word_reg[WORD_W-1:0] - FIRST_CHIP_WORD[WORD_W-1:0];
-    assign chip_wr_data = beat_data_reg;
+    assign chip_wr_data = chip_data;
 
 endmodule
