@@ -954,7 +954,7 @@ Register stages
 Netlist timing at the slow corner, for sched alone and in both full builds, found the
 sched paths below short of 600 MHz. Each now has a register stage. The row after them is
 det's, whose kill input had little margin left into the result queue, the next two are
-cd's scan, which missed in the CD build, the next two are ncacc's and the last seven are
+cd's scan, which missed in the CD build, the next two are ncacc's and the last eight are
 code's. Laid out alone, ncacc and code missed setup on paths from their inputs, because every
 input port carries hold buffers against the clock tree's insertion delay and these buffers sat
 in series with logic:
@@ -1066,12 +1066,20 @@ in series with logic:
        are held low while it is asserted
      - the unit enters and leaves reset 1 cycle after the block
    * - sign lookup and sign check operands
-     - taken into registers in every cycle, with the table reads and all arithmetic in
-       the second cycle
+     - taken into registers in every cycle, with the table reads in the second cycle.
+       The lookup offset is formed for every code beside the code select, and each
+       group of 32 signs reads with copies of the code of its own. The check is split at
+       bit 7, where the borrow of the low bits picks between the high epoch bits and
+       these bits less one, formed beside the table read
      - none
    * - reservation request, releases, fill grants and fill ends
      - taken into registers in every cycle and decoded in the next, where a grant or an
        end is applied to the state that the update of its own cycle left
+     - none
+   * - fill grant and fill end into the new entry of a miss
+     - the free pick is a prefix in doubling steps, and the commit chooses between the
+       registered free and oldest picks by two flags that the pick registers in a copy
+       for each quarter of the entries
      - none
    * - load command and ``code_in_use``
      - taken into registers, with busy, the cleared status and the dropped loaded bit
@@ -1080,7 +1088,10 @@ in series with logic:
    * - read request and beats of a code load
      - the transfer of the request and each beat are taken into registers and acted on
        in the next cycle, a chip beat is offered to the chip memory from them, and each
-       burst is planned in the state before its request
+       burst is planned in the state before its request, from a next page formed a cycle
+       ahead. The beat data is taken in every cycle and a waiting chip beat is held apart,
+       so ``rd_ready`` drives no data enable. The check of ``code_in_use`` leaves the
+       address alone, and the sign tables take the code from a copy of their own
      - none on the read channel, 1 cycle on the end of a load after a bus error
    * - fill launch into the code NCO
      - the launch port is taken into registers. In the next cycle the start phase of
