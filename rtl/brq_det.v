@@ -129,8 +129,12 @@ module brq_det (
     reg end_sat_reg;
     reg [ACC_W-1:0] end_mean_reg;
 
+    // The kill is matched with the tag itself, which keeps the pair decode of flip off the
+    // reservation.
     wire [PAIR_W-1:0] in_pair = {in_tag_reg[`BRQ_TAG_CTX], in_tag_reg[`BRQ_TAG_JOB]};
-    wire in_stale = in_tag_reg[`BRQ_TAG_GEN] != gen_reg[in_pair] || flip[in_pair];
+    wire in_stale = in_tag_reg[`BRQ_TAG_GEN] != gen_reg[in_pair] || hits(
+        in_tag_reg[`BRQ_TAG_CTX], in_tag_reg[`BRQ_TAG_JOB], kill
+    );
     wire cut_now = (in_first_reg ? 1'b0 : cut_reg) || (in_valid_reg && in_stale);
 
     always @(posedge clk) begin

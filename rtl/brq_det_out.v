@@ -86,6 +86,18 @@ module brq_det_out #(
         end
     endfunction
 
+    // Stale generation once this cycle's kill has flipped it
+    function gen_stale_after;
+        input [`BRQ_CTX_W-1:0] ctx;
+        input [`BRQ_JOB_W-1:0] job;
+        input gen;
+        input [`BRQ_NCTX*`BRQ_NJOB-1:0] gens;
+        input [KILL_W-1:0] request;
+        begin
+            gen_stale_after = gen != (gens[{ctx, job}] ^ hits(ctx, job, request));
+        end
+    endfunction
+
     wire [KILL_W-1:0] kill = {kill_valid, kill_ctx, kill_jobs};
 
     // RESULT QUEUE
@@ -98,6 +110,10 @@ module brq_det_out #(
     reg [QUEUE_W-1:0] held_entry_reg;  // head entry when the last cycle did not move it
     reg [QUEUE_W-1:0] next_entry_reg;  // head entry when it did
     reg head_moved_reg;
+    (* keep *)
+    reg stale_moved_reg;  // copy of head_moved_reg for the stale select alone
+    reg next_gen_stale_reg;  // the next entry's generation is stale in the next cycle
+    reg held_gen_stale_reg;  // so is the head's
     reg committed_reg;
 
     wire [QUEUE_W-1:0] incoming = {
@@ -108,11 +124,19 @@ module brq_det_out #(
     wire [`BRQ_CTX_W-1:0] head_ctx = head_entry[Q_CTX+:`BRQ_CTX_W];
     wire [`BRQ_JOB_W-1:0] head_job = head_entry[Q_JOB+:`BRQ_JOB_W];
     wire head_gen = head_entry[Q_GEN];
-    wire [`BRQ_SAT_W:0] head_nsat = head_entry[Q_NSAT+:`BRQ_SAT_W+1];
-    wire head_sat = head_entry[Q_SAT];
-    wire [`BRQ_AEXP_W-1:0] head_aexp = head_entry[Q_AEXP+:`BRQ_AEXP_W];
-    wire head_cd = head_entry[Q_CD];
     wire head_valid = count_reg != {SPACE_W{1'b0}};
+
+    // The head only moves on a pop or while the queue is empty, and either leaves the offer
+    // in O_IDLE for the next cycle. So in every other state the head is held_entry_reg, and
+    // the offer and the reads are taken from it. That keeps head_moved_reg off the result
+    // port, whose ctx and job reach the scheduler's ready.
+    wire [`BRQ_AREA_W-1:0] offer_area = held_entry_reg[Q_AREA+:`BRQ_AREA_W];
+    wire [`BRQ_CTX_W-1:0] offer_ctx = held_entry_reg[Q_CTX+:`BRQ_CTX_W];
+    wire [`BRQ_JOB_W-1:0] offer_job = held_entry_reg[Q_JOB+:`BRQ_JOB_W];
+    wire [`BRQ_SAT_W:0] offer_nsat = held_entry_reg[Q_NSAT+:`BRQ_SAT_W+1];
+    wire offer_sat = held_entry_reg[Q_SAT];
+    wire [`BRQ_AEXP_W-1:0] offer_aexp = held_entry_reg[Q_AEXP+:`BRQ_AEXP_W];
+    wire offer_cd = held_entry_reg[Q_CD];
 
     reg [2:0] state_reg;
     reg [ENTRY_AW-1:0] entry_reg;
@@ -121,7 +145,7 @@ module brq_det_out #(
     // The last-word compare is registered and read only in O_WORD1. Entry and head are the same
     // in the O_WORD0 cycle before it, so the flag is current, and the NSAT decrement stays off
     // the pop.
-    wire [`BRQ_SAT_W-1:0] sat_last = head_nsat[`BRQ_SAT_W-1:0] - 1'b1;
+    wire [`BRQ_SAT_W-1:0] sat_last = offer_nsat[`BRQ_SAT_W-1:0] - 1'b1;
     wire [ENTRY_AW-1:0] entry_last = {sat_last, 2'b11};
     reg last_entry_reg;
 
@@ -151,16 +175,11 @@ module brq_det_out #(
     // kill a cycle later still, once its generation has struck it.
     wire drop_ready = head_valid && !committed_reg && !live_reg[head_reg];
 
-    // Until then its offer is held off. A kill ends the offer in its own cycle, with valid low
-    // from the next, unless the summary is taken in that cycle.
-    wire head_stale = hits(head_ctx, head_job, kill) || head_gen != pair_gen[{head_ctx, head_job}];
-    wire offer_cut = head_valid && !committed_reg && head_stale;
-
     // POP
     // The ready comes late from the scheduler, so the pop is formed for either value of it
     // and the queue updates are chosen by it last. The peaks of a CD job are not its commit
     // point, so a dead CD job is dropped even between words.
-    wire pop_if_ready = (m_res_valid && word_last) || (drop_ready && (!m_res_valid || head_cd));
+    wire pop_if_ready = (m_res_valid && word_last) || (drop_ready && (!m_res_valid || offer_cd));
     wire pop = m_res_ready ? pop_if_ready : drop_ready;
     wire [SPACE_W-1:0] count_up = count_reg + 1'b1;
     wire [SPACE_W-1:0] count_down = count_reg - 1'b1;
@@ -215,57 +234,109 @@ module brq_det_out #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            head_moved_reg <= 1'b1;
+            head_moved_reg  <= 1'b1;
+            stale_moved_reg <= 1'b1;
         end else begin
-            head_moved_reg <= head_load;
+            head_moved_reg  <= head_load;
+            stale_moved_reg <= head_load;
         end
     end
+
+    // STALE HEAD
+    // Until the drop its offer is held off. A kill ends the offer in its own cycle, with valid
+    // low from the next, unless the summary is taken in that cycle. A pair's generation flips in
+    // the cycle after each kill that names it, so the generation check is made a cycle ahead for
+    // both head candidates, and a copy of head_moved_reg picks one. That keeps the generation
+    // lookup and the head mux off the state registers.
+    always @(posedge clk) begin
+        next_gen_stale_reg <= gen_stale_after(
+            entry_next[Q_CTX+:`BRQ_CTX_W],
+            entry_next[Q_JOB+:`BRQ_JOB_W],
+            entry_next[Q_GEN],
+            pair_gen,
+            kill
+        );
+        held_gen_stale_reg <= gen_stale_after(head_ctx, head_job, head_gen, pair_gen, kill);
+    end
+
+    wire next_stale = hits(
+        next_entry_reg[Q_CTX+:`BRQ_CTX_W], next_entry_reg[Q_JOB+:`BRQ_JOB_W], kill
+    ) || next_gen_stale_reg;
+    wire held_stale = hits(offer_ctx, offer_job, kill) || held_gen_stale_reg;
+    wire head_stale = stale_moved_reg ? next_stale : held_stale;
+    wire offer_cut = head_valid && !committed_reg && head_stale;
 
     // AREA RELEASE
     assign free_valid = pop;
     assign free_area  = head_area;
 
     // STREAMING
-    // As for the pop, the next state is formed for either value of the ready. Summary and words
-    // are offered only in their states, so there an accept is the ready itself.
-    reg [         2:0] state_if_idle;
-    reg [         2:0] state_if_ready;
-    reg [ENTRY_AW-1:0] entry_if_idle;
-    reg [ENTRY_AW-1:0] entry_if_ready;
-    reg                committed_if_idle;
-    reg                committed_if_ready;
+    // As for the pop, the next state is formed for either value of the ready, and both are kept
+    // so that the ready only picks one. Summary and words are offered only in their states, so
+    // there an accept is the ready itself.
+    reg [2:0] state_step;
+    reg [ENTRY_AW-1:0] entry_step;
 
     always @(*) begin
-        state_if_idle     = state_reg;
-        entry_if_idle     = entry_reg;
-        committed_if_idle = committed_reg;
+        state_step = state_reg;
+        entry_step = entry_reg;
         case (state_reg)
             O_IDLE: begin
-                entry_if_idle = {ENTRY_AW{1'b0}};
+                entry_step = {ENTRY_AW{1'b0}};
                 if (head_valid) begin
-                    state_if_idle = O_SUMMARY;
+                    state_step = O_SUMMARY;
                 end
             end
             O_SUMMARY, O_WORD0, O_WORD1: ;
             O_READ: begin
                 if (area_rd_grant) begin
-                    state_if_idle = O_DATA;
+                    state_step = O_DATA;
                 end
             end
             O_DATA: begin
-                state_if_idle = O_WORD0;
+                state_step = O_WORD0;
             end
             default: begin
-                state_if_idle = O_IDLE;
+                state_step = O_IDLE;
             end
         endcase
+    end
 
-        state_if_ready     = state_if_idle;
-        entry_if_ready     = entry_if_idle;
-        committed_if_ready = committed_if_idle;
+    (* keep *)
+    reg [2:0] state_if_idle;
+    (* keep *)
+    reg [ENTRY_AW-1:0] entry_if_idle;
+    (* keep *)
+    reg committed_if_idle;
+
+    always @(*) begin
+        state_if_idle     = state_step;
+        entry_if_idle     = entry_step;
+        committed_if_idle = committed_reg;
+        if (drop_ready) begin
+            state_if_idle     = O_IDLE;
+            entry_if_idle     = entry_reg;
+            committed_if_idle = 1'b0;
+        end
+        if (offer_cut) begin
+            state_if_idle = O_IDLE;
+        end
+    end
+
+    (* keep *)
+    reg [2:0] state_if_ready;
+    (* keep *)
+    reg [ENTRY_AW-1:0] entry_if_ready;
+    (* keep *)
+    reg committed_if_ready;
+
+    always @(*) begin
+        state_if_ready     = state_step;
+        entry_if_ready     = entry_step;
+        committed_if_ready = committed_reg;
         case (state_reg)
             O_SUMMARY: begin
-                committed_if_ready = !head_cd;
+                committed_if_ready = !offer_cd;
                 state_if_ready     = O_READ;
             end
             O_WORD0: begin
@@ -277,12 +348,6 @@ module brq_det_out #(
             end
             default: ;
         endcase
-
-        if (drop_ready) begin
-            state_if_idle     = O_IDLE;
-            entry_if_idle     = entry_reg;
-            committed_if_idle = 1'b0;
-        end
         if (pop_if_ready) begin
             state_if_ready     = O_IDLE;
             entry_if_ready     = entry_reg;
@@ -290,11 +355,8 @@ module brq_det_out #(
         end
 
         // Offer ended by a kill, unless the summary is taken
-        if (offer_cut) begin
-            state_if_idle = O_IDLE;
-            if (!(state_reg == O_SUMMARY && !head_cd)) begin
-                state_if_ready = O_IDLE;
-            end
+        if (offer_cut && !(state_reg == O_SUMMARY && !offer_cd)) begin
+            state_if_ready = O_IDLE;
         end
     end
 
@@ -318,7 +380,7 @@ module brq_det_out #(
     end
 
     assign area_rd_valid = state_reg == O_READ;
-    assign area_rd_addr  = {head_area, entry_reg};
+    assign area_rd_addr  = {offer_area, entry_reg};
 
     // RESULT WORDS
     reg [`BRQ_AXI_DW-1:0] summary;
@@ -327,9 +389,9 @@ module brq_det_out #(
 
     always @(*) begin
         summary               = {`BRQ_AXI_DW{1'b0}};
-        summary[`BRQ_R0_AEXP] = head_aexp;
-        summary[`BRQ_R0_NSAT] = head_nsat;
-        summary[`BRQ_R0_SAT]  = head_sat;
+        summary[`BRQ_R0_AEXP] = offer_aexp;
+        summary[`BRQ_R0_NSAT] = offer_nsat;
+        summary[`BRQ_R0_SAT]  = offer_sat;
         word0                 = {`BRQ_AXI_DW{1'b0}};
         word0[WORD0_W-1:0]    = words_reg[WORD0_W-1:0];
         word1                 = {`BRQ_AXI_DW{1'b0}};
@@ -339,9 +401,9 @@ module brq_det_out #(
     assign m_res_valid = state_reg == O_SUMMARY || state_reg == O_WORD0 || state_reg == O_WORD1;
     assign m_res_data  = state_reg == O_SUMMARY ? summary : state_reg == O_WORD0 ? word0 : word1;
     assign m_res_last  = word_last;
-    assign m_res_ctx   = head_ctx;
-    assign m_res_job   = head_job;
-    assign m_res_cd    = head_cd;
+    assign m_res_ctx   = offer_ctx;
+    assign m_res_job   = offer_job;
+    assign m_res_cd    = offer_cd;
 
     // SPACE
     // Space counts the buffers less the queued jobs, dead ones included until they are dropped,

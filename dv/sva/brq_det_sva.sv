@@ -50,9 +50,14 @@ module brq_det_sva (
     input logic                     dropped,
     input logic [              1:0] coming_stay,
     input logic                     head_copied,
+    input logic                     out_busy,
+    input logic                     offer_copied,
     input logic                     reserve_valid,
     input logic [   `BRQ_TAG_W-1:0] reserve_tag,
     input logic                     head_gen,
+    input logic [   `BRQ_CTX_W-1:0] head_ctx,
+    input logic [   `BRQ_JOB_W-1:0] head_job,
+    input logic                     head_stale,
     input logic                     committed
 );
 
@@ -250,6 +255,15 @@ module brq_det_sva (
     assert property (queue_count != 0 |-> head_copied)
     else $error("the head register differs from the queue entry it copies");
 
+    a_offer_copy :
+    assert property (out_busy |-> offer_copied)
+    else $error("the offered entry differs from the head outside the idle state");
+
+    a_head_stale :
+    assert property (queue_count != 0 |-> head_stale
+        == (hits(kill, head_ctx, head_job) || head_gen != gen[{head_ctx, head_job}]))
+    else $error("the head's stale flag disagrees with the kill and the generations");
+
     a_queue_room :
     assert property (job_valid |-> queue_count < RESULTS)
     else $error("a finished job found every result buffer taken");
@@ -312,8 +326,13 @@ bind brq_det brq_det_sva u_sva (
     .dropped      (u_out.drop_ready && !(u_out.m_res_valid && u_out.m_res_ready)),
     .coming_stay  ({u_out.stay1, u_out.stay0}),
     .head_copied  (u_out.head_entry == u_out.queue_reg[u_out.head_reg]),
+    .out_busy     (u_out.state_reg != 3'd0),
+    .offer_copied (u_out.held_entry_reg == u_out.head_entry),
     .reserve_valid(u_out.reserve_valid),
     .reserve_tag  (in_tag_reg),
     .head_gen     (u_out.head_gen),
+    .head_ctx     (u_out.head_ctx),
+    .head_job     (u_out.head_job),
+    .head_stale   (u_out.head_stale),
     .committed    (u_out.committed_reg)
 );
