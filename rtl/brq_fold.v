@@ -121,10 +121,14 @@ module brq_fold (
         end
     endfunction
 
-    wire [  ENT_W:0] head_pick = oldest(ent_valid_reg, tail_reg);
+    // The head is found in the queue state of the next cycle and kept in registers, so that the
+    // head block outputs, which the scheduler's discard and failure marks wait for, start at
+    // registers.
+    reg              head_found_reg;
+    reg  [ENT_W-1:0] head_reg;
     wire [  ENT_W:0] read_pick = oldest(ent_valid_reg & ~ent_requested_reg, tail_reg);
-    wire             head_found = head_pick[ENT_W];
-    wire [ENT_W-1:0] head = head_pick[ENT_W-1:0];
+    wire             head_found = head_found_reg;
+    wire [ENT_W-1:0] head = head_reg;
     wire             head_done = head_found && ent_done_reg[head];
     wire             head_err = head_found && ent_err_reg[head];
 
@@ -285,6 +289,26 @@ module brq_fold (
     wire take_cmd = cmd_valid && cmd_ready;
     wire keep_cmd = take_cmd && !job_killed(cmd_tag[`BRQ_TAG_CTX], cmd_tag[`BRQ_TAG_JOB], kill);
 
+    wire [NENT-1:0] ent_valid_kept = ent_valid_reg & ~kill_hit
+        & ~(pop_head ? ONE_HOT << head : {NENT{1'b0}});
+    wire [NENT-1:0] ent_valid_next = ent_valid_kept
+        | (keep_cmd ? ONE_HOT << tail_reg : {NENT{1'b0}});
+    wire [ENT_W-1:0] tail_next = keep_cmd ? tail_reg + 1'b1 : tail_reg;
+
+    // The command comes late through its kill check, so the next head is formed for both
+    // outcomes and the command picks one.
+    wire [ENT_W:0] head_if_cmd = oldest(ent_valid_kept | ONE_HOT << tail_reg, tail_reg + 1'b1);
+    wire [ENT_W:0] head_if_none = oldest(ent_valid_kept, tail_reg);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            head_found_reg <= 1'b0;
+            head_reg       <= {ENT_W{1'b0}};
+        end else begin
+            {head_found_reg, head_reg} <= keep_cmd ? head_if_cmd : head_if_none;
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             ent_valid_reg     <= {NENT{1'b0}};
@@ -294,14 +318,12 @@ module brq_fold (
             ent_buf_reg       <= {NENT{1'b0}};
             tail_reg          <= {ENT_W{1'b0}};
         end else begin
-            ent_valid_reg <= (ent_valid_reg & ~kill_hit
-                & ~(pop_head ? ONE_HOT << head : {NENT{1'b0}}))
-                | (keep_cmd ? ONE_HOT << tail_reg : {NENT{1'b0}});
+            ent_valid_reg <= ent_valid_next;
             if (keep_cmd) begin
                 ent_requested_reg[tail_reg] <= 1'b0;
                 ent_done_reg[tail_reg]      <= 1'b0;
                 ent_err_reg[tail_reg]       <= 1'b0;
-                tail_reg                    <= tail_reg + 1'b1;
+                tail_reg                    <= tail_next;
             end
             if (rd_request) begin
                 ent_requested_reg[rd_pick] <= 1'b1;

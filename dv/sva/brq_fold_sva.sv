@@ -49,7 +49,10 @@ module brq_fold_sva #(
     // COMMAND SLOTS
     input logic [           NENT-1:0] ent_valid,
     input logic [NENT*`BRQ_TAG_W-1:0] ent_tag,
-    input logic [           NENT-1:0] ent_popped
+    input logic [           NENT-1:0] ent_popped,
+    input logic [$clog2(NENT)-1:0]    ent_tail,
+    input logic                       head_found,
+    input logic [$clog2(NENT)-1:0]    head
 );
 
     localparam int SRC_LAT = `BRQ_SRC_LAT;
@@ -89,6 +92,25 @@ module brq_fold_sva #(
         cmd_valid |-> cmd_span >= 1 && cmd_span <= `BRQ_SPAN_MAX);
 
     // HEAD BLOCK
+    // The registered head is the oldest valid slot, counted from the tail
+    logic                    oldest_found;
+    logic [$clog2(NENT)-1:0] oldest;
+    always_comb begin
+        oldest_found = 1'b0;
+        oldest       = '0;
+        for (int step = NENT - 1; step >= 0; step--) begin
+            if (ent_valid[(int'(ent_tail) + step) % NENT]) begin
+                oldest_found = 1'b1;
+                oldest       = $clog2(NENT)'((int'(ent_tail) + step) % NENT);
+            end
+        end
+    end
+
+    a_head_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_found == oldest_found && (!oldest_found || head == oldest))
+    else $error("the head registers do not name the oldest command slot");
+
     a_head_state :
     assert property (@(posedge clk) disable iff (!rst_n) !(blk_ready && blk_err));
     a_discard_err :
@@ -204,5 +226,8 @@ bind brq_fold brq_fold_sva u_sva (
     .port_users_1  (2'(g_buf[1].acc_hit) + 2'(g_buf[1].pre_hit) + 2'(g_buf[1].out_hit)),
     .ent_valid     (ent_valid_reg),
     .ent_tag       ({ent_tag_reg[3], ent_tag_reg[2], ent_tag_reg[1], ent_tag_reg[0]}),
-    .ent_popped    (pop_head ? ONE_HOT << head : {NENT{1'b0}})
+    .ent_popped    (pop_head ? ONE_HOT << head : {NENT{1'b0}}),
+    .ent_tail      (tail_reg),
+    .head_found    (head_found_reg),
+    .head          (head_reg)
 );
