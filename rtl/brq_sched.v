@@ -321,6 +321,11 @@ module brq_sched #(
     assign fold_cmd_tag = cmd_tag_cd;
 
     // CONTEXT TRACKERS
+    // Each context takes a copy of the refusal pulse with gates of its own, because the pulse
+    // waits on fold and would otherwise reach every context's job table from one gate.
+    (* dont_touch *)
+    wire [NCTX-1:0] fail_copies = {NCTX{fail_valid}};
+
     genvar c;
     generate
         for (c = 0; c < NCTX; c = c + 1) begin : g_ctx
@@ -361,7 +366,7 @@ module brq_sched #(
                 .kill_jobs(kill_jobs),
                 .launch_blk_valid(launch_blk_valid),
                 .launch_blk_jid(launch_blk_jid),
-                .fail_valid(fail_valid),
+                .fail_valid(fail_copies[c]),
                 .fail_jid(fail_jid),
                 .job_queued(job_queued[c*NJOB+:NJOB]),
                 .ctx_queued(ctx_queued[c]),
@@ -643,8 +648,8 @@ module brq_sched #(
         .push_rate       (push_rate),
         .queue_space     (queue_space),
         .kill_next       (kill_next),
+        .kill_next_ctx   (kill_next_ctx),
         .kill_valid      (kill_valid),
-        .kill_ctx        (kill_ctx),
         .kill_req        (kill_req),
         .kill_block      (kill_block),
         .job_dead        (job_dead),

@@ -60,6 +60,7 @@ module brq_sched_cd_check (
     reg [15:0] multiplicand_reg;  // shifted left once per step
     reg [7:0] multiplier_reg;  // shifted right once per step
     reg [15:0] coarse_reg;  // one bearing of the coarse grid
+    reg [23:0] coarse_shift_reg;  // coarse_reg shifted by THLOG
     reg [15:0] fine_reg;  // one bearing of the fine grid
     reg [23:0] length_reg;  // scan length C
     reg carry_reg;
@@ -102,7 +103,7 @@ module brq_sched_cd_check (
 
     // Coarse grid cycles: one bearing shifted by THLOG
     wire [23:0] coarse_all = {8'd0, coarse_reg} << thlog;
-    wire [16:0] sum_lo = {1'b0, coarse_all[15:0]} + {1'b0, fine_reg};
+    wire [16:0] sum_lo = {1'b0, coarse_shift_reg[15:0]} + {1'b0, fine_reg};
     wire length_over = (length_reg[23:21] != 3'd0) | (length_reg[20] & (length_reg[19:0] != 20'd0));
 
     // RESTORING DIVISION BY THE BUDGET
@@ -127,6 +128,7 @@ module brq_sched_cd_check (
             multiplicand_reg <= 16'd0;
             multiplier_reg   <= 8'd0;
             coarse_reg       <= 16'd0;
+            coarse_shift_reg <= 24'd0;
             fine_reg         <= 16'd0;
             length_reg       <= 24'd0;
             carry_reg        <= 1'b0;
@@ -208,9 +210,11 @@ module brq_sched_cd_check (
                     end
                 end
 
+                // The shift by THLOG is registered here, off the adder of S_SUM_LO
                 S_GAP: begin
-                    fine_reg  <= fine_reg + GRID_GAP;
-                    state_reg <= S_SUM_LO;
+                    fine_reg         <= fine_reg + GRID_GAP;
+                    coarse_shift_reg <= coarse_all;
+                    state_reg        <= S_SUM_LO;
                 end
 
                 // C split at bit 16 with a registered carry
@@ -220,7 +224,7 @@ module brq_sched_cd_check (
                     state_reg        <= S_SUM_HI;
                 end
                 S_SUM_HI: begin
-                    length_reg[23:16] <= coarse_all[23:16] + {7'd0, carry_reg};
+                    length_reg[23:16] <= coarse_shift_reg[23:16] + {7'd0, carry_reg};
                     rem_reg           <= 10'd0;
                     quot_reg          <= 12'd0;
                     step_reg          <= 5'd0;

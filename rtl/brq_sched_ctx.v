@@ -132,7 +132,8 @@ module brq_sched_ctx #(
     wire here_val = val_valid & (val_ctx == ME);
     wire here_kill = kill_valid & (kill_ctx == ME);
     wire here_rec = record_valid & (record_ctx == ME);
-    wire here_span = fail_valid & (fail_jid[`BRQ_CTX_W+JBW-1:JBW] == ME);
+    wire [NJOB-1:0] span_hit;  // a refused span of a job that is not killed
+    wire here_span = |span_hit;
     wire here_cd_fail = cd_fail_valid & (cd_fail_jid[`BRQ_CTX_W+JBW-1:JBW] == ME);
 
     // JOB TABLE
@@ -308,7 +309,6 @@ module brq_sched_ctx #(
     // before its record. An abort, CD failure or result of the refusal's own cycle still wins.
     // The commit's clear of the abort mark comes a cycle late as well. No accepted summary has
     // that mark set, because an abort holds the summary back until the kill has dropped it.
-    wire [NJOB-1:0] span_hit;
     wire [NJOB-1:0] span_lost;
     wire [NJOB-1:0] commit_hit;
     reg [NJOB-1:0] span_late_reg;

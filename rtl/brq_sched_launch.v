@@ -18,8 +18,8 @@ module brq_sched_launch #(
 
     // KILL
     input  wire                  kill_next,
+    input  wire [`BRQ_CTX_W-1:0] kill_next_ctx,
     input  wire                  kill_valid,
-    input  wire [`BRQ_CTX_W-1:0] kill_ctx,
     input  wire [ `BRQ_NCTX-1:0] kill_req,
     output wire                  kill_block,
 
@@ -111,7 +111,13 @@ module brq_sched_launch #(
     wire [DEPTH*NW-1:0] age_entry;
     wire [DEPTH-1:0] age_satend;
     wire [DEPTH-1:0] age_jlast;
-    wire [DEPTH-1:0] age_kill;  // a block of the context that kill_valid names
+    wire [DEPTH-1:0] age_next_kill;  // a block of the context that kill_next names
+    reg [DEPTH-1:0] age_kill_reg;  // a block of the context that kill_valid names
+    reg [DEPTH-1:0] age_drop_reg;  // a queued satellite end among them
+
+    // A kill pulse always follows kill_next by one cycle and names the context of kill_next_ctx.
+    // The match is therefore formed a cycle early and moves with the keys, so that the context
+    // compare stays off the drops into the release queue.
 
     genvar a;
     generate
@@ -123,8 +129,8 @@ module brq_sched_launch #(
             assign age_entry[a*NW+:NW] = key[K_ENTRY+:NW];
             assign age_satend[a] = key[K_SATEND];
             assign age_jlast[a] = key[K_JLAST];
-            assign age_kill[a] = kill_valid & age_block[a]
-                & (age_ctx[a*`BRQ_CTX_W+:`BRQ_CTX_W] == kill_ctx);
+            assign age_next_kill[a] = age_block[a]
+                & (age_ctx[a*`BRQ_CTX_W+:`BRQ_CTX_W] == kill_next_ctx);
         end
     endgenerate
 
@@ -158,7 +164,7 @@ module brq_sched_launch #(
     integer d;
     always @(*) begin
         for (d = 0; d < DEPTH; d = d + 1) begin
-            drop_valid[d] = q_valid_reg[d] & age_kill[d] & age_satend[d];
+            drop_valid[d] = age_drop_reg[d];
             drop_entries[d*`BRQ_ENTRY_W+:`BRQ_ENTRY_W] = age_entry[d*NW+:NW];
             drop_jids[d*JW+:JW] = age_jid[d*JW+:JW];
             drop_last[d] = drop_valid[d] & age_jlast[d];
@@ -185,6 +191,8 @@ module brq_sched_launch #(
     endgenerate
 
     wire [JW-1:0] push_jid = {push_tag[`BRQ_TAG_CTX], push_tag[`BRQ_TAG_JOB]};
+    wire push_next_kill = (push_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK)
+        & (push_tag[`BRQ_TAG_CTX] == kill_next_ctx);
     wire [KW-1:0] push_key = {
         push_tag[`BRQ_TAG_JLAST],
         push_tag[`BRQ_TAG_DHI] & push_tag[`BRQ_TAG_CLAST],
@@ -196,6 +204,8 @@ module brq_sched_launch #(
     reg [DEPTH-1:0] keep;
     reg [DEPTH-1:0] next_valid;
     reg [DEPTH*KW-1:0] next_key;
+    reg [DEPTH-1:0] next_kill;
+    reg [DEPTH-1:0] next_drop;
     reg [PW-1:0] next_head;
     reg [`BRQ_NCTX-1:0] ctx_queued_next;  // contexts with a block in the next queue state
     reg next_head_found;
@@ -203,9 +213,11 @@ module brq_sched_launch #(
     integer i;
     always @(*) begin
         for (i = 0; i < DEPTH; i = i + 1) begin
-            keep[i] = q_valid_reg[i] & ~(pop && i == 0) & ~age_kill[i];
+            keep[i] = q_valid_reg[i] & ~(pop && i == 0) & ~age_kill_reg[i];
         end
         next_valid      = {DEPTH{1'b0}};
+        next_kill       = {DEPTH{1'b0}};
+        next_drop       = {DEPTH{1'b0}};
         next_key        = q_key_reg;
         next_head       = push_slot;
         next_head_found = 1'b0;
@@ -214,6 +226,8 @@ module brq_sched_launch #(
         for (i = 0; i < DEPTH; i = i + 1) begin
             if (keep[i]) begin
                 next_valid[fill_at]      = 1'b1;
+                next_kill[fill_at]       = age_next_kill[i];
+                next_drop[fill_at]       = age_next_kill[i] & age_satend[i];
                 next_key[fill_at*KW+:KW] = q_key_reg[i*KW+:KW];
                 fill_at                  = fill_at + 1;
                 if (!next_head_found) begin
@@ -227,6 +241,8 @@ module brq_sched_launch #(
         end
         if (push_take) begin
             next_valid[fill_at]      = 1'b1;
+            next_kill[fill_at]       = push_next_kill;
+            next_drop[fill_at]       = push_next_kill & push_key[K_SATEND];
             next_key[fill_at*KW+:KW] = push_key;
             if (push_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK) begin
                 ctx_queued_next[push_tag[`BRQ_TAG_CTX]] = 1'b1;
@@ -242,6 +258,8 @@ module brq_sched_launch #(
             q_head_reg       <= {PW{1'b0}};
             slot_data_reg    <= {DEPTH * EW{1'b0}};
             q_key_reg        <= {DEPTH * KW{1'b0}};
+            age_kill_reg     <= {DEPTH{1'b0}};
+            age_drop_reg     <= {DEPTH{1'b0}};
             ctx_queued       <= {`BRQ_NCTX{1'b0}};
             launch_valid     <= 1'b0;
             launch_tag       <= {TW{1'b0}};
@@ -254,6 +272,8 @@ module brq_sched_launch #(
             q_count_reg    <= fill_at[QW-1:0] + {{(QW - 1) {1'b0}}, push_take};
             q_head_reg     <= next_head;
             q_key_reg      <= next_key;
+            age_kill_reg   <= kill_next ? next_kill : {DEPTH{1'b0}};
+            age_drop_reg   <= kill_next ? next_drop : {DEPTH{1'b0}};
             ctx_queued     <= ctx_queued_next;
             if (push_take) begin
                 slot_data_reg[push_slot*EW+:EW] <= {push_rate, push_code, push_tag};
@@ -285,7 +305,9 @@ module brq_sched_launch #(
     // A launched block is reported from the launch registers, a cycle after it leaves the queue
     assign launch_blk_valid = launch_valid & (launch_tag[`BRQ_TAG_KIND] == `BRQ_KIND_BLOCK);
     assign launch_blk_jid   = {launch_tag[`BRQ_TAG_CTX], launch_tag[`BRQ_TAG_JOB]};
-    assign fail_valid       = discard & fold_blk_err & ~head_dead;
+    // A refusal is reported for a dead head as well, and the context passes over its killed jobs.
+    // That keeps the job table lookup of head_dead off every context's failure marks.
+    assign fail_valid       = discard_ok & head_block & fold_blk_err;
     assign fail_jid         = head_jid;
 
 endmodule

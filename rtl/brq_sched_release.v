@@ -172,7 +172,12 @@ module brq_sched_release #(
     wire [CW-1:0] at = count_reg + {{(CW - PW) {1'b0}}, pushes};
     wire [CW-1:0] at_less = at - {{(CW - 1) {1'b0}}, 1'b1};
     wire [CW-1:0] at_more = at + {{(CW - 1) {1'b0}}, 1'b1};
-    wire [CW-1:0] next_count = last_valid ? (head_pop ? at : at_more) : (head_pop ? at_less : at);
+    // Both counts are kept as wires, so that synthesis does not fold the discard into the adds
+    (* keep *)
+    wire [CW-1:0] count_if_last = head_pop ? at : at_more;
+    (* keep *)
+    wire [CW-1:0] count_if_none = head_pop ? at_less : at;
+    wire [CW-1:0] next_count = last_valid ? count_if_last : count_if_none;
 
     always @(posedge clk) begin
         if (!rst_n) begin

@@ -33,6 +33,12 @@ module brq_sched_sva #(
     input logic        grant_valid,
     input logic [`BRQ_TAG_W-1:0] grant_tag,
     input logic [2:0] drop_last,
+    input logic [1:0] queue_valid,
+    input logic [1:0] queue_block,
+    input logic [5:0] queue_ctx,
+    input logic [1:0] queue_kill,
+    input logic [1:0] queue_satend,
+    input logic [1:0] queue_drop,
     input logic        res_req_ready,
     input logic [`BRQ_CTX_W+`BRQ_JOB_W+`BRQ_CODE_W+`BRQ_RATE_W-1:0] res_req_fields,
     input logic        fold_cmd_valid,
@@ -86,6 +92,18 @@ module brq_sched_sva #(
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) kill_valid |-> !launch_valid);
     a_kill_not_discard :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) kill_valid |-> !fold_blk_discard);
+
+    // The launch queue marks its kill targets a cycle ahead of the pulse
+    for (genvar a = 0; a < 2; a++) begin : g_queue_kill
+        a_queue_kill :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+            queue_valid[a] |-> queue_kill[a]
+                == (kill_valid && queue_block[a] && queue_ctx[3*a+:3] == kill_ctx));
+        a_queue_drop :
+        assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+            queue_drop[a] == (queue_valid[a] && kill_valid && queue_block[a]
+                && queue_ctx[3*a+:3] == kill_ctx && queue_satend[a]));
+    end
 
     // KILL GENERATIONS
     // Own copy of the generations, flipped by the kill pulses at the ports
@@ -479,6 +497,12 @@ bind brq_sched brq_sched_sva #(
     .grant_valid(u_grant.push_valid),
     .grant_tag(u_grant.push_tag),
     .drop_last(drop_last),
+    .queue_valid(u_launch.q_valid_reg),
+    .queue_block(u_launch.age_block),
+    .queue_ctx(u_launch.age_ctx),
+    .queue_kill(u_launch.age_kill_reg),
+    .queue_satend(u_launch.age_satend),
+    .queue_drop(u_launch.age_drop_reg),
     .res_req_ready(res_req_ready),
     .res_req_fields({res_req_ctx, res_req_job, res_req_code, res_req_rate}),
     .fold_cmd_valid(fold_cmd_valid),
