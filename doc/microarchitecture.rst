@@ -952,10 +952,10 @@ Register stages
 ^^^^^^^^^^^^^^^
 
 Netlist timing at the slow corner, for sched alone and in both full builds, found the
-sched paths below short of 600 MHz. Each now has a register stage. The row after them is
-det's, whose kill input had little margin left into the result queue, the next two are
-cd's scan, which missed in the CD build, the next two are ncacc's and the last seven are
-code's. Laid out alone, ncacc and code missed setup on paths from their inputs, because every
+sched paths below short of 600 MHz. Each now has a register stage. The three rows after them
+are det's, whose kill input and result port had little margin left, the next is fold's head,
+which reached sched's failure marks, the next two are cd's scan, which missed in the CD build,
+the next two are ncacc's and the last seven are code's. Laid out alone, ncacc and code missed setup on paths from their inputs, because every
 input port carries hold buffers against the clock tree's insertion delay and these buffers sat
 in series with logic:
 
@@ -994,6 +994,14 @@ in series with logic:
    * - launch queue discard into the release queue
      - the last port's word is written behind the other pushes in every cycle, and its
        valid moves only the count
+     - none
+   * - kill into the launch queue's drops
+     - each entry's match with the kill is formed from ``kill_next`` a cycle ahead and
+       moves with the keys, and the drops into the release queue leave from registers
+     - none
+   * - launch queue refusal into the contexts' failure marks
+     - the refusal leaves without the job table lookup, which each context makes against
+       its own killed jobs, and every context takes a copy of it with gates of its own
      - none
    * - launch into the count of launched blocks
      - the count takes a launch from the launch registers, and the launch pulse keeps the
@@ -1038,14 +1046,31 @@ in series with logic:
      - registered a cycle ahead of the decision, which the end of the fetch always
        leaves room for
      - none
+   * - descriptor start into validation
+     - the clears of the start are split into groups, each with its own copy of
+       ``alloc_valid``
+     - none
    * - CD scan length product
-     - operands shifted in registers, and the bearing minimum applied to the settled sum
-       after an extra step in each Q state
+     - operands shifted in registers, the bearing minimum applied to the settled sum
+       after an extra step in each Q state, and the coarse cycles shifted by ``THLOG`` in
+       the gap step ahead of the sum
      - 2 cycles of CD validation
    * - kill into det's result queue
      - the drop at the head is taken from the live bits, which the kill strikes in the
        next cycle, and the kill itself only ends the offer
      - 1 cycle on the drop and the buffer's release
+   * - det's result port into sched's ready and back into det's state
+     - the offer is read from the held head register, which is the head in every state
+       but idle, and the next state is formed for both values of the ready
+     - none
+   * - generation check of det's head into the end of the offer
+     - checked a cycle ahead on both head candidates against the generations that the
+       kill leaves, and picked by a copy of the head's load flag
+     - none
+   * - fold's head block into sched's discard and failure marks
+     - the oldest command slot is found in the queue state of the next cycle and held in
+       registers
+     - none
    * - scan weight product ``WGT R``
      - four 8x4 partial products, each with its own copy of ``WGT``, summed into the two
        byte products in the next stage
