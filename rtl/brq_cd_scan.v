@@ -487,18 +487,66 @@ module brq_cd_scan (
     wire starts_ready = starts_delay_reg[1] && latched_reg;
     wire unused_theta_extent = theta_extent_reg[10];
 
+    // POSITION SEQUENCE
+    // Only the phase and its two flags are reset. The position registers take no reset and
+    // are restored before every scan slot, so their enables stay off rst_n, whose input delay
+    // and load leave no room ahead of the step logic.
+    wire [1:0] stored_phase;
+    wire [7:0] stored_bearing;
+    wire [6:0] stored_row;
+    wire [6:0] stored_pair;
+    wire [1:0] stored_q;
+    wire [6:0] stored_count;
+    wire stored_issue_done;
+    wire stored_latched;
+    wire [TW-1:0] stored_theta;
+
+    assign {stored_phase, stored_bearing, stored_row, stored_pair, stored_q, stored_count,
+            stored_issue_done, stored_latched, stored_theta} =
+        stored[POS_W-1-:2+8+7+7+2+7+1+1+TW];
+
     always @(posedge clk) begin
         if (!rst_n) begin
             phase_reg      <= COARSE;
             issue_done_reg <= 1'b0;
             latched_reg    <= 1'b0;
         end else if (restore) begin
-            {phase_reg, bearing_reg, row_reg, pair_reg, q_reg, count_reg, issue_done_reg,
-             latched_reg, theta_reg} <= stored[POS_W-1-:2+8+7+7+2+7+1+1+TW];
-            bias_reg <= stored[POS_BIAS+:BW];
+            phase_reg      <= stored_phase;
+            issue_done_reg <= stored_issue_done;
+            latched_reg    <= stored_latched;
+        end else if (seq) begin
+            if (issuing && bearing_issued) begin
+                issue_done_reg <= 1'b1;
+            end
+            if (bearing_end) begin
+                issue_done_reg <= 1'b0;
+                if (last_bearing) begin
+                    phase_reg <= fine ? DONE : GAP;
+                end
+            end
+        end else if (gap_tick) begin
+            if (count_reg == GAP_LATCH) begin
+                latched_reg <= 1'b1;
+            end
+            if (gap_end) begin
+                phase_reg      <= FINE;
+                issue_done_reg <= 1'b0;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (restore) begin
+            bearing_reg      <= stored_bearing;
+            row_reg          <= stored_row;
+            pair_reg         <= stored_pair;
+            q_reg            <= stored_q;
+            count_reg        <= stored_count;
+            theta_reg        <= stored_theta;
+            bias_reg         <= stored[POS_BIAS+:BW];
             center_theta_reg <= stored[POS_CENTER_THETA+:TW];
-            center_rho_reg <= stored[POS_CENTER_RHO+:RW];
-            center_bias_reg <= stored[BW-1:0];
+            center_rho_reg   <= stored[POS_CENTER_RHO+:RW];
+            center_bias_reg  <= stored[BW-1:0];
         end else if (seq) begin
             if (issuing) begin
                 q_reg <= last_q ? 2'd0 : q_reg + 2'd1;
@@ -509,19 +557,13 @@ module brq_cd_scan (
                         row_reg <= last_row ? 7'd0 : row_reg + 7'd1;
                     end
                 end
-                if (bearing_issued) begin
-                    issue_done_reg <= 1'b1;
-                end
             end
             if (count_reg < {1'b0, BEARING_LAST}) begin
                 count_reg <= count_reg + 7'd1;
             end
             if (bearing_end) begin
-                count_reg      <= 7'd0;
-                issue_done_reg <= 1'b0;
-                if (last_bearing) begin
-                    phase_reg <= fine ? DONE : GAP;
-                end else begin
+                count_reg <= 7'd0;
+                if (!last_bearing) begin
                     bearing_reg <= bearing_reg + 8'd1;
                     theta_reg   <= theta_reg + theta_step;
                 end
@@ -532,18 +574,15 @@ module brq_cd_scan (
                 center_theta_reg <= best_theta;
                 center_rho_reg   <= best_rho;
                 center_bias_reg  <= best_bias;
-                latched_reg      <= 1'b1;
             end
             if (gap_end) begin
-                phase_reg      <= FINE;
-                bearing_reg    <= 8'd0;
-                row_reg        <= 7'd0;
-                pair_reg       <= 7'd0;
-                q_reg          <= 2'd0;
-                count_reg      <= 7'd0;
-                issue_done_reg <= 1'b0;
-                theta_reg      <= fine_theta_reg;
-                bias_reg       <= start_bias_reg;
+                bearing_reg <= 8'd0;
+                row_reg     <= 7'd0;
+                pair_reg    <= 7'd0;
+                q_reg       <= 2'd0;
+                count_reg   <= 7'd0;
+                theta_reg   <= fine_theta_reg;
+                bias_reg    <= start_bias_reg;
             end
         end
     end
