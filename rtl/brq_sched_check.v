@@ -116,12 +116,6 @@ module brq_sched_check #(
     reg [`BRQ_EPOCH_W-1:0] chk_epoch_reg;
     reg [`BRQ_WIN_LEN_W-1:0] chk_len_reg;
 
-    // START COPIES
-    // The start clears well over a hundred register bits. Each group takes a copy of alloc_valid
-    // with gates of its own, so that no single gate drives them all.
-    (* dont_touch *)
-    wire [4:0] start_copies = {5{alloc_valid}};
-
     // WORD CLASSES
     wire [5:0] sat_end = 6'd2 + nsat_reg;
     wire here = active_reg & word_valid;
@@ -273,7 +267,7 @@ module brq_sched_check #(
             code_lost_reg <= code_lost_reg | (|(kept_reg & ~code_loaded));
 
             // START
-            if (start_copies[0]) begin
+            if (alloc_valid) begin
                 active_reg     <= 1'b1;
                 ended_reg      <= 1'b0;
                 decided_reg    <= 1'b0;
@@ -283,7 +277,11 @@ module brq_sched_check #(
                 ns_valid_reg   <= 1'b0;
                 count_ok_reg   <= 1'b0;
                 rate_bad_reg   <= 1'b0;
+                codes_reg      <= {`BRQ_NCODE{1'b0}};
+                dropped_reg    <= ~code_loaded;
+                kept_reg       <= {`BRQ_NCODE{1'b0}};
                 code_lost_reg  <= 1'b0;
+                cells_reg      <= {`BRQ_NCELL{1'b0}};
                 order_bad_reg  <= 1'b0;
                 region_bad_reg <= 1'b0;
                 last_sat_reg   <= 5'd0;
@@ -294,18 +292,6 @@ module brq_sched_check #(
                 window_ok_reg  <= 1'b0;
                 capture_ok_reg <= 1'b0;
                 counted_reg    <= 1'b0;
-            end
-            if (start_copies[1]) begin
-                codes_reg <= {`BRQ_NCODE{1'b0}};
-            end
-            if (start_copies[2]) begin
-                dropped_reg <= ~code_loaded;
-            end
-            if (start_copies[3]) begin
-                kept_reg <= {`BRQ_NCODE{1'b0}};
-            end
-            if (start_copies[4]) begin
-                cells_reg <= {`BRQ_NCELL{1'b0}};
             end
 
             // WORD 0
