@@ -951,14 +951,13 @@ alternated.
 Register stages
 ^^^^^^^^^^^^^^^
 
-Netlist timing at the slow corner, for sched alone and in both full builds, found the
-sched paths below short of 600 MHz. Each now has a register stage. The three rows after them
-are det's, whose kill input and result port had little margin left, the next is fold's head,
-which reached sched's failure marks, the next two are cd's scan, which missed in the CD build,
-the next two are ncacc's and the last eight are code's. Laid out alone, ncacc and code missed setup on paths from their
-inputs, because every
-input port carries hold buffers against the clock tree's insertion delay and these buffers sat
-in series with logic:
+Netlist timing at the slow corner, for sched alone and in both full builds, found the sched
+paths below short of 600 MHz. Each now has a register stage. The three rows after them are
+det's, whose kill input and result port had little margin left, the next is fold's head,
+which reached sched's failure marks, the next three are cd's scan, which missed in the CD
+build, the next three are ncacc's and the last eight are code's. Laid out alone, ncacc and
+code missed setup on paths from their inputs, because every input port carries hold buffers
+against the clock tree's insertion delay and these buffers sat in series with logic:
 
 .. list-table::
    :header-rows: 1
@@ -980,6 +979,10 @@ in series with logic:
    * - epoch step of the cell cursor
      - operands taken out of the cursor array at the pick and added in the next
        cycle, as for the slide
+     - none
+   * - cursor job into the loader's next-cell compare and start epoch
+     - every cursor forms both from its own job, and the loader's context selects
+       among them
      - none
    * - quota floor sum
      - each floor is added in the cycle after its last quotient bit
@@ -1047,10 +1050,6 @@ in series with logic:
      - registered a cycle ahead of the decision, which the end of the fetch always
        leaves room for
      - none
-   * - descriptor start into validation
-     - the clears of the start are split into groups, each with its own copy of
-       ``alloc_valid``
-     - none
    * - CD scan length product
      - operands shifted in registers, the bearing minimum applied to the settled sum
        after an extra step in each Q state, and the coarse cycles shifted by ``THLOG`` in
@@ -1079,11 +1078,19 @@ in series with logic:
    * - fine rho extent ``FRN FRSTEP``
      - summed from its partial terms in two stages
      - 1 cycle on the fine rho start, which is first read in cycle 40
+   * - ``rst_n`` into the scan position
+     - only the phase and its two flags are reset, and the position registers, which
+       every scan slot restores, are written without regard to ``rst_n``
+     - none
    * - ncacc inputs into the slot drop, the bank grant and the scan addresses
      - every input is registered before any logic, and the scan read's macro addresses
        are formed from the registered row in the access cycle
      - 1 cycle from fft to det and to ``blk_done``, 1 cycle on det reads (answered in four
        cycles, within ``BRQ_DET_RD_MAX``), none on scan reads
+   * - ncacc's slot start into cd
+     - ``scan_first`` is formed from copies of the valid and first inputs that drive
+       nothing else
+     - none
    * - ncacc reset
      - ``rst_n`` is registered and resets the unit a cycle later
      - the unit leaves reset a cycle after ``rst_n`` rises
