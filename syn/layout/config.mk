@@ -41,10 +41,11 @@ export PLACE_DENSITY = 0.60
 
 # TIMING REPAIR
 # Hold is repaired to 5 ps before routing, because the routed wires took up to 0.4 ps of hold
-# slack at the fast corner from layouts repaired to zero. In the base scheduler the routed
-# wires took 5.5 ps from a store register into the write data of its memory, so that layout
-# is repaired to 10 ps.
+# slack at the fast corner from layouts repaired to zero. The routed wires took 5.5 ps in the
+# base scheduler (a store register into the write data of its memory) and 8.8 ps in cd (a
+# delay chain of a lane), so those two layouts are repaired to 10 ps.
 LAYOUT_HOLD_MARGIN_sched = 10
+LAYOUT_HOLD_MARGIN_cd = 10
 LAYOUT_HOLD_MARGIN_DEFAULT = 5
 
 export HOLD_SLACK_MARGIN = $(or $(LAYOUT_HOLD_MARGIN_$(LAYOUT_NAME)),$(LAYOUT_HOLD_MARGIN_DEFAULT))
