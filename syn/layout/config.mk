@@ -41,9 +41,9 @@ export PLACE_DENSITY = 0.60
 
 # TIMING REPAIR
 # Hold is repaired to 5 ps before routing, because the routed wires took up to 0.4 ps of hold
-# slack at the fast corner from layouts repaired to zero. The routed wires took 5.5 ps in the
-# base scheduler (a store register into the write data of its memory) and 8.8 ps in cd (a
-# delay chain of a lane), so those two layouts are repaired to 10 ps.
+# slack at the fast corner from layouts repaired to zero. In the base scheduler (a store
+# register into the write data of its memory) and in cd (a delay chain of a lane) the routed
+# layout ended below zero after a repair to 5 ps, so those two layouts are repaired to 10 ps.
 LAYOUT_HOLD_MARGIN_sched = 10
 LAYOUT_HOLD_MARGIN_cd = 10
 LAYOUT_HOLD_MARGIN_DEFAULT = 5
