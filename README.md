@@ -113,33 +113,27 @@ in `tools/README.rst`.
 | collective detection rate, cd unit bench, bias step 7 | 3.11, 3.98, 4.82 and 6.45 evaluations per slot cycle at K = 2, 5, 9 and 16 | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate`) |
 | collective detection rate, cd unit bench, grids of a few thousand candidates | 2.54 (K = 2, 8 x 16 x 24, 5 scan slots), 1.41 (K = 2, 64 x 8 x 4, 6 slots), 0.61 (K = 2, 256 x 1 x 2, 25 slots) and 2.07 (K = 9, 256 x 1 x 2, 33 slots) evaluations per slot cycle (fails) | at least 3 evaluations per cycle | `make test` (`dv/unit/cd`, `test_rate_grids`) |
 | collective detection, fixed-point model against the float search | 28 of 32 scenes agree by the rule of the test plan; at the top the engine's best candidate equals the float best | agreement rule | `make test-model` (`test_cd.py`), `make test` (`cd_job_against_model_and_float`) |
-| synthesis of the base build, ASAP7 slow corner | 510,227 cells, worst slack +5.9 ps by the layout estimate, -119.2 ps in netlist timing before buffering (14 endpoints: 7 in det, the result queue's head-moved flag into its entry register; 5 in code, the sign check into its result flag, -69.3 ps; 2 in the scheduler) | 600 MHz | `make synth` |
-| synthesis of the CD build, ASAP7 slow corner | 654,474 cells, +2.3 ps by the layout estimate, -122.2 ps in netlist timing before buffering (58 endpoints: 52 in code, the registered launch rate through the lane start phase into the chip memories' addresses; 6 in the scheduler, -3.3 ps at worst) | 600 MHz | `make synth-cd` |
-| layout of every unit alone at full size, ASAP7, worst setup and hold slack at the slow (WC) and fast (BC) corners | brq_regs setup +448.7 WC / +528.5 BC, hold +27.5 / +18.0 ps; brq_regs CD +393.7 / +502.1, +41.3 / +16.4; brq_snap +109.4 / +430.0, +37.8 / +6.2; brq_code +119.4 / +470.4, +48.1 / +11.3; brq_fold +145.4 / +388.3, +39.7 / +6.9; brq_fft +298.0 / +774.7, +26.4 / +1.8; brq_ncacc +354.5 / +713.5, +13.2 / +6.7; brq_det +371.5 / +767.3, +31.5 / +5.1; brq_sched +75.4 / +351.8, +50.9 / +11.8; brq_sched CD +32.9 / +349.5, +52.9 / +7.9; brq_axim +369.0 / +497.1, +22.3 / +17.0; brq_cd +134.8 / +655.5, +29.7 / +4.6; every layout with every net routed, no DRC violation and its routed netlist proved equal to its RTL | no negative slack, 600 MHz, every net routed, no DRC violation, routed netlist equal to RTL | `make pnr` |
+| synthesis of the base build, ASAP7 slow corner | 507,547 cells, worst slack +5.7 ps by the layout estimate, +45.8 ps in netlist timing before buffering (no failing endpoint; worst path in a forward transform twiddle multiply) | 600 MHz | `make synth` |
+| synthesis of the CD build, ASAP7 slow corner | 655,638 cells, +6.6 ps by the layout estimate, +17.2 ps in netlist timing before buffering (no failing endpoint; worst path in cd's job table) | 600 MHz | `make synth-cd` |
+| layout of every unit alone at full size, ASAP7, worst setup and hold slack at the slow (WC) and fast (BC) corners | brq_regs setup +448.7 WC / +528.5 BC, hold +27.5 / +18.0 ps; brq_regs CD +393.7 / +502.1, +41.3 / +16.4; brq_snap +109.4 / +430.0, +37.8 / +6.2; brq_code +53.7 / +414.0, +45.6 / +9.8; brq_fold +134.7 / +389.6, +30.2 / +2.1; brq_fft +298.0 / +774.7, +26.4 / +1.8; brq_ncacc +284.9 / +729.8, +38.5 / +7.0; brq_det +410.9 / +784.5, +31.3 / +5.6; brq_sched +60.9 / +361.7, +47.5 / +2.6; brq_sched CD +74.0 / +354.7, +53.5 / +9.3; brq_axim +369.0 / +497.1, +22.3 / +17.0; brq_cd +61.0 / +657.2, +5.8 / +2.5; every layout with every net routed, no DRC violation and its routed netlist proved equal to its RTL | no negative slack, 600 MHz, every net routed, no DRC violation, routed netlist equal to RTL | `make pnr` (`make pnr-sched` and `make pnr-cd` for the last hold setting of those two) |
 | synthesized top netlists in the simulator | base and CD netlists each pass one job test (`span_across_ring_end`, `cd_phase_wraps`) and leave reset from unknown state with all 23 control outputs known | one test passes, control outputs known after reset | `make pnr` (`make gates`, `make gates-cd`) |
-| netlist timing of units alone | brq_sched +38.0, brq_sched_check +285.9, brq_cd +13.0, brq_code -25.8 (5 endpoints: the NCO's start flag into the lanes' low carries, the sign check), brq_snap +226.6, brq_fft +136.3, brq_regs +198.9, brq_axim +242.2, brq_ncacc +3.8, brq_fold +82.6, brq_det +107.7 ps | 600 MHz | `make synth-unit UNIT=...` |
+| netlist timing of units alone | brq_sched +82.4, brq_sched_check +285.9, brq_cd +12.1 (the kill input into the job table, see known issues), brq_code +263.3, brq_snap +226.6, brq_fft +136.3, brq_regs +198.9, brq_axim +242.2, brq_ncacc +87.6, brq_fold +88.4, brq_det +196.9 ps | 600 MHz | `make synth-unit UNIT=...` |
 | mutants, 39 one-line faults (30 drawn, 6 drawn in brq_cd, 3 chosen by hand on cd's kill strike) | 33 killed by their tests, 6 proved equivalent (M01, M22, M25, M27, M29, M40), none waived (`dv/mutants/results.tsv`) | all killed or proved, at most two waived | `make mutants` |
 | formal proofs | twelve proofs pass: spectrum cache ownership at 4 and 8 entries, least-recently-released choice at 8 entries, the arbiter's 256-decision quota for any two contexts, and for two contexts validation keeping every accepted cell in its region and the grant unit tagging blocks only with cells of their context's region (unbounded); cache answers (24 cycles), release queue with held releases (18 cycles, reduced widths), span checks of accepted descriptors in their own window (45 cycles), one record per job in ring order (24 and 34 cycles) and the record writer's 59-cycle wait (90 cycles) (bounded) | every proof passes | `make formal` |
 
 ## Known issues
 
-- Netlist timing before layout buffering misses 600 MHz in both builds, by 119.2 ps in the
-  base build (14 endpoints) and by 122.2 ps in the CD build (58 endpoints), where the
-  builds had +6.9 and -42.0 ps before code and ncacc took their inputs into registers for
-  the layouts of the units. In the CD build 52 of the endpoints are code's new start-up
-  path, from the registered launch rate through the lane start phase (three times the
-  rate) into the address pins of the chip memories, a net of large load that is not
-  buffered before layout. Synthesized alone, code misses by 25.8 ps (it had +176.2) and
-  ncacc meets with +3.8 ps (+76.7), while the layouts of both units meet with +119.4 and
-  +354.5 ps. The base build's worst endpoint lies in det, whose RTL did not change. The top
-  is synthesized flat, and with many paths within about 100 ps of the clock a change in
-  one unit moves the netlist timing of others by up to about 200 ps through such nets, so
-  over the last rounds the base build ranged from -139.5 to +33.5 ps and the CD build from
-  -212.3 to +18.7 ps for RTL that differed only in repairs. The figures hold for this RTL
-  only. The layout estimate of synthesis meets the clock in both builds (+5.9 and +2.3
-  ps). The requirements allow the layout unit by unit past 40,000 cells, and every unit
-  laid out alone meets the clock at both corners (`make pnr`), but the whole top has not
-  been laid out.
+- Netlist timing before layout buffering meets 600 MHz in both builds with small margins
+  (+45.8 ps base, +17.2 ps CD). The top is synthesized flat, and with many paths within
+  about 100 ps of the clock a change in one unit moves the netlist timing of others by up
+  to about 200 ps, often through a net of large load such as `rst_n` that is not buffered
+  before layout. The figures hold for this RTL only. Synthesized alone, `brq_cd` has
+  +12.1 ps, where it had +13.0 ps before the scan's position registers left the reset
+  block. Its worst path, from the kill input into the job table, did not change and moved
+  with the netlist. The requirements allow the layout unit by unit past 40,000 cells, and
+  every unit laid out alone meets the clock at both corners (`make pnr`), but the whole
+  top has not been laid out, so the port delays of each unit are against an ideal clock
+  and every input of a large unit carries hold buffers.
 - The fairness target holds in every counted window of the two-context, many-satellite,
   disable-and-drain and CD cases, but not in windows that begin while a start-up debt is
   repaid. Contexts become grantable one at a time at start-up, and a context that wins
