@@ -177,12 +177,11 @@ in `tools/README.rst`.
 - The code NCO is exact only for rate words within 8 % of nominal, and validation
   rejects others with cause COUNT.
 - `.ci/run` does not meet the 60-minute aim on two cores. The last run on a clean clone
-  with eight cores ran its test builds in about 57 minutes of wall time, the two six-start
-  fairness builds taking about 2,800 CPU seconds each (about 1,740 before code and ncacc
-  took their inputs into registers), and it spent over 20 minutes more on the formal
-  proofs and on M01's proof by the equivalence checker, which gave no answer and is now
-  proved by eqy. Two cores would need well over two hours. A run on a two-core machine
-  has not been made.
+  with eight cores, shared with two other simulation runs, took 85 minutes of wall time
+  (216 tests passed, every known failure matched, formal 12 of 12, mutants 33 killed and
+  6 proved), of which the formal proofs took about 30 minutes in the same pool. The two
+  six-start fairness builds take about 2,800 CPU seconds each. Two cores would need well
+  over two hours. A run on a two-core machine has not been made.
 - Two margins rest on timing that no test or checker isolates. cd writes the means of a
   job that waits for a scan state into that state's weight rows while the running job
   still holds it, which is safe only because the scheduler grants the next job's blocks
